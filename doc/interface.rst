@@ -1,90 +1,203 @@
 Kazachok-LZSS interface specification
 =====================================
 
-.. This is the working draft. Every number here is binding for the RTL, the
-.. reference model and the tests.
+Kazachok-LZSS takes sensor records on an AXI4-Stream port, codes each of 64
+streams into self-contained frames, keeps the frames in a 64 KiB hot tier of
+on-chip SRAM, moves older frames to a cold tier in external memory over an
+AXI4 master, and returns any tracked frame's bytes to the host over an AXI4
+read slave. This document fixes everything that is seen at the ports and
+registers. The reference model and the tests are written from it.
+
+Features marked *later* in this document are specified here so that the
+register map and the formats do not change, but are not yet in the RTL. The
+README lists them.
 
 Ports
 -----
 
-One clock ``clk_i`` (80 MHz) and one active-low asynchronous reset ``rst_ni``,
-synchronized inside the block (assertion asynchronous, release after two
-clock edges). After release the tier table is cleared by a 1,024-cycle
-sweep. Until that sweep ends ``s_axis_tready_o``, ``s_axi_awready_o``,
-``s_axi_wready_o`` and ``s_axi_arready_o`` are low and APB accesses wait
-with ``pready_o`` low. The specification assumes that the interconnect and
-the cold memory are reset together with the block.
+Every port is synchronous to ``clk_i``.
 
-Ingest, AXI4-Stream slave: ``s_axis_tdata_i[31:0]``, ``s_axis_tkeep_i[3:0]``,
-``s_axis_tlast_i``, ``s_axis_tid_i[5:0]``, ``s_axis_tvalid_i``,
-``s_axis_tready_o``.
+.. table:: Clock, reset and interrupt
 
-Host read slave, AXI4, 32-bit data, 32-bit address, 4-bit ID: AW (id, addr,
-len, size, burst, valid, ready), W (data, strb, last, valid, ready), B (id,
-resp, valid, ready), AR (id, addr, len, size, burst, valid, ready), R (id,
-data, resp, last, valid, ready). Lock, cache, prot, qos, region and user
-signals are not present.
+   ============  ====  =====  ==================================================
+   port          dir   width  meaning
+   ============  ====  =====  ==================================================
+   clk_i         in    1      80 MHz clock
+   rst_ni        in    1      asynchronous reset, active low
+   irq_o         out   1      level interrupt, high while
+                              ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+   ============  ====  =====  ==================================================
 
-Cold tier master, AXI4, 64-bit data, 32-bit address, 4-bit ID, the same
-signal set.
+.. table:: Record ingest, AXI4-Stream slave
 
-APB4 slave: ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[11:0]``,
-``pwdata_i[31:0]``, ``pstrb_i[3:0]``, ``pprot_i[2:0]``, ``prdata_o``,
-``pready_o``, ``pslverr_o``. ``pstrb_i`` and ``pprot_i`` are ignored (every
-write writes the whole register). Reads and writes of unmapped offsets
-complete with ``pslverr_o`` high, reads return zero.
+   ==================  ====  =====  ============================================
+   port                dir   width  meaning
+   ==================  ====  =====  ============================================
+   s_axis_tdata_i      in    32     record bytes, byte 0 in bits 7:0
+   s_axis_tkeep_i      in    4      valid bytes of the last beat
+   s_axis_tlast_i      in    1      last beat of a record
+   s_axis_tid_i        in    6      stream
+   s_axis_tvalid_i     in    1
+   s_axis_tready_o     out   1
+   ==================  ====  =====  ============================================
 
-Q-Channel: ``qreqn_i``, ``qacceptn_o``, ``qdeny_o``, ``qactive_o``.
+The host read slave is AXI4 with 32-bit data, 32-bit addresses and 4-bit IDs.
+It has the five channels with these signals: AW (``awid``, ``awaddr``,
+``awlen``, ``awsize``, ``awburst``, ``awvalid``, ``awready``), W (``wdata``,
+``wstrb``, ``wlast``, ``wvalid``, ``wready``), B (``bid``, ``bresp``,
+``bvalid``, ``bready``), AR (``arid``, ``araddr``, ``arlen``, ``arsize``,
+``arburst``, ``arvalid``, ``arready``) and R (``rid``, ``rdata``, ``rresp``,
+``rlast``, ``rvalid``, ``rready``). Port names are ``s_axi_<signal>_i`` or
+``_o``. Lock, cache, protection, QoS, region and user signals are not
+present, so the interconnect must not depend on them.
 
-``irq_o``: level, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
+The cold-tier master is AXI4 with 64-bit data, 32-bit addresses and 4-bit
+IDs, with the same signal set named ``m_axi_<signal>_o`` or ``_i``.
+
+.. table:: Configuration, APB4 slave
+
+   ============  ====  =====  ==================================================
+   port          dir   width  meaning
+   ============  ====  =====  ==================================================
+   psel_i        in    1
+   penable_i     in    1
+   pwrite_i      in    1
+   paddr_i       in    12     byte address, bits 1:0 ignored
+   pwdata_i      in    32
+   pstrb_i       in    4      ignored: every write writes the whole register
+   pprot_i       in    3      ignored
+   prdata_o      out   32
+   pready_o      out   1      low to extend an access
+   pslverr_o     out   1      high for an access to an unmapped offset
+   ============  ====  =====  ==================================================
+
+.. table:: Q-Channel to the power controller
+
+   ============  ====  =====  ==================================================
+   port          dir   width  meaning
+   ============  ====  =====  ==================================================
+   qreqn_i       in    1      quiescence request, active low
+   qacceptn_o    out   1      request accepted, active low
+   qdeny_o       out   1      request denied
+   qactive_o     out   1      the block has work or a port has a request
+   ============  ====  =====  ==================================================
+
+Reset
+-----
+
+``rst_ni`` is asserted asynchronously and released through a two-flop
+synchronizer, so the logic leaves reset on the second rising edge of
+``clk_i`` after ``rst_ni`` rises. There is one reset for the whole block. We
+assume that the interconnect and the cold memory are reset together with
+the block, so no transfer is left half done on either AXI4 port.
+
+After reset the tier table is cleared by a sweep of 1,024 cycles. While the
+block is in reset or in that sweep, no port accepts a transfer:
+``s_axis_tready_o``, ``s_axi_awready_o``, ``s_axi_wready_o`` and
+``s_axi_arready_o`` are low, and an APB access waits with ``pready_o`` low
+until the sweep ends. ``STATUS.INIT_DONE`` reads 1 from then on. Every
+register, counter, open frame, buffered record and tier entry is lost in a
+reset, and every stream's sequence restarts at 0.
 
 Records
 -------
 
-A record is one AXIS packet of stream ``TID``. Bytes are little-endian in
-``TDATA`` (byte 0 in bits 7:0). ``TKEEP`` must be 4'b1111 on every beat but
-the last, and on the last beat one of 4'b0001, 4'b0011, 4'b0111, 4'b1111.
-The first four bytes of a record are its 32-bit timestamp, little-endian.
+A record is one AXI4-Stream packet of stream ``TID``. Its bytes are
+little-endian in ``TDATA``. ``TKEEP`` must be 4'b1111 on every beat but the
+last, and on the last beat one of 4'b0001, 4'b0011, 4'b0111 and 4'b1111.
+The first four bytes of a record are its 32-bit timestamp, little-endian. In
+the time-series modes the next four bytes are its 32-bit value.
 
-Checks at arrival (record dropped, ``DROP_FORMAT`` counts it): bad
-``TKEEP``, length over 256 bytes, length under 4 bytes. A beat whose
-``TID`` differs from the record in progress drops the partial record
-(``DROP_TID``) and starts a new record.
+A record is checked twice. At arrival it is dropped for a bad ``TKEEP``, for
+more than 256 bytes or for fewer than 4 bytes (``DROP_FORMAT``). ``TID`` must
+not change before ``TLAST``; a beat whose ``TID`` differs from the record in
+progress drops the partial record (``DROP_TID``) and starts a new record.
+Every other record counts in ``REC_ACCEPTED`` when its last beat is taken.
 
-Checks at dispatch, after the close and open decision, against the mode of
-the frame the record enters: a disabled stream (``DROP_DISABLED``); a RAW or
-LZSS record of 4 to 256 bytes and a TS or TS+LZSS record of exactly 8 bytes
-pass, other lengths are dropped (``DROP_MODE``); a mode not built in this
-release is dropped (``DROP_MODE``).
+At dispatch, after the close and open decision, the record is checked
+against the stream's enable and the mode of the frame it enters:
+
+- a disabled stream drops the record (``DROP_DISABLED``),
+- RAW and LZSS take records of 4 to 256 bytes, TS and TS+LZSS take records
+  of exactly 8 bytes, and any other length is dropped (``DROP_MODE``),
+- a mode that this release does not build is dropped (``DROP_MODE``),
+- a blocked stream drops the record (``DROP_BLOCKED``, see the tier table).
+
+A dropped record never opens a frame.
+
+Ingest buffer and overflow
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Records are stored whole in a 2 KiB buffer of 64 chunks of 32 bytes before
+dispatch, and dispatched in arrival order. A record holds
+``ceil(bytes / 32)`` chunks. The overflow policy is ``CTRL.OVF_DROP``:
+
+- 0, backpressure: ``s_axis_tready_o`` falls while the buffer cannot take
+  the next beat.
+- 1, drop oldest: when the next beat does not fit, the oldest whole record
+  that has not been dispatched is discarded (``DROP_OVERFLOW``) until it
+  fits. A dispatched record, and the record still arriving, are never
+  dropped. If nothing can be dropped, ``s_axis_tready_o`` falls.
+
+A record counts as dispatched once its frame is open for it and its space is
+reserved. Records that wait for space, for their tier entry, or behind such
+a record can still be dropped.
 
 Frames
 ------
 
 A frame holds whole records of one stream, at most ``FRAME_LIMIT`` raw
-bytes. A record that would take the open frame past the limit closes it
-first. Frames close on: the limit, the age timeout, an APB flush command, a
-Q-Channel flush, and pressure. Frames of one stream get consecutive 14-bit
-sequence numbers starting at 0 after reset.
+bytes. The stream's first record opens a frame, taking the stream's
+``MODE`` register (enable, mode and window) at that moment; a later write
+of ``MODE`` applies to the stream's next frame. The frames of a stream get
+consecutive 14-bit sequence numbers, from 0 after reset, wrapping.
 
-A frame is a 24-byte header and a payload. Header, little-endian:
+A frame is closed by:
 
-===========  ======================================================
-bytes        field
-===========  ======================================================
-0-1          magic 0x5A4B (bytes 0x4B, 0x5A)
-2            bits 5:0 stream, bits 7:6 mode (0 RAW, 1 LZSS, 2 TS, 3 TS+LZSS)
-3            bits 1:0 window (0: 128, 1: 256, 2: 512), bits 7:2 zero
-4-5          bits 13:0 sequence, bits 15:14 zero
-6-7          raw length in bytes (1 to 4096)
-8-11         first timestamp (first four bytes of the first record)
-12-15        starting delta (TS modes), zero otherwise
-16-17        payload length in bytes
-18-19        zero
-20-23        CRC-32 of the payload as zlib computes it
-===========  ======================================================
+- the limit: a record that would take the open frame past ``FRAME_LIMIT``
+  closes it first and opens the next frame,
+- the age timeout (``TIMEOUT``),
+- an APB flush command for the stream or for all streams,
+- a Q-Channel flush (*later*),
+- pressure, when a record cannot reserve space (see below).
 
-The window field holds the stream's window at open in every mode and is
-ignored by RAW and TS decode.
+The timeout is coarse. While any frame is open, an epoch counter counts
+``TIMEOUT`` cycles, restarting from zero each time the set of open frames
+becomes non-empty. At each epoch end, every frame that was already open at
+the previous epoch end is closed. A frame therefore closes between
+``TIMEOUT`` and ``2 * TIMEOUT`` cycles after it opened, plus at most 300 cycles
+for the close itself. ``TIMEOUT`` of 0 disables it.
+
+A flush command closes the stream's open frame, or every open frame, ahead
+of any record dispatched after the command. Records already in the buffer
+when the command is written may fall on either side of the close.
+
+Frame format
+------------
+
+A frame is a 24-byte header followed by its payload.
+
+.. table:: Frame header, little-endian fields
+
+   =======  =========================================================
+   bytes    field
+   =======  =========================================================
+   0-1      magic, 0x5A4B (byte 0 is 0x4B)
+   2        bits 5:0 stream, bits 7:6 mode
+   3        bits 1:0 window, bits 7:2 zero
+   4-5      bits 13:0 sequence, bits 15:14 zero
+   6-7      raw length in bytes, 4 to 4096
+   8-11     first timestamp, the first four bytes of the first record
+   12-15    starting delta in the time-series modes, zero otherwise
+   16-17    payload length in bytes
+   18-19    zero
+   20-23    CRC-32 of the payload, as zlib's ``crc32`` computes it
+   =======  =========================================================
+
+Mode codes are 0 RAW, 1 LZSS, 2 TS and 3 TS+LZSS. Window codes are 0 for
+128 bytes, 1 for 256 and 2 for 512. The window field holds the stream's
+window at open in every mode and is ignored when a RAW or TS frame is
+decoded.
 
 RAW payload
 ~~~~~~~~~~~
@@ -94,160 +207,384 @@ The record bytes in order.
 LZSS payload
 ~~~~~~~~~~~~
 
-Groups of one flag byte followed by up to eight tokens. Flag bit i (bit 0
-first) describes token i of the group: 0 literal, 1 match. The last group of
-a frame may hold fewer than eight tokens; its unused flag bits are zero. A
-literal is one byte. A match is two bytes holding the 16-bit little-endian
-value ``{2'b00, length-3 [4:0], distance-1 [8:0]}`` (distance-1 in bits 8:0,
-length-3 in bits 13:9).
+The payload is a sequence of groups. A group is one flag byte followed by
+up to eight tokens, and flag bit i (bit 0 first) describes token i: 0 for a
+literal, 1 for a match. Only the frame's last group may hold fewer than
+eight tokens, and its unused flag bits are zero. A literal is one byte. A
+match is two bytes holding the 16-bit little-endian value
+``{2'b00, length - 3 [4:0], distance - 1 [8:0]}``.
 
-The encoder is greedy and fixed. At input position p (bytes of this frame,
-counting from 0), it considers every distance d from 1 to W (W the window
-size: 128, 256 or 512) with d <= p, and the match length is the number of
-bytes with ``in[p+k] == in[p+k-d]`` for k = 0, 1, ... up to 34, stopping at the
-end of the record (segment) that contains p. Source bytes may overlap the
-bytes being coded (d < length). The longest length of at least 3 is taken,
-and among equal lengths the smallest d. Without such a match, a literal.
-After a match of length L the next position is p+L. The window holds only
-this frame's bytes.
+The encoder is greedy and fully determined. At input position p (counting
+the frame's bytes from 0) it considers every distance d from 1 to the window
+size W with d <= p. The match length at d is the number of consecutive
+bytes with ``in[p + k] == in[p + k - d]`` for k = 0, 1, ..., at most 34, and
+it stops at the end of the record that contains p. The source may overlap
+the bytes being coded (d smaller than the length). The encoder takes the
+longest length of at least 3 and, among equal lengths, the smallest d, and
+then continues at p + length. Without such a match it emits a literal and
+continues at p + 1. Only the frame's own bytes are ever matched.
 
 TS payload
 ~~~~~~~~~~
 
-Each record (8 bytes: timestamp t, value v, both 32-bit little-endian) adds
-a timestamp code then a value code, written MSB first into the payload bit
-stream (the first code bit is bit 7 of payload byte 0). The frame ends with
-zero bits up to the next byte boundary. The decoder knows the record count
-as raw length / 8.
+Each record (timestamp t, value v) adds a timestamp code and then a value
+code to a bit stream, which is packed MSB first (the first bit is bit 7 of
+payload byte 0). The frame ends with zero bits up to the next byte
+boundary. The decoder knows the number of records from the raw length.
 
-The stream keeps, across frames, the reference ``ref``, the delta ``delta``,
-the previous timestamp ``prev_t`` and the previous residual ``prev_r``; after
-reset all are zero. At frame open the header gets ``first_ts`` = t of the
-first record and ``start_delta`` = the stream's delta, and the coder sets
-``delta = start_delta``, ``ref = first_ts - delta``,
-``prev_t = first_ts - delta``, ``prev_r = 0`` and ``prev_v = 0``. All
-arithmetic is modulo 2^32.
+Each stream keeps a reference ``ref``, a delta ``delta``, the previous
+timestamp ``prev_t`` and the previous residual ``prev_r``. They carry across
+frames and are zero after reset. When a frame opens, its header takes the
+first record's timestamp as ``first_ts`` and the stream's delta as
+``start_delta``, and the coder starts from ``delta = start_delta``,
+``ref = prev_t = first_ts - delta``, ``prev_r = 0`` and ``prev_v = 0``, so
+the frame decodes alone. Arithmetic is modulo 2^32.
 
-Per record: ``r = t - (ref + delta)`` as a signed 32-bit value.
+For each record the residual is ``r = t - (ref + delta)``, taken as a signed
+32-bit number, and is coded as:
 
-=====================  ===========================  ==================
-r                      code                         bits
-=====================  ===========================  ==================
-0                      ``0``                        1
--64 to 63              ``10`` + r[6:0]              9
--256 to 255            ``110`` + r[8:0]             12
--2048 to 2047          ``1110`` + r[11:0]           16
-otherwise              ``1111`` + r[31:0]           36
-=====================  ===========================  ==================
+.. table:: Timestamp codes
 
-Fields are two's complement, MSB first. Then the state moves:
+   =====================  ==============================  ======
+   residual               code, MSB first                 bits
+   =====================  ==============================  ======
+   0                      ``0``                           1
+   -64 to 63              ``10``, r[6:0]                  9
+   -256 to 255            ``110``, r[8:0]                 12
+   -2048 to 2047          ``1110``, r[11:0]               16
+   any other              ``1111``, r[31:0]               36
+   =====================  ==============================  ======
+
+The smallest class that holds r is used. The state then moves as follows:
 
 - r = 0: ``ref = t``.
-- r in the 7-bit class and r != prev_r: ``ref = ref + delta`` (isolated
-  jitter, delta kept).
-- r in the 7-bit class and r == prev_r: ``ref = t`` (grid moved).
-- r in the 9-, 12- or 32-bit class: ``delta = t - prev_t``, ``ref = t``.
+- r in the 7-bit class and different from ``prev_r``: ``ref = ref + delta``
+  (isolated jitter, the grid is kept).
+- r in the 7-bit class and equal to ``prev_r``: ``ref = t`` (the grid has
+  moved).
+- r in the 9-, 12- or 32-bit class: ``delta = t - prev_t`` and ``ref = t``
+  (re-anchor).
 
 Finally ``prev_t = t`` and ``prev_r = r``.
 
-The value code: ``d = v - prev_v``, ``z = (d << 1) ^ (d >>> 31)`` (zigzag, 32
-bits), then a 2-bit prefix and z: ``00`` when z = 0 (no more bits), ``01``
-and z[7:0] when z < 2^8, ``10`` and z[15:0] when z < 2^16, ``11`` and
-z[31:0] otherwise. Then ``prev_v = v``.
+The value code takes ``d = v - prev_v`` and its zigzag
+``z = (d << 1) ^ (d >>> 31)`` (arithmetic shift). It is ``00`` alone when
+z is 0, ``01`` and z[7:0] when z is below 2^8, ``10`` and z[15:0] when z is
+below 2^16, and ``11`` and z[31:0] otherwise. Then ``prev_v = v``.
 
 TS+LZSS payload
 ~~~~~~~~~~~~~~~
 
-The TS payload bytes are the LZSS input. The bytes completed by one record
-(whole bytes of the bit stream written after that record's codes) form that
-record's segment; the final pad byte, if any, is a segment of its own. A
-match never runs past the end of its segment.
+The TS payload bytes are the LZSS input. The whole bytes that a record's
+codes complete form that record's segment, and the final pad byte, if any,
+is a segment of its own. A match never runs past the end of its segment.
 
-Hot tier space and reservations
--------------------------------
+Worst cases
+~~~~~~~~~~~
 
-A frame occupies whole 256-byte pages: ``ceil((24 + payload_len) / 256)``.
-The header sits at bytes 0-23 of the first page, the payload follows from
-byte 24 across the page chain.
+A record's codes take at most 70 bits, so a record completes at most 9
+bytes in TS and at most 11 in TS+LZSS. A 4,096-byte frame codes to at most
+5,040 payload bytes, so it spans at most 20 pages of 256 bytes.
 
-Reservation is counted in pages. The classifier keeps, per open frame, the
-worst-case coded size ``wc``: 24 + 4 (close tail) at open, plus per record
-the worst case of its mode (RAW L, LZSS L + ceil(L/8), TS 9, TS+LZSS 11). A
-frame reserves ``ceil(wc / 256)`` pages in total. A record whose extra pages
-are not available waits. Each page the frame builder allocates uses one
-reserved page; at commit the frame's unused reserved pages are released.
+Hot tier
+--------
 
-Register map
-------------
+The hot tier holds 256 pages of 256 bytes. A frame occupies
+``ceil((24 + payload length) / 256)`` pages linked in a chain. Its header is
+at bytes 0 to 23 of the first page and the payload follows from byte 24
+across the chain.
 
-All registers are 32 bits, byte offsets. Reset values zero unless given.
+Space is reserved in pages before a record is dispatched. For each open
+frame the classifier keeps a worst-case coded size, which starts at 28 (the
+header and a 4-byte close tail) and grows by each record's worst case:
+L bytes for RAW, ``L + ceil(L / 8)`` for LZSS, 9 for TS and 11 for TS+LZSS.
+The frame holds ``ceil(worst / 256)`` reserved pages in total. A record
+whose additional pages are not free waits. Each page that the frame takes
+uses up one of its reserved pages, and the rest is released when the frame
+is committed. ``HOT_USAGE`` shows the pages in use and the pages reserved.
 
-==========  ===================  ====  =====================================
-offset      name                 type  fields
-==========  ===================  ====  =====================================
-0x000       ID                   RO    0x4B5A0100
-0x004       CTRL                 RW    [0] OVF_DROP, [2:1] Q_POLICY (0 deny,
-                                       1 flush, 2 retain)
-0x008       STATUS               RO    [0] INIT_DONE, [1] Q_STOPPED
-0x00C       FRAME_LIMIT          RW    [12:0], reset 4096, legal 256-4096
-0x010       TIMEOUT              RW    cycles, 0 disables
-0x014       HOT_WM               RW    [8:0] HOT_LOW, [24:16] HOT_HIGH,
-                                       reset LOW 96 HIGH 160, legal
-                                       1 <= LOW < HIGH <= 190
-0x018       COLD_BASE            RW    [31:8] base address, [7:0] zero
-0x01C       COLD_BLOCKS          RW    [24:0] blocks, reset 20, legal
-                                       20-16777216
-0x020       RETRY_LIMIT          RW    [3:0], reset 3
-0x024       Q_TIMEOUT            RW    cycles, reset 4096, 0 means no limit
-0x028       CMD                  WO    [2:0] op (1 flush stream, 2 flush
-                                       all, 3 migrate all, 4 requeue),
-                                       [25:16] argument (stream in [25:20]
-                                       for flush, frame index for requeue)
-0x030       IRQ_STATUS           W1C   one bit per source
-0x034       IRQ_ENABLE           RW
-0x03C       HOT_USAGE            RO    [8:0] used pages, [24:16] reserved
-0x040       DIR_INDEX            RW    [9:0] frame index; a write reads the
-                                       entry into DIR_LO/DIR_HI (pready waits)
-0x044       DIR_LO               RO    entry bits 31:0
-0x048       DIR_HI               RO    entry bits 63:32
-0x080-0x0BC COUNTER[16]          RO    32-bit wrapping event counters
-0x100-0x1FC MODE[64]             RW    [0] ENABLE, [2:1] MODE, [4:3] WINDOW
-0x200-0x2FC STREAM_STATUS[64]    RO    [0] OPEN, [2:1] MODE, [4:3] WINDOW,
-                                       [5] BLOCKED, [21:8] NEXT_SEQ
-==========  ===================  ====  =====================================
+A record that cannot reserve raises an urgent migration request. If in
+addition no committed frame is waiting to migrate, open frames are closed
+one at a time so that their unused reservation returns, the frame that the
+waiting record would enter last of all. These rules keep open frames from
+deadlocking the hot tier.
 
-A write of a value outside a field's legal range is ignored and sets
-IRQ_STATUS.CFG_ERROR.
+Tier table
+----------
 
-Counters in offset order: REC_ACCEPTED, DROP_FORMAT, DROP_TID, DROP_MODE,
-DROP_DISABLED, DROP_OVERFLOW, DROP_BLOCKED, FRAMES_COMMITTED,
-FRAMES_MIGRATED, MIG_RETRIES, MIG_FAULTS, EVICTIONS, READ_ERRORS,
-CRC_ERRORS, Q_ACCEPTS, Q_DENIES.
+The tier table has 1,024 entries. The frame with stream s and sequence n
+lives in entry ``{s, n[3:0]}``, so each stream keeps its newest 16 frames.
 
-IRQ bits: [0] DROP, [1] STREAM_BLOCKED, [2] MIG_FAULT, [3] EVICTION,
-[4] READ_ERROR, [5] CRC_ERROR, [6] CFG_ERROR, [7] HOT_HIGH, [8] Q_DENY.
+.. table:: Tier entry, as read through ``DIR_HI:DIR_LO``
 
-Tier table entry (DIR_HI:DIR_LO): [2:0] state (0 EMPTY, 1 HOT,
-2 MIGRATING, 3 FAULTED, 4 COLD), [16:3] sequence, [29:17] raw length,
-[34:30] pages, [58:35] location (HOT: [42:35] first page, [50:43] last
-page; COLD: cold block), [63:59] zero.
+   =======  ==========  ==================================================
+   bits     field       meaning
+   =======  ==========  ==================================================
+   2:0      state       0 EMPTY, 1 HOT, 2 MIGRATING, 3 FAULTED, 4 COLD
+   16:3     sequence    the frame's full 14-bit sequence
+   29:17    raw_len     raw bytes
+   34:30    pages       hot pages of the frame
+   58:35    location    HOT, MIGRATING, FAULTED: first page in 42:35, last
+                        page in 50:43; COLD: cold block index
+   63:59    zero
+   =======  ==========  ==================================================
 
-Read address
-------------
+Every frame is owned by exactly one tier at every commit point:
 
-``{stream[31:26], sequence[25:12], offset[11:0]}``: each frame owns a 4 KiB
-window of its stream's logical byte range.
+- A frame may open only when its entry is EMPTY or COLD. If the entry is
+  HOT or MIGRATING, the record waits at the head of dispatch and a drain
+  of the hot queue up to that frame is requested. If the entry is FAULTED,
+  the stream is blocked: its records are dropped at dispatch
+  (``DROP_BLOCKED``, interrupt ``STREAM_BLOCKED``) until the entry leaves
+  FAULTED. When frame n opens, a drain up to frame n + 1's entry is
+  requested at once, so that entry is normally COLD when frame n + 1 opens.
+- Commit writes HOT with the frame's sequence, raw length, pages and
+  location. The previous occupant, which can only be EMPTY or COLD, is
+  retired. Its cold copy stays in the cold ring until overwritten.
+- Migration (*later*) writes MIGRATING, then COLD with the cold block after
+  every write response of the frame was OKAY, and only then frees the hot
+  pages. A frame whose writes fail ``RETRY_LIMIT`` times goes FAULTED and
+  keeps its hot pages.
+- A committed frame enters the hot queue, which gives migration its order.
 
-A read burst is served when its entry (frame index ``{stream, seq[3:0]}``)
-holds that sequence in state HOT, MIGRATING, FAULTED or COLD. Each beat's
-active bytes follow AXI4 rules for INCR bursts of ARSIZE 0, 1 or 2,
-including an unaligned start address. A beat is OKAY when every active byte
-lies below the frame's raw length, and then carries those bytes in their
-lanes (other lanes zero). Otherwise the beat is SLVERR with zero data; so
-is every beat of a burst whose entry does not hold the sequence, of a FIXED
-or WRAP burst, of ARSIZE over 2, and of a burst whose frame fails a check.
-Every beat is still sent, RLAST on the last. Bursts are served in AR order,
-up to four outstanding.
+In this release there is no migration, so a stream's 17th frame waits for
+its first frame's entry forever, and so does every record behind it. The
+README lists this.
 
-Writes: AW and all W beats are accepted, then one B with SLVERR and the AW's
-ID.
+Read pins
+~~~~~~~~~
+
+Each read burst looks up its entry, and the lookup pins the frame from the
+cycle it is granted until the burst's last beat. Two pins exist, for the
+burst being served and the next one. A commit into a pinned entry waits
+until the pin is released; migration's free and the cold ring's eviction
+(*later*) wait the same way.
+
+Migration and the cold ring (later)
+-----------------------------------
+
+Migration starts when the used pages reach ``HOT_HIGH`` and stops at
+``HOT_LOW``. It also runs for an urgent request, a drain request and the
+migrate-all command. It takes frames from the head of the hot queue and
+writes each hot page as one INCR burst of up to 32 beats of 64 bits with
+``AWID`` 0 to a 256-byte cold block, at most 8 bursts in flight.
+
+- A burst answered SLVERR or DECERR is re-read and re-issued to the same
+  blocks, up to ``RETRY_LIMIT`` times in total for the frame. At the limit
+  the frame goes FAULTED, leaves the hot queue, ``MIG_FAULTS`` counts and
+  interrupt ``MIG_FAULT`` is raised. A requeue command puts a FAULTED
+  frame back in the queue. A drain that reaches a FAULTED frame ends there.
+- The cold tier is a ring of ``COLD_BLOCKS`` blocks of 256 bytes at
+  ``COLD_BASE``. A frame takes consecutive blocks and wraps to the start
+  rather than split.
+- The ring keeps a list of the COLD entries in allocation order, linked
+  through the tier entries. A retired or evicted frame leaves the list.
+  Before blocks are reused, the frames at the list head whose blocks
+  overlap them are evicted: the entry goes EMPTY, ``EVICTIONS`` counts and
+  interrupt ``EVICTION`` is raised. A pinned frame's eviction waits. A
+  frame is never evicted while the ring has free blocks, whatever the
+  number of frames.
+
+Host reads
+----------
+
+A read address is ``{stream[31:26], sequence[25:12], offset[11:0]}``, so
+each frame owns a 4 KiB window of its stream's logical byte range and an
+AXI4 burst, which cannot cross a 4 KiB boundary, stays inside one frame.
+
+A burst is served when its entry holds that sequence in state HOT,
+MIGRATING, FAULTED or COLD. Bursts are taken in AR order, up to four
+outstanding, and their beats return in that order with the burst's ID. For
+an INCR burst of ``ARSIZE`` 0, 1 or 2 the active bytes of each beat follow
+the AXI4 rules, including an unaligned start address. A beat is OKAY when
+every one of its active bytes lies below the frame's raw length. It then
+carries those bytes in their lanes, and the other lanes are zero.
+
+Every other beat is SLVERR with zero data:
+
+- a beat with an active byte at or beyond the raw length (a beat that
+  straddles the end is SLVERR as a whole),
+- every beat of a burst whose entry is EMPTY or holds another sequence,
+- every beat of a FIXED or WRAP burst, or of ``ARSIZE`` above 2,
+- every beat of a COLD frame in this release, and later of a COLD frame
+  whose fetch fails the header check, the CRC check or an AXI4 read error.
+
+Every beat of a burst is sent, with ``RLAST`` on the last. A burst with at
+least one SLVERR beat counts once in ``READ_ERRORS`` and raises interrupt
+``READ_ERROR``.
+
+The slave takes no writes. AW and every W beat up to ``WLAST`` are
+accepted, then one B response with SLVERR and the AW's ID.
+
+Decode is sequential: a burst that starts at or after the point where the
+previous burst of the same frame ended continues the decode, and any other
+burst decodes its frame again from the start. The read rate target covers
+sequential bursts of one frame after another.
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned byte offsets. Fields not
+listed read as zero and ignore writes. Writes to read-only registers are
+ignored.
+
+.. table:: Register map
+
+   ===========  ==============  ====  ==========================================
+   offset       name            type  fields (reset value)
+   ===========  ==============  ====  ==========================================
+   0x000        ID              RO    0x4B5A0100
+   0x004        CTRL            RW    [0] OVF_DROP (0), [2:1] Q_POLICY (0)
+   0x008        STATUS          RO    [0] INIT_DONE, [1] Q_STOPPED
+   0x00C        FRAME_LIMIT     RW    [12:0] (4096), legal 256 to 4096
+   0x010        TIMEOUT         RW    [31:0] cycles (0), 0 disables
+   0x014        HOT_WM          RW    [8:0] HOT_LOW (96), [24:16] HOT_HIGH
+                                      (160), legal 1 <= LOW < HIGH <= 190
+   0x018        COLD_BASE       RW    [31:8] base address (0)
+   0x01C        COLD_BLOCKS     RW    [24:0] blocks (20), legal 20 to
+                                      16,777,216
+   0x020        RETRY_LIMIT     RW    [3:0] (3)
+   0x024        Q_TIMEOUT       RW    [31:0] cycles (4096), 0 means none
+   0x028        CMD             WO    [2:0] op, [25:16] argument
+   0x030        IRQ_STATUS      W1C   one bit per source (0)
+   0x034        IRQ_ENABLE      RW    one bit per source (0)
+   0x03C        HOT_USAGE       RO    [8:0] used pages, [24:16] reserved
+   0x040        DIR_INDEX       RW    [9:0] frame index (0)
+   0x044        DIR_LO          RO    tier entry bits 31:0
+   0x048        DIR_HI          RO    tier entry bits 63:32
+   0x080-0x0BC  COUNTER[0:15]   RO    32-bit event counters, wrapping
+   0x100-0x1FC  MODE[0:63]      RW    [0] ENABLE, [2:1] MODE, [4:3] WINDOW
+                                      (0x10: disabled, RAW, 512)
+   0x200-0x2FC  STREAM_STATUS   RO    [0] OPEN, [2:1] MODE, [4:3] WINDOW,
+                [0:63]                [5] BLOCKED, [21:8] NEXT_SEQ
+   ===========  ==============  ====  ==========================================
+
+An access to any other offset completes with ``pslverr_o`` high, and a read
+of it returns zero.
+
+A write that puts a field outside its legal range is ignored as a whole
+(the register keeps its value) and sets ``IRQ_STATUS.CFG_ERROR``. This
+holds for ``FRAME_LIMIT``, ``HOT_WM`` (both fields are checked together),
+``COLD_BLOCKS``, a window code of 3 in ``MODE``, ``Q_POLICY`` of 3, and a
+``CMD`` op of 0 or above 4.
+
+``CTRL.Q_POLICY`` chooses what a Q-Channel request does with open frames:
+0 denies while a frame is open, 1 closes them and then accepts, 2 accepts
+with frames left open.
+
+A write of ``DIR_INDEX`` reads that tier entry into ``DIR_LO`` and
+``DIR_HI``, and the write's access phase waits until the entry is there. A
+read of ``STREAM_STATUS`` waits the same way. ``STREAM_STATUS`` shows
+whether the stream has an open frame, the mode and window of its open frame
+(or of its last frame, or the reset value), whether it is blocked, and the
+sequence its next frame will take.
+
+.. table:: Commands (``CMD``)
+
+   ====  =============  ==============================================
+   op    name           argument
+   ====  =============  ==============================================
+   1     FLUSH          stream in bits 25:20, bits 19:16 ignored
+   2     FLUSH_ALL      ignored
+   3     MIGRATE_ALL    ignored (*later*)
+   4     REQUEUE        frame index of a FAULTED frame (*later*)
+   ====  =============  ==============================================
+
+.. table:: Counters
+
+   ======  ================  ================================================
+   offset  name              counts
+   ======  ================  ================================================
+   0x080   REC_ACCEPTED      records taken whole at the port
+   0x084   DROP_FORMAT       records dropped at arrival (TKEEP, length)
+   0x088   DROP_TID          partial records dropped for a TID change
+   0x08C   DROP_MODE         records dropped for length against mode, or
+                             for a mode not built
+   0x090   DROP_DISABLED     records of a disabled stream
+   0x094   DROP_OVERFLOW     records dropped by the drop-oldest policy
+   0x098   DROP_BLOCKED      records of a blocked stream
+   0x09C   FRAMES_COMMITTED  frames committed to the hot tier
+   0x0A0   FRAMES_MIGRATED   frames that went COLD
+   0x0A4   MIG_RETRIES       bursts re-issued
+   0x0A8   MIG_FAULTS        frames that went FAULTED
+   0x0AC   EVICTIONS         COLD entries emptied by the ring
+   0x0B0   READ_ERRORS       read bursts with an SLVERR beat
+   0x0B4   CRC_ERRORS        cold fetches that failed a check
+   0x0B8   Q_ACCEPTS         Q-Channel requests accepted
+   0x0BC   Q_DENIES          Q-Channel requests denied
+   ======  ================  ================================================
+
+A counter read in the cycle of an increment returns the value before it,
+and the increment is kept.
+
+.. table:: Interrupt sources (``IRQ_STATUS``, ``IRQ_ENABLE``)
+
+   ===  ==============  ==============================================
+   bit  name            set by
+   ===  ==============  ==============================================
+   0    DROP            any record drop
+   1    STREAM_BLOCKED  a record dropped for a blocked stream
+   2    MIG_FAULT       a frame going FAULTED
+   3    EVICTION        an eviction
+   4    READ_ERROR      a read burst with an SLVERR beat
+   5    CRC_ERROR       a cold fetch failing a check
+   6    CFG_ERROR       an illegal register write
+   7    HOT_HIGH        used pages reaching ``HOT_HIGH``
+   8    Q_DENY          a denied Q-Channel request
+   ===  ==============  ==============================================
+
+A source event and a write of 1 to the same bit in one cycle leave the bit
+set.
+
+Q-Channel
+---------
+
+The block follows the AMBA Q-Channel protocol. ``qactive_o`` is driven
+combinationally from the port valids (``s_axis_tvalid_i``,
+``s_axi_arvalid_i``, ``s_axi_awvalid_i``, ``psel_i``) and from the units'
+busy state, so it works while clocks are gated.
+
+In this release every request is denied: when ``qreqn_i`` falls,
+``qdeny_o`` rises, ``Q_DENIES`` counts and interrupt ``Q_DENY`` is raised;
+``qdeny_o`` falls after ``qreqn_i`` rises again.
+
+The full behaviour (*later*): a request is accepted only when the block is
+quiescent, which means every buffered record is encoded, the open frames
+are handled by ``Q_POLICY``, every burst in flight on the master port is
+answered and no host read is open. While a request is pending, migration
+starts no frame for the watermark or the migrate-all command, but drains
+for a waiting commit or reservation still run. Activity on the ingest,
+slave or APB port while a request is pending denies it, and so does a
+request that is not quiescent within ``Q_TIMEOUT`` cycles. Responses on the
+master port are not activity. After accept the ingest and slave ports take
+no transfer until ``qreqn_i`` rises, and ``STATUS.Q_STOPPED`` reads 1.
+Accept permits the clock to stop, not the power to be removed: with policy
+2 open frames and every context stay in place.
+
+Requests that meet
+------------------
+
+.. table:: Outcome where two requests meet on one resource
+
+   ===============================  ===========================================
+   requests                         outcome
+   ===============================  ===========================================
+   MODE write and the stream's      the frame takes the value the register held
+   frame opening in one cycle       in the cycle of the open decision, so the
+                                    order is free; the next frame takes the new
+                                    value
+   flush command and an arriving    records in the buffer may fall on either
+   record                           side of the close; records dispatched after
+                                    the command are never in the closed frame
+   host read and a commit to the    the commit waits until the pin is released
+   same entry
+   host read and migration's swap   the read keeps decoding from the hot pages,
+   (*later*)                        which are not freed while pinned
+   host read and eviction           the eviction waits for the pin
+   (*later*)
+   counter read and increment       the read returns the value before the
+                                    increment
+   IRQ_STATUS clear and a new       the bit stays set
+   event
+   two streams' records             dispatched in arrival order
+   ===============================  ===========================================
