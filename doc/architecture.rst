@@ -1,0 +1,166 @@
+Kazachok-LZSS microarchitecture
+===============================
+
+The block runs on one 80 MHz clock with one reset. Records enter on the
+AXI4-Stream port, wait whole in the ingest buffer, and are dispatched one at
+a time down a byte-serial encode pipeline that ends in the frame builder.
+The frame builder writes frames into pages of the hot tier and commits them
+to the tier table. Migration moves committed frames to the cold ring over
+the AXI4 master, and the read port serves host reads from hot pages or from
+a staging buffer filled by the cold fetch unit.
+
+.. code-block:: text
+
+   AXIS ─► kz_ingest ─► kz_ts_enc ─► kz_cam ─► kz_frame_build ─► kz_hot ◄─► kz_migrate ─► AXI4 master
+           buffer,      (TS modes)   (LZSS)    groups, CRC,       pages       ▲                  │
+           classifier                           header, commit    │           │                  │
+                                                   │              │       kz_tier ◄──────────────┤
+                                                   └──────────────┼──────► table,                │
+                                                                  ▼        hot queue, pins       │
+   AXI4 slave ◄── kz_read_port ◄── kz_decomp ◄── hot pages or staging buffer ◄── kz_cold_fetch ◄─┘
+   APB ◄─► kz_regs                 kz_power (clock enables, Q-Channel)
+
+Units
+-----
+
+.. table:: Units
+
+   ================  ==================================================  ==============================
+   module            role                                                memories
+   ================  ==================================================  ==============================
+   kz_regs           APB slave, configuration, mode table, counters,     flops
+                     interrupts
+   kz_ingest         AXIS slave, record checks, chunked buffer,          2P 512x32, context RAM
+                     overflow policy, classifier, reservations
+   kz_ts_enc         timestamp and value codes, bit packing (later)      1P 64x64 x3
+   kz_cam            match finder with two window sets (later)           1P 1024x64 x4
+   kz_frame_build    word packing, CRC, pages, header, commit            1P 64x64 contexts
+   kz_hot            four page banks, link table, free list,             1P 2048x64 x4
+                     reservation counters, arbitration
+   kz_tier           tier table, init sweep, hot queue, events           1P 1024x64
+   kz_migrate        watermark policy, AXI4 writes, retries, cold ring   (later)
+   kz_cold_fetch     AXI4 reads, staging buffers, CRC check (later)      1P 1024x64 x2
+   kz_decomp         header check, page walk, decode, resume state       flops
+   kz_read_port      AXI4 slave, lookups, pins, beat assembly            flops
+   kz_power          Q-Channel, unit clock enables                       flops
+   kz_top            wiring only
+   ================  ==================================================  ==============================
+
+Shared pieces sit beside the units: the package ``kz_pkg`` with every type
+and constant that crosses a unit boundary, the RAM wrappers
+(``kz_ram_1p``, ``kz_ram_2p``), a FIFO, the reset synchronizer, the clock
+gate wrapper and the CRC-32 networks with their generated tables.
+
+Encode pipeline
+---------------
+
+The units of the encode path pass ``kz_beat_t`` beats with a valid and
+ready handshake. A frame appears on the link as an OPEN beat, the DATA
+beats of its records and a CLOSE beat. The beats of one record are
+contiguous, so the stream changes only at record boundaries and many
+frames can be open at once. OPEN carries the frame's stream, mode, window
+and sequence. CLOSE carries the raw length, the first timestamp and the
+pages reserved for the frame. Units that do not own a mode pass its beats
+through.
+
+Before a record leaves the ingest buffer, the classifier makes one step of
+the close and open decision, the tier-entry check, the dispatch checks and
+the reservation. After that step the record is dispatched and cannot be
+dropped, and its stream is announced to the later units so that they can
+fetch the stream's context while the previous record is still streaming.
+Back-to-back records of one stream forward the context instead of reading
+it again.
+
+Each unit on the path keeps a per-stream context in SRAM and swaps it at a
+stream change. The frame builder keeps a frame's first and current page,
+write position, page count, CRC state and the bytes of a partial word.
+
+Frame builder
+~~~~~~~~~~~~~
+
+The frame builder packs bytes into 64-bit little-endian words and writes a
+word to the hot tier when it fills. A partial word at a stream change is
+written with a byte mask and its bytes stay in the context. The CRC-32 runs
+on whole payload words through the 64-bit network and on the remaining
+bytes through the 8-bit network. The first page is taken at OPEN and the
+payload starts at its byte 24, so payload words stay word-aligned in the
+page. A new page is taken and linked when the write position crosses a page
+boundary. At CLOSE the builder writes the three header words into the first
+page, commits the frame to the tier table and releases the frame's unused
+reservation.
+
+Hot tier
+--------
+
+The 256 pages sit in four banks of 64 pages, page p in bank p mod 4, each
+bank one 2048x64 macro with a bit mask. A bank is selected only in cycles
+that access it. In every bank the frame builder's write goes first, then
+the decompressor's read, then migration's read. A frame's pages form a
+chain in a 256-entry link table held in flops, and the free list is linked
+through the same table, so a whole chain is freed by one splice. The unit
+also keeps the reservation counters, so the classifier sees free pages less
+reserved pages from registers that already include every earlier request.
+
+Tier table
+----------
+
+The table is one 1024x64 macro behind a single port. A fixed-priority
+arbiter serializes, in this order, commits, migration updates, the
+classifier's entry checks, the read port's lookups and the APB directory
+view. After reset a sweep writes EMPTY into every entry and every port
+waits until it ends. Commits push their frame index onto a 256-entry hot
+queue that gives migration its order. Retirement, swaps, frees and
+evictions are broadcast as events, so that the decompressor and the cold
+fetch unit drop any state they hold for that frame.
+
+Read path
+---------
+
+The read port takes up to four AR requests into a queue and serves them in
+order. While one burst streams, the next one is looked up, and each lookup
+pins its frame in the grant cycle. The two pins are compared by commits and,
+later, by frees and evictions. The read port asks the decompressor for the
+byte range of the burst below the raw length and assembles beats from its
+byte stream, one byte per cycle.
+
+The decompressor reads and checks the header, walks the chain to the page
+that holds the first wanted byte and streams bytes from prefetched words.
+Its resume state, tagged with the frame index, sequence and first page,
+lets a sequential burst continue where the last one stopped. An event for
+that frame clears it.
+
+Budgets
+-------
+
+.. table:: Targets and how the design meets them
+
+   ==========================================  ========================================================
+   target                                      how it is met
+   ==========================================  ========================================================
+   80 MHz in IHP SG13G2                        short paths between registers, two-stage priority encode
+                                               in the CAM, level-balanced CRC trees
+   LZSS input 0.95 B/cycle at 512 window       one byte per cycle with no stall at token, record or
+                                               stream boundaries, shadow window set in the CAM
+   decode 0.95 B/cycle                         one byte per cycle, lookup overlapped with data, resume
+                                               on sequential bursts
+   1.5 bits per timestamp                      nominal-grid delta-of-delta with the starting delta in
+                                               the header
+   2% of flop bits enabled when idle           unit clock gates, explicit register enables, no
+                                               free-running counters
+   128-byte window: quarter of comparators     only bank 0 compares
+   ==========================================  ========================================================
+
+.. table:: Memories
+
+   ===========================  =================================  =====
+   use                          macro                              count
+   ===========================  =================================  =====
+   hot tier, 64 KiB             RM_IHPSG13_1P_2048x64_c2_bm_bist   4
+   CAM history                  RM_IHPSG13_1P_1024x64_c2_bm_bist   4
+   tier table                   RM_IHPSG13_1P_1024x64_c2_bm_bist   1
+   cold staging buffers         RM_IHPSG13_1P_1024x64_c2_bm_bist   2
+   cold allocation list         RM_IHPSG13_1P_1024x32_c2_bm_bist   1
+   ingest buffer, 2 KiB         RM_IHPSG13_2P_512x32_c2_bm_bist    1
+   ===========================  =================================  =====
+
+Arrays of 4,096 bits or fewer are flops behind the same wrappers.
