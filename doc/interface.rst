@@ -459,8 +459,10 @@ ignored.
                 [0:63]                [5] BLOCKED, [21:8] NEXT_SEQ
    ===========  ==============  ====  ==========================================
 
-An access to any other offset completes with ``pslverr_o`` high, and a read
-of it returns zero.
+An access to any other offset, or to an address that is not word-aligned,
+completes with ``pslverr_o`` high, and a read of it returns zero. Every
+access takes one wait state: the register is read or written in the first
+cycle of the access phase and ``pready_o`` is high in the next.
 
 A write that puts a field outside its legal range is ignored as a whole
 (the register keeps its value) and sets ``IRQ_STATUS.CFG_ERROR``. This
@@ -543,6 +545,9 @@ The block follows the AMBA Q-Channel protocol. ``qactive_o`` is driven
 combinationally from the port valids (``s_axis_tvalid_i``,
 ``s_axi_arvalid_i``, ``s_axi_awvalid_i``, ``psel_i``) and from the units'
 busy state, so it works while clocks are gated.
+
+``qreqn_i`` may be asynchronous to ``clk_i`` and passes a two-flop
+synchronizer, so the block answers three cycles after it changes.
 
 In this release every request is denied: when ``qreqn_i`` falls,
 ``qdeny_o`` rises, ``Q_DENIES`` counts and interrupt ``Q_DENY`` is raised;

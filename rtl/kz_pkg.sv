@@ -1,6 +1,9 @@
 // Shared constants, types and interface structs of the Kazachok-LZSS block.
 package kz_pkg;
 
+  // Constants here serve every unit and the checkers, so no single build uses them all.
+  /* verilator lint_off UNUSEDPARAM */
+
   // ==========================================================================
   // SIZES
   // ==========================================================================
@@ -390,10 +393,12 @@ package kz_pkg;
   // ==========================================================================
   // HELPERS
   // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic kz_frame_idx_t frame_idx(input logic [STREAM_W-1:0] stream,
                                               input logic [SEQ_W-1:0] seq);
     return {stream, seq[SLOT_W-1:0]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Worst-case coded bytes of one record of len raw bytes in the given mode
   function automatic logic [RECORD_LEN_W+1:0] record_worst_bytes(input kz_mode_e mode,
@@ -407,5 +412,7 @@ package kz_pkg;
       default: return 11'(TS_RECORD_BYTES_MAX + 2);
     endcase
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
