@@ -1,0 +1,25 @@
+rtl/kz_pkg.sv
+rtl/kz_crc_tables_pkg.sv
+rtl/kz_ram_1p.sv
+rtl/kz_ram_2p.sv
+rtl/kz_fifo.sv
+rtl/kz_rst_sync.sv
+rtl/kz_icg.sv
+rtl/kz_crc32_d8.sv
+rtl/kz_crc32_d64.sv
+rtl/kz_regs.sv
+rtl/kz_power.sv
+rtl/kz_ingest_pkg.sv
+rtl/kz_ingest.sv
+rtl/kz_ingest_buf.sv
+rtl/kz_ingest_class.sv
+rtl/kz_ingest_out.sv
+rtl/kz_ingest_rx.sv
+rtl/kz_frame_build.sv
+rtl/kz_frame_build_close.sv
+rtl/kz_frame_build_pack.sv
+rtl/kz_hot.sv
+rtl/kz_tier.sv
+rtl/kz_read_port.sv
+rtl/kz_decomp.sv
+rtl/kz_top.sv

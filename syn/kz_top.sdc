@@ -1,0 +1,16 @@
+set clock_period 12.5
+set input_delay_max [expr {0.30 * $clock_period}]
+set input_delay_min [expr {0.05 * $clock_period}]
+set output_delay_max [expr {0.30 * $clock_period}]
+set output_delay_min [expr {0.05 * $clock_period}]
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# rst_ni takes the same delays as the data inputs, so that recovery and
+# removal are checked at the reset synchronizer.
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
