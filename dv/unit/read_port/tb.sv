@@ -1,0 +1,1238 @@
+// Read path testbench: tier table, read port and decompressor over a behavioral hot tier.
+module tb;
+  import kz_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam real THROUGHPUT_TARGET = 0.95;
+  localparam int unsigned FRAME_BYTES_MAX = 4096;
+  localparam int unsigned BAD_KINDS = 6;  // magic, stream, sequence, raw length, mode, payload length
+
+  // ==========================================================================
+  // CLOCK AND RESET
+  // ==========================================================================
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // DEVICES UNDER TEST
+  // ==========================================================================
+  logic                          tier_init_done;
+  logic                          port_block;
+
+  logic           [  S_ID_W-1:0] awid;
+  logic           [S_ADDR_W-1:0] awaddr;
+  logic           [         7:0] awlen;
+  logic           [         2:0] awsize;
+  logic           [         1:0] awburst;
+  logic                          awvalid;
+  logic                          awready;
+  logic           [S_DATA_W-1:0] wdata;
+  logic           [S_STRB_W-1:0] wstrb;
+  logic                          wlast;
+  logic                          wvalid;
+  logic                          wready;
+  logic           [  S_ID_W-1:0] bid;
+  logic           [         1:0] bresp;
+  logic                          bvalid;
+  logic                          bready;
+  logic           [  S_ID_W-1:0] arid;
+  logic           [S_ADDR_W-1:0] araddr;
+  logic           [         7:0] arlen;
+  logic           [         2:0] arsize;
+  logic           [         1:0] arburst;
+  logic                          arvalid;
+  logic                          arready;
+  logic           [  S_ID_W-1:0] rid;
+  logic           [S_DATA_W-1:0] rdata;
+  logic           [         1:0] rresp;
+  logic                          rlast;
+  logic                          rvalid;
+  logic                          rready;
+
+  logic                          commit_valid;
+  kz_commit_t                    commit;
+  logic                          commit_ready;
+  logic                          check_valid;
+  kz_frame_idx_t                 check_idx;
+  logic                          check_ready;
+  logic                          check_rsp_valid;
+  kz_tier_entry_t                check_rsp;
+  logic                          hotq_nonempty;
+  logic                          lookup_valid;
+  kz_lookup_t                    lookup;
+  logic                          lookup_ready;
+  logic                          lookup_rsp_valid;
+  kz_tier_entry_t                lookup_rsp;
+  kz_pin_t        [         1:0] pins;
+  logic                          head_valid;
+  kz_frame_idx_t                 head_idx;
+  logic                          upd_valid;
+  kz_frame_idx_t                 upd_idx;
+  kz_tier_entry_t                upd_entry;
+  logic                          upd_ready;
+  kz_tier_evt_t                  tier_evt;
+
+  logic                          dec_req_valid;
+  kz_dec_req_t                   dec_req;
+  logic                          dec_req_ready;
+  logic                          dec_valid;
+  logic           [         7:0] dec_data;
+  logic                          dec_error;
+  logic                          dec_ready;
+  logic                          hot_rd_valid;
+  kz_hot_rd_t                    hot_rd;
+  logic                          hot_rd_ready;
+  logic                          hot_rdata_valid;
+  logic           [  WORD_W-1:0] hot_rdata;
+  logic           [  PAGE_W-1:0] hot_link_page;
+  logic           [  PAGE_W-1:0] hot_link_next;
+  logic                          read_idle;
+  kz_count_t                     read_count;
+  kz_irq_t                       read_irq;
+
+  kz_tier u_tier (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .init_done_o         (tier_init_done),
+      .commit_valid_i      (commit_valid),
+      .commit_i            (commit),
+      .commit_ready_o      (commit_ready),
+      .check_valid_i       (check_valid),
+      .check_idx_i         (check_idx),
+      .check_ready_o       (check_ready),
+      .check_rsp_valid_o   (check_rsp_valid),
+      .check_rsp_o         (check_rsp),
+      .hotq_nonempty_o     (hotq_nonempty),
+      .lookup_valid_i      (lookup_valid),
+      .lookup_i            (lookup),
+      .lookup_ready_o      (lookup_ready),
+      .lookup_rsp_valid_o  (lookup_rsp_valid),
+      .lookup_rsp_o        (lookup_rsp),
+      .pins_i              (pins),
+      .dir_valid_i         (1'b0),
+      .dir_idx_i           ('0),
+      .dir_rsp_valid_o     (),
+      .dir_rsp_o           (),
+      .migrate_head_valid_o(head_valid),
+      .migrate_head_o      (head_idx),
+      .migrate_pop_i       (head_valid),
+      .migrate_upd_valid_i (upd_valid),
+      .migrate_upd_idx_i   (upd_idx),
+      .migrate_upd_entry_i (upd_entry),
+      .migrate_upd_ready_o (upd_ready),
+      .evt_o               (tier_evt)
+  );
+
+  kz_read_port u_read_port (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .init_done_i       (tier_init_done),
+      .port_block_i      (port_block),
+      .s_axi_awid_i      (awid),
+      .s_axi_awaddr_i    (awaddr),
+      .s_axi_awlen_i     (awlen),
+      .s_axi_awsize_i    (awsize),
+      .s_axi_awburst_i   (awburst),
+      .s_axi_awvalid_i   (awvalid),
+      .s_axi_awready_o   (awready),
+      .s_axi_wdata_i     (wdata),
+      .s_axi_wstrb_i     (wstrb),
+      .s_axi_wlast_i     (wlast),
+      .s_axi_wvalid_i    (wvalid),
+      .s_axi_wready_o    (wready),
+      .s_axi_bid_o       (bid),
+      .s_axi_bresp_o     (bresp),
+      .s_axi_bvalid_o    (bvalid),
+      .s_axi_bready_i    (bready),
+      .s_axi_arid_i      (arid),
+      .s_axi_araddr_i    (araddr),
+      .s_axi_arlen_i     (arlen),
+      .s_axi_arsize_i    (arsize),
+      .s_axi_arburst_i   (arburst),
+      .s_axi_arvalid_i   (arvalid),
+      .s_axi_arready_o   (arready),
+      .s_axi_rid_o       (rid),
+      .s_axi_rdata_o     (rdata),
+      .s_axi_rresp_o     (rresp),
+      .s_axi_rlast_o     (rlast),
+      .s_axi_rvalid_o    (rvalid),
+      .s_axi_rready_i    (rready),
+      .lookup_valid_o    (lookup_valid),
+      .lookup_o          (lookup),
+      .lookup_ready_i    (lookup_ready),
+      .lookup_rsp_valid_i(lookup_rsp_valid),
+      .lookup_rsp_i      (lookup_rsp),
+      .pins_o            (pins),
+      .dec_req_valid_o   (dec_req_valid),
+      .dec_req_o         (dec_req),
+      .dec_req_ready_i   (dec_req_ready),
+      .dec_valid_i       (dec_valid),
+      .dec_data_i        (dec_data),
+      .dec_error_i       (dec_error),
+      .dec_ready_o       (dec_ready),
+      .power_idle_o      (read_idle),
+      .count_o           (read_count),
+      .irq_o             (read_irq)
+  );
+
+  kz_decomp u_decomp (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .req_valid_i      (dec_req_valid),
+      .req_i            (dec_req),
+      .req_ready_o      (dec_req_ready),
+      .out_valid_o      (dec_valid),
+      .out_data_o       (dec_data),
+      .out_error_o      (dec_error),
+      .out_ready_i      (dec_ready),
+      .hot_rd_valid_o   (hot_rd_valid),
+      .hot_rd_o         (hot_rd),
+      .hot_rd_ready_i   (hot_rd_ready),
+      .hot_rdata_valid_i(hot_rdata_valid),
+      .hot_rdata_i      (hot_rdata),
+      .hot_link_page_o  (hot_link_page),
+      .hot_link_next_i  (hot_link_next),
+      .tier_evt_i       (tier_evt)
+  );
+
+  hot_model u_hot (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .rd_valid_i   (hot_rd_valid),
+      .rd_i         (hot_rd),
+      .rd_ready_o   (hot_rd_ready),
+      .rdata_valid_o(hot_rdata_valid),
+      .rdata_o      (hot_rdata),
+      .link_page_i  (hot_link_page),
+      .link_next_o  (hot_link_next)
+  );
+
+  // ==========================================================================
+  // SCOREBOARD STATE
+  // ==========================================================================
+  int unsigned errors;
+  int unsigned checks;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("%0t: %s", $time, message);
+  endfunction
+
+  // ==========================================================================
+  // FRAME MODEL
+  // ==========================================================================
+  class frame_c;
+    int unsigned    stream;
+    int unsigned    seq;
+    int unsigned    raw_len;
+    kz_tier_state_e state;
+    int unsigned    pages[$];
+    byte unsigned   data[];
+    int unsigned    bad;  // zero for a good header, else the field written wrong
+  endclass
+
+  frame_c      frames      [ FRAMES];
+  int unsigned free_pages  [      $];
+  int unsigned parked_pages[      $];  // pages of a frame still read after its swap
+  int unsigned next_seq    [STREAMS];
+
+  function automatic kz_frame_idx_t idx_of(input int unsigned stream, input int unsigned seq);
+    return kz_frame_idx_t'((stream << SLOT_W) | (seq % (1 << SLOT_W)));
+  endfunction
+
+  function automatic kz_tier_entry_t entry_of(input frame_c f);
+    kz_tier_entry_t e;
+    kz_hot_loc_t    loc;
+    e         = '0;
+    loc       = '0;
+    e.state   = f.state;
+    e.seq     = SEQ_W'(f.seq);
+    e.raw_len = RAW_LEN_W'(f.raw_len);
+    e.pages   = FRAME_PAGES_W'(f.pages.size());
+    if (f.state == TIER_COLD) begin
+      e.loc = COLD_BLOCK_W'(f.seq * 7);
+    end else begin
+      loc.first_page = PAGE_W'(f.pages[0]);
+      loc.last_page  = PAGE_W'(f.pages[f.pages.size()-1]);
+      e.loc          = loc;
+    end
+    return e;
+  endfunction
+
+  function automatic bit is_hot_state(input kz_tier_state_e state);
+    return state inside {TIER_HOT, TIER_MIGRATING, TIER_FAULTED};
+  endfunction
+
+  function automatic void model_reset();
+    for (int i = 0; i < FRAMES; i++) frames[i] = null;
+    free_pages.delete();
+    parked_pages.delete();
+    for (int p = 0; p < PAGES; p++) free_pages.push_back(p);
+    for (int s = 0; s < STREAMS; s++) next_seq[s] = 0;
+  endfunction
+
+  // Header bytes as the interface specification lays them out
+  function automatic void write_frame_bytes(input frame_c f);
+    byte unsigned image[];
+    int unsigned mode;
+    int unsigned magic;
+    int unsigned stream;
+    int unsigned seq;
+    int unsigned raw_len;
+    int unsigned payload_len;
+
+    image       = new[HDR_BYTES + f.raw_len];
+    magic       = 16'h5A4B;
+    stream      = f.stream;
+    mode        = 0;
+    seq         = f.seq;
+    raw_len     = f.raw_len;
+    payload_len = f.raw_len;
+    case (f.bad)
+      1: magic = 16'h5A4C;
+      2: stream = (f.stream + 1) % STREAMS;
+      3: seq = (f.seq + 1) % (1 << SEQ_W);
+      4: raw_len = f.raw_len + 1;
+      5: mode = 1;
+      6: payload_len = f.raw_len - 1;
+      default: ;
+    endcase
+    image[0] = magic[7:0];
+    image[1] = magic[15:8];
+    image[2] = 8'(stream | (mode << 6));
+    image[3] = 8'($urandom_range(0, 2));
+    image[4] = seq[7:0];
+    image[5] = 8'(seq >> 8);
+    image[6] = raw_len[7:0];
+    image[7] = raw_len[15:8];
+    for (int k = 0; k < 4; k++) image[8+k] = f.data[k];
+    for (int k = 12; k < 16; k++) image[k] = 8'h00;
+    image[16] = payload_len[7:0];
+    image[17] = payload_len[15:8];
+    image[18] = 8'h00;
+    image[19] = 8'h00;
+    for (int k = 20; k < 24; k++) image[k] = 8'($urandom);
+    for (int k = 0; k < f.raw_len; k++) image[HDR_BYTES+k] = f.data[k];
+
+    for (int k = 0; k < image.size(); k++) begin
+      u_hot.write_byte(f.pages[k/PAGE_BYTES], k % PAGE_BYTES, image[k]);
+    end
+    for (int k = 0; k + 1 < f.pages.size(); k++) begin
+      u_hot.set_link(f.pages[k], f.pages[k+1]);
+    end
+    u_hot.set_link(f.pages[f.pages.size()-1], $urandom_range(0, PAGES - 1));
+  endfunction
+
+  // ==========================================================================
+  // TIER TABLE DRIVERS
+  // ==========================================================================
+  longint unsigned commit_done_cycle;
+  int unsigned     retire_events;
+
+  initial begin
+    commit_valid = 1'b0;
+    commit       = '0;
+    upd_valid    = 1'b0;
+    upd_idx      = '0;
+    upd_entry    = '0;
+  end
+
+  task automatic commit_entry(input kz_frame_idx_t idx, input kz_tier_entry_t entry);
+    @(posedge clk);
+    commit_valid <= 1'b1;
+    commit.idx   <= idx;
+    commit.entry <= entry;
+    do @(posedge clk); while (!(commit_valid && commit_ready));
+    commit_done_cycle = cycle;
+    commit_valid <= 1'b0;
+  endtask
+
+  task automatic update_entry(input kz_frame_idx_t idx, input kz_tier_entry_t entry);
+    @(posedge clk);
+    upd_valid <= 1'b1;
+    upd_idx   <= idx;
+    upd_entry <= entry;
+    do @(posedge clk); while (!(upd_valid && upd_ready));
+    upd_valid <= 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && tier_evt.valid && tier_evt.kind == TIER_EVT_RETIRE) retire_events++;
+  end
+
+  // Moves a hot frame to the cold tier and frees its pages, or parks them
+  // while a read still streams from them.
+  task automatic swap_out(input kz_frame_idx_t idx, input bit park);
+    frame_c f;
+    f = frames[idx];
+    f.state = TIER_COLD;
+    update_entry(idx, entry_of(f));
+    foreach (f.pages[k]) begin
+      if (park) parked_pages.push_back(f.pages[k]);
+      else free_pages.push_back(f.pages[k]);
+    end
+  endtask
+
+  task automatic set_state(input kz_frame_idx_t idx, input kz_tier_state_e state);
+    frames[idx].state = state;
+    update_entry(idx, entry_of(frames[idx]));
+  endtask
+
+  task automatic make_room(input int unsigned pages, input kz_frame_idx_t keep);
+    kz_frame_idx_t victims[$];
+    while (free_pages.size() < pages) begin
+      victims.delete();
+      for (int i = 0; i < FRAMES; i++) begin
+        if (frames[i] != null && is_hot_state(frames[i].state) && i != keep) victims.push_back(i);
+      end
+      if (victims.size() == 0) $fatal(1, "no frame left to move out");
+      swap_out(victims[$urandom_range(0, victims.size()-1)], 1'b0);
+    end
+  endtask
+
+  task automatic make_frame(input int unsigned stream, input int unsigned raw_len,
+                            input int unsigned bad, output kz_frame_idx_t idx);
+    frame_c      f;
+    int unsigned pages;
+    int unsigned pick;
+
+    f         = new();
+    f.stream  = stream;
+    f.seq     = next_seq[stream];
+    f.raw_len = raw_len;
+    f.bad     = bad;
+    f.state   = TIER_HOT;
+    f.data    = new[raw_len];
+    foreach (f.data[k]) f.data[k] = 8'($urandom);
+    next_seq[stream] = (next_seq[stream] + 1) % (1 << SEQ_W);
+    idx = idx_of(stream, f.seq);
+
+    if (frames[idx] != null && is_hot_state(frames[idx].state)) swap_out(idx, 1'b0);
+    pages = (HDR_BYTES + raw_len + PAGE_BYTES - 1) / PAGE_BYTES;
+    make_room(pages, idx);
+    repeat (pages) begin
+      pick = $urandom_range(0, free_pages.size() - 1);
+      f.pages.push_back(free_pages[pick]);
+      free_pages.delete(pick);
+    end
+
+    write_frame_bytes(f);
+    commit_entry(idx, entry_of(f));
+    frames[idx] = f;
+  endtask
+
+  // ==========================================================================
+  // AXI MASTER
+  // ==========================================================================
+  typedef struct {
+    logic [S_ID_W-1:0]   id;
+    logic [S_ADDR_W-1:0] addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+  } burst_t;
+
+  typedef struct {
+    logic [S_ID_W-1:0]   id;
+    logic [S_DATA_W-1:0] data;
+    logic [1:0]          resp;
+    logic                last;
+  } beat_t;
+
+  typedef struct {
+    logic [S_ID_W-1:0] id;
+    logic [7:0]        len;
+  } write_t;
+
+  burst_t                       ar_pending            [$];
+  beat_t                        r_expect              [$];
+  write_t                       aw_pending            [$];
+  write_t                       w_pending             [$];
+  logic            [S_ID_W-1:0] b_expect              [$];
+  int unsigned                  ar_gap_percent;
+  int unsigned                  r_stall_percent;
+  int unsigned                  w_gap_percent;
+  int unsigned                  b_stall_percent;
+  int unsigned                  check_percent;
+  int unsigned                  bursts_sent;
+  int unsigned                  beats_seen;
+  int unsigned                  error_bursts_expected;
+  int unsigned                  error_bursts_counted;
+  int unsigned                  error_irqs_counted;
+  int unsigned                  w_bursts_done;
+  int unsigned                  b_seen;
+  int unsigned                  restarts;
+  int unsigned                  seeks;
+  int unsigned                  resumes;
+  int unsigned                  header_faults;
+  int unsigned                  stale_reads;
+  int unsigned                  r_stalls;
+  longint unsigned              measure_start;
+  longint unsigned              last_r_cycle;
+  bit                           measure_armed;
+
+  // Expected beats from the frame model, by the rules of the specification
+  function automatic void expect_burst(input burst_t b);
+    frame_c      f;
+    int unsigned stream;
+    int unsigned seq;
+    int unsigned offset;
+    int unsigned bytes;
+    int unsigned aligned;
+    int unsigned start;
+    int unsigned stop;
+    bit          served;
+    bit          refused;
+    bit          any_error;
+    bit          ok;
+    beat_t       beat;
+
+    stream    = b.addr[31:26];
+    seq       = b.addr[25:12];
+    offset    = b.addr[11:0];
+    f         = frames[idx_of(stream, seq)];
+    served    = (f != null) && (f.seq == seq) && is_hot_state(f.state) && (f.bad == 0);
+    refused   = (b.burst != AXI_BURST_INCR) || (b.size > 2);
+    bytes     = 1 << b.size;
+    aligned   = offset - (offset % bytes);
+    any_error = 0;
+
+    for (int i = 0; i <= b.len; i++) begin
+      beat.id   = b.id;
+      beat.last = (i == b.len);
+      beat.data = '0;
+      ok        = served && !refused;
+      if (ok) begin
+        start = (i == 0) ? offset : aligned + i * bytes;
+        stop  = start - (start % bytes) + bytes;
+        for (int o = start; o < stop; o++) begin
+          if (o >= f.raw_len) ok = 0;
+        end
+        if (ok) begin
+          for (int o = start; o < stop; o++) beat.data[8*(o%4)+:8] = f.data[o];
+        end else begin
+          beat.data = '0;
+        end
+      end
+      beat.resp = ok ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+      any_error |= !ok;
+      r_expect.push_back(beat);
+    end
+    if (any_error) error_bursts_expected++;
+  endfunction
+
+  // AR channel
+  burst_t ar_current;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arvalid <= 1'b0;
+      arid    <= '0;
+      araddr  <= '0;
+      arlen   <= '0;
+      arsize  <= '0;
+      arburst <= '0;
+    end else begin
+      if (arvalid && arready) begin
+        expect_burst(ar_current);
+        bursts_sent++;
+        arvalid <= 1'b0;
+      end
+      if ((!arvalid || arready) && ar_pending.size() > 0 && $urandom_range(
+              0, 99
+          ) >= ar_gap_percent) begin
+        ar_current = ar_pending.pop_front();
+        arvalid <= 1'b1;
+        arid    <= ar_current.id;
+        araddr  <= ar_current.addr;
+        arlen   <= ar_current.len;
+        arsize  <= ar_current.size;
+        arburst <= ar_current.burst;
+        if (measure_armed) begin
+          measure_start = cycle;
+          measure_armed = 0;
+        end
+      end
+    end
+  end
+
+  // R channel
+  always @(posedge clk or negedge rst_n) begin
+    beat_t expected;
+    if (!rst_n) begin
+      rready <= 1'b0;
+    end else begin
+      if (rvalid && rready) begin
+        beats_seen++;
+        last_r_cycle = cycle;
+        if (r_expect.size() == 0) begin
+          fail("R beat without a burst");
+        end else begin
+          expected = r_expect.pop_front();
+          checks++;
+          if (rid !== expected.id || rresp !== expected.resp || rlast !== expected.last
+              || rdata !== expected.data) begin
+            fail($sformatf(
+                 "R beat id %0h resp %0d last %0d data %08h, expected id %0h resp %0d last %0d data %08h",
+                 rid,
+                 rresp,
+                 rlast,
+                 rdata,
+                 expected.id,
+                 expected.resp,
+                 expected.last,
+                 expected.data
+                 ));
+          end
+        end
+      end
+      rready <= $urandom_range(0, 99) >= r_stall_percent;
+    end
+  end
+
+  // AW, W and B channels. W beats are offered before their AW is taken.
+  write_t aw_current;
+  int unsigned w_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awvalid <= 1'b0;
+      awid    <= '0;
+      awaddr  <= '0;
+      awlen   <= '0;
+      awsize  <= '0;
+      awburst <= '0;
+    end else begin
+      if (awvalid && awready) begin
+        b_expect.push_back(aw_current.id);
+        awvalid <= 1'b0;
+      end
+      if ((!awvalid || awready) && aw_pending.size() > 0 && $urandom_range(
+              0, 99
+          ) >= w_gap_percent) begin
+        aw_current = aw_pending.pop_front();
+        w_pending.push_back(aw_current);
+        awvalid <= 1'b1;
+        awid    <= aw_current.id;
+        awaddr  <= $urandom;
+        awlen   <= aw_current.len;
+        awsize  <= 3'($urandom_range(0, 2));
+        awburst <= 2'($urandom_range(0, 2));
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wvalid <= 1'b0;
+      wdata  <= '0;
+      wstrb  <= '0;
+      wlast  <= 1'b0;
+      w_beat = 0;
+    end else begin
+      if (wvalid && wready) begin
+        if (wlast) begin
+          void'(w_pending.pop_front());
+          w_bursts_done++;
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+        wvalid <= 1'b0;
+      end
+      if ((!wvalid || wready) && w_pending.size() > 0 && $urandom_range(
+              0, 99
+          ) >= w_gap_percent) begin
+        wvalid <= 1'b1;
+        wdata  <= $urandom;
+        wstrb  <= 4'($urandom);
+        wlast  <= w_beat == w_pending[0].len;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bready <= 1'b0;
+    end else begin
+      if (bvalid && bready) begin
+        b_seen++;
+        checks++;
+        if (b_expect.size() == 0) begin
+          fail("B without a write");
+        end else if (bid !== b_expect.pop_front() || bresp !== AXI_RESP_SLVERR) begin
+          fail($sformatf("B id %0h resp %0d", bid, bresp));
+        end
+        if (b_seen > w_bursts_done) fail("B before the last W beat");
+      end
+      bready <= $urandom_range(0, 99) >= b_stall_percent;
+    end
+  end
+
+  // ==========================================================================
+  // CONTENTION ON THE TABLE PORT
+  // ==========================================================================
+  kz_tier_entry_t check_expect;
+  bit             check_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+      check_idx   <= '0;
+      check_pending = 0;
+    end else begin
+      if (check_rsp_valid) begin
+        checks++;
+        if (!check_pending) fail("check response without a grant");
+        else if (check_rsp !== check_expect) fail("check response differs from the table model");
+        check_pending = 0;
+      end
+      if (check_valid && check_ready) begin
+        check_expect  = frames[check_idx] == null ? '0 : entry_of(frames[check_idx]);
+        check_pending = 1;
+        check_valid <= 1'b0;
+      end
+      if ((!check_valid || check_ready) && $urandom_range(0, 99) < check_percent) begin
+        check_valid <= 1'b1;
+        check_idx   <= kz_frame_idx_t'($urandom);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MONITORS
+  // ==========================================================================
+  bit          first_ar_pending;
+  bit          first_aw_pending;
+  logic        init_done_prev;
+  int unsigned init_cycles;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_prev <= 1'b0;
+      init_cycles = 0;
+    end else begin
+      init_done_prev <= tier_init_done;
+      if (!tier_init_done) init_cycles++;
+      if (!tier_init_done && (arready || awready || wready || lookup_ready || commit_ready)) begin
+        fail("port ready during the init sweep");
+      end
+      if (arvalid && arready && first_ar_pending) begin
+        checks++;
+        first_ar_pending = 0;
+        if (init_done_prev) fail("AR not taken in the first cycle after the init sweep");
+      end
+      if (awvalid && awready && first_aw_pending) begin
+        checks++;
+        first_aw_pending = 0;
+        if (init_done_prev) fail("AW not taken in the first cycle after the init sweep");
+      end
+      if (read_count.read_error) error_bursts_counted++;
+      if (read_irq.read_error) error_irqs_counted++;
+      if (u_decomp.job_restart) restarts++;
+      if (u_decomp.job_seek) seeks++;
+      if (u_decomp.job_start && !u_decomp.job_restart && !u_decomp.job_seek) resumes++;
+      if (u_decomp.hdr_done && !u_decomp.hdr_ok) header_faults++;
+      if (u_decomp.flush && u_decomp.rd_valid_q && !u_decomp.hot_rd_ready_i) stale_reads++;
+      if (rvalid && !rready) r_stalls++;
+    end
+  end
+
+  // Idle and port closing, checked after the edge has settled
+  int unsigned ar_queue_full;
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n) begin
+      if (read_idle && (r_expect.size() > 0 || b_expect.size() > 0)) begin
+        fail("read port idle with a burst open");
+      end
+      if (port_block && (arready || awready || wready)) fail("port ready while blocked");
+      if (u_read_port.ar_count == 3'd4) ar_queue_full++;
+    end
+  end
+
+  initial begin
+    #1;
+    forever begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // ==========================================================================
+  // TEST STEPS
+  // ==========================================================================
+  task automatic wait_idle();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      if (ar_pending.size() == 0 && !arvalid && r_expect.size() == 0 && aw_pending.size() == 0
+          && w_pending.size() == 0 && !awvalid && b_expect.size() == 0 && !check_valid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    checks++;
+    if (!read_idle) fail("read port not idle with no burst open");
+    if (error_bursts_counted != error_bursts_expected) begin
+      fail($sformatf(
+           "%0d error bursts counted, %0d expected", error_bursts_counted, error_bursts_expected));
+    end
+    if (error_irqs_counted != error_bursts_expected) fail("read error interrupts differ");
+  endtask
+
+  function automatic void reset_scoreboard();
+    ar_pending.delete();
+    r_expect.delete();
+    aw_pending.delete();
+    w_pending.delete();
+    b_expect.delete();
+    error_bursts_expected = 0;
+    error_bursts_counted  = 0;
+    error_irqs_counted    = 0;
+    w_bursts_done         = 0;
+    b_seen                = 0;
+  endfunction
+
+  function automatic burst_t make_burst(input int unsigned stream, input int unsigned seq,
+                                        input int unsigned offset, input int unsigned len,
+                                        input int unsigned size, input int unsigned burst);
+    burst_t b;
+    b.id    = S_ID_W'($urandom);
+    b.addr  = (stream << 26) | ((seq % (1 << SEQ_W)) << 12) | (offset % 4096);
+    b.len   = 8'(len);
+    b.size  = 3'(size);
+    b.burst = 2'(burst);
+    return b;
+  endfunction
+
+  // An INCR burst is cut so that it stays in its 4 KiB window.
+  function automatic int unsigned fit_len(input int unsigned offset, input int unsigned len,
+                                          input int unsigned size);
+    int unsigned bytes;
+    int unsigned aligned;
+    bytes   = 1 << size;
+    aligned = offset - (offset % bytes);
+    if (aligned + (len + 1) * bytes > 4096) return (4096 - aligned) / bytes - 1;
+    return len;
+  endfunction
+
+  function automatic int unsigned random_len();
+    int unsigned pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 60) return $urandom_range(0, 15);
+    if (pick < 90) return $urandom_range(16, 63);
+    return $urandom_range(64, 255);
+  endfunction
+
+  function automatic int unsigned random_size();
+    int unsigned pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 15) return 0;
+    if (pick < 30) return 1;
+    return 2;
+  endfunction
+
+  function automatic void queue_write();
+    write_t w;
+    w.id  = S_ID_W'($urandom);
+    w.len = ($urandom_range(0, 3) == 0) ? 8'($urandom) : 8'($urandom_range(0, 7));
+    aw_pending.push_back(w);
+  endfunction
+
+  function automatic kz_frame_idx_t random_frame();
+    kz_frame_idx_t live[$];
+    for (int i = 0; i < FRAMES; i++) if (frames[i] != null) live.push_back(i);
+    return live[$urandom_range(0, live.size()-1)];
+  endfunction
+
+  function automatic void queue_random_burst();
+    frame_c      f;
+    int unsigned pick;
+    int unsigned offset;
+    int unsigned size;
+    int unsigned stream;
+    int unsigned seq;
+
+    pick = $urandom_range(0, 99);
+    f    = frames[random_frame()];
+    size = random_size();
+    if (pick < 55) begin
+      offset = $urandom_range(0, f.raw_len - 1);
+      ar_pending.push_back(
+          make_burst(
+          f.stream, f.seq, offset, fit_len(offset, random_len(), size), size, AXI_BURST_INCR));
+    end else if (pick < 65) begin
+      // the beat straddling the end of the frame
+      offset = (f.raw_len > 6) ? f.raw_len - $urandom_range(1, 6) : 0;
+      ar_pending.push_back(
+          make_burst(
+          f.stream, f.seq, offset, fit_len(offset, $urandom_range(0, 3), size), size, AXI_BURST_INCR
+          ));
+    end else if (pick < 70) begin
+      offset = $urandom_range(f.raw_len > 4095 ? 4095 : f.raw_len, 4095);
+      ar_pending.push_back(
+          make_burst(
+          f.stream, f.seq, offset, fit_len(offset, random_len(), size), size, AXI_BURST_INCR));
+    end else if (pick < 78) begin
+      seq    = f.seq + (1 << SLOT_W) * $urandom_range(1, 3);
+      offset = $urandom_range(0, 4095);
+      ar_pending.push_back(
+          make_burst(
+          f.stream, seq, offset, fit_len(offset, random_len(), size), size, AXI_BURST_INCR));
+    end else if (pick < 84) begin
+      stream = $urandom_range(0, STREAMS - 1);
+      seq    = $urandom_range(0, (1 << SEQ_W) - 1);
+      offset = $urandom_range(0, 4095);
+      ar_pending.push_back(
+          make_burst(stream, seq, offset, fit_len(offset, random_len(), size), size, AXI_BURST_INCR
+          ));
+    end else if (pick < 88) begin
+      ar_pending.push_back(
+          make_burst(
+          f.stream, f.seq, $urandom_range(0, 4095), $urandom_range(0, 15), size, AXI_BURST_FIXED));
+    end else if (pick < 92) begin
+      ar_pending.push_back(
+          make_burst(f.stream, f.seq, 0, 4'($urandom_range(0, 3) * 4 + 3), size, AXI_BURST_WRAP));
+    end else if (pick < 95) begin
+      ar_pending.push_back(make_burst(
+                           f.stream,
+                           f.seq,
+                           $urandom_range(
+                               0, 4095
+                           ),
+                           random_len(),
+                           $urandom_range(
+                               3, 7
+                           ),
+                           AXI_BURST_INCR
+                           ));
+    end else begin
+      // a sequential run with the same ID, partly with gaps
+      offset = $urandom_range(0, f.raw_len - 1);
+      for (int k = 0; k < 4; k++) begin
+        int unsigned len;
+        len = fit_len(offset, $urandom_range(0, 15), 2);
+        ar_pending.push_back(make_burst(f.stream, f.seq, offset, len, 2, AXI_BURST_INCR));
+        ar_pending[$].id = 4'hA;
+        offset = offset - (offset % 4) + (len + 1) * 4 + (($urandom_range(0, 3) == 0) ? 8 : 0);
+        if (offset >= 4096) break;
+      end
+    end
+  endfunction
+
+  task automatic build_frames(input int unsigned count);
+    kz_frame_idx_t idx;
+    int unsigned   pick;
+    int unsigned   len;
+    for (int n = 0; n < count; n++) begin
+      pick = $urandom_range(0, 99);
+      if (pick < 10) len = FRAME_BYTES_MAX;
+      else if (pick < 20) len = $urandom_range(4, 40);
+      else if (pick < 30) len = PAGE_BYTES * $urandom_range(1, 15) - HDR_BYTES;
+      else len = $urandom_range(4, 2000);
+      make_frame($urandom_range(0, 11), len, ($urandom_range(0, 9) == 0) ? $urandom_range(
+                 1, BAD_KINDS) : 0, idx);
+      pick = $urandom_range(0, 99);
+      if (pick < 10) set_state(idx, TIER_MIGRATING);
+      else if (pick < 15) set_state(idx, TIER_FAULTED);
+      else if (pick < 20) swap_out(idx, 1'b0);
+    end
+  endtask
+
+  task automatic run_random(input int unsigned bursts, input int unsigned writes);
+    r_stall_percent = $urandom_range(0, 60);
+    ar_gap_percent = $urandom_range(0, 50);
+    w_gap_percent = $urandom_range(0, 50);
+    b_stall_percent = $urandom_range(0, 50);
+    check_percent = $urandom_range(0, 30);
+    u_hot.stall_percent = $urandom_range(0, 40);
+    for (int n = 0; n < bursts; n++) begin
+      queue_random_burst();
+      if (writes > 0 && $urandom_range(0, bursts - 1) < writes) queue_write();
+      if (ar_pending.size() > 8) begin
+        while (ar_pending.size() > 2) @(posedge clk);
+      end
+    end
+    check_percent = 0;
+    wait_idle();
+  endtask
+
+  task automatic directed_errors();
+    kz_frame_idx_t idx;
+    frame_c        f;
+    int unsigned   stream;
+
+    stream = 40;
+    make_frame(stream, 1002, 0, idx);
+    f = frames[idx];
+    r_stall_percent = 20;
+
+    // in range, then every refused kind
+    ar_pending.push_back(make_burst(stream, f.seq, 0, 15, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq + 16, 0, 3, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq + 1, 0, 3, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 1002, 3, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 4000, 3, 0, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 990, 3, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 996, 1, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 1001, 1, 0, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 1000, 1, 1, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 1001, 0, 1, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 999, 0, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 1001, 0, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 0, 3, 2, AXI_BURST_FIXED));
+    ar_pending.push_back(make_burst(stream, f.seq, 0, 3, 2, AXI_BURST_WRAP));
+    ar_pending.push_back(make_burst(stream, f.seq, 0, 3, 3, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 0, 3, 2, 2'b11));
+    ar_pending.push_back(make_burst(stream, f.seq, 3, 6, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 5, 6, 1, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(stream, f.seq, 7, 9, 0, AXI_BURST_INCR));
+    wait_idle();
+
+    // a frame of every header fault
+    for (int bad = 1; bad <= BAD_KINDS; bad++) begin
+      make_frame(stream, 300, bad, idx);
+      ar_pending.push_back(make_burst(stream, frames[idx].seq, 10, 7, 2, AXI_BURST_INCR));
+      ar_pending.push_back(make_burst(stream, frames[idx].seq, 296, 3, 2, AXI_BURST_INCR));
+    end
+    wait_idle();
+
+    // cold, migrating and faulted entries
+    make_frame(stream, 64, 0, idx);
+    swap_out(idx, 1'b0);
+    ar_pending.push_back(make_burst(stream, frames[idx].seq, 0, 3, 2, AXI_BURST_INCR));
+    make_frame(stream, 64, 0, idx);
+    set_state(idx, TIER_MIGRATING);
+    ar_pending.push_back(make_burst(stream, frames[idx].seq, 0, 3, 2, AXI_BURST_INCR));
+    make_frame(stream, 64, 0, idx);
+    set_state(idx, TIER_FAULTED);
+    ar_pending.push_back(make_burst(stream, frames[idx].seq, 0, 3, 2, AXI_BURST_INCR));
+    wait_idle();
+
+    // writes
+    for (int n = 0; n < 6; n++) queue_write();
+    wait_idle();
+  endtask
+
+  task automatic measure(input int unsigned beats, input int unsigned hot_stall, input bit check);
+    kz_frame_idx_t idx;
+    frame_c        f;
+    int unsigned   restarts_before;
+    real           rate;
+
+    make_frame(50, FRAME_BYTES_MAX, 0, idx);
+    f = frames[idx];
+    wait_idle();
+    r_stall_percent = 0;
+    ar_gap_percent = 0;
+    check_percent = 0;
+    u_hot.stall_percent = hot_stall;
+    repeat (4) @(posedge clk);
+
+    restarts_before = restarts;
+    measure_armed   = 1;
+    for (int offset = 0; offset < FRAME_BYTES_MAX; offset += 4 * beats) begin
+      ar_pending.push_back(make_burst(f.stream, f.seq, offset, beats - 1, 2, AXI_BURST_INCR));
+    end
+    wait_idle();
+    rate = real'(FRAME_BYTES_MAX) / real'(last_r_cycle - measure_start);
+    $display(
+        "tb: sequential %0d-beat bursts over a %0d-byte frame, hot stalls %0d%%: %0.3f bytes per cycle (%0d cycles), %0d frame starts",
+        beats, FRAME_BYTES_MAX, hot_stall, rate, last_r_cycle - measure_start,
+        restarts - restarts_before);
+    checks++;
+    if (check && rate < THROUGHPUT_TARGET)
+      fail($sformatf("read rate %0.3f below %0.2f", rate, THROUGHPUT_TARGET));
+    if (restarts - restarts_before != 1) fail("a sequential read decoded its frame more than once");
+  endtask
+
+  // A commit over the entry being read waits for the pin, and an update to
+  // EMPTY waits too.
+  task automatic pin_test();
+    kz_frame_idx_t   idx;
+    kz_frame_idx_t   again;
+    frame_c          f;
+    longint unsigned last_beat_cycle;
+    int unsigned     retire_before;
+
+    make_frame(51, 700, 0, idx);
+    f = frames[idx];
+    wait_idle();
+    r_stall_percent = 85;
+    ar_pending.push_back(make_burst(f.stream, f.seq, 0, 255, 0, AXI_BURST_INCR));
+    wait (beats_seen > 0 && r_expect.size() < 250);
+
+    swap_out(idx, 1'b1);
+    next_seq[f.stream] = f.seq + (1 << SLOT_W);
+    retire_before = retire_events;
+    make_frame(f.stream, 500, 0, again);
+    if (again != idx) $fatal(1, "pin test picked another entry");
+    wait (r_expect.size() == 0);
+    last_beat_cycle = last_r_cycle;
+    checks++;
+    if (commit_done_cycle <= last_beat_cycle) begin
+      fail($sformatf(
+           "commit done at cycle %0d while the pinned burst ran until %0d",
+           commit_done_cycle,
+           last_beat_cycle
+           ));
+    end
+    repeat (2) @(posedge clk);
+    if (retire_events != retire_before + 1) fail("commit over a COLD entry sent no RETIRE event");
+    while (parked_pages.size() > 0) free_pages.push_back(parked_pages.pop_front());
+    wait_idle();
+
+    // the new frame and the stale sequence
+    r_stall_percent = 10;
+    ar_pending.push_back(make_burst(f.stream, frames[idx].seq, 0, 124, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(f.stream, f.seq, 0, 3, 2, AXI_BURST_INCR));
+    wait_idle();
+
+    // eviction of a pinned COLD entry
+    swap_out(idx, 1'b0);
+    r_stall_percent = 90;
+    ar_pending.push_back(make_burst(f.stream, frames[idx].seq, 0, 63, 2, AXI_BURST_INCR));
+    wait (beats_seen > 0 && r_expect.size() > 0 && r_expect.size() < 60);
+    update_entry(idx, '0);
+    checks++;
+    if (r_expect.size() != 0) fail("pinned COLD entry emptied before its burst ended");
+    frames[idx] = null;
+    wait_idle();
+  endtask
+
+  // Bursts in the queue finish while the port is blocked, new ones wait.
+  task automatic port_block_test();
+    int unsigned sent;
+    r_stall_percent = 50;
+    ar_gap_percent  = 0;
+    for (int n = 0; n < 12; n++) queue_random_burst();
+    for (int n = 0; n < 2; n++) queue_write();
+    repeat (20) @(posedge clk);
+    port_block <= 1'b1;
+    @(posedge clk);
+    sent = bursts_sent;
+    repeat (300) @(posedge clk);
+    checks++;
+    if (bursts_sent != sent) fail("AR taken while the port was blocked");
+    port_block <= 1'b0;
+    wait_idle();
+  endtask
+
+  task automatic reset_in_burst();
+    r_stall_percent = 30;
+    for (int n = 0; n < 20; n++) queue_random_burst();
+    for (int n = 0; n < 3; n++) queue_write();
+    wait (r_expect.size() > 4);
+    do @(posedge clk); while (!(rvalid && rready && !rlast));
+    #2;
+    rst_n = 1'b0;
+    #1;
+    checks++;
+    if (rvalid || bvalid || arready || awready || wready || lookup_valid || dec_valid
+        || hot_rd_valid || commit_ready || upd_ready || tier_init_done) begin
+      fail("outputs active in reset");
+    end
+    reset_scoreboard();
+    model_reset();
+    ar_pending.push_back(make_burst(3, 0, 0, 3, 2, AXI_BURST_INCR));
+    queue_write();
+    first_ar_pending = 1;
+    first_aw_pending = 1;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait (tier_init_done);
+    wait_idle();
+    checks++;
+    if (init_cycles != FRAMES) fail($sformatf("init sweep took %0d cycles", init_cycles));
+    if (first_ar_pending || first_aw_pending) fail("first access not taken");
+  endtask
+
+  // ==========================================================================
+  // SEQUENCE
+  // ==========================================================================
+  int unsigned seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    errors = 0;
+    checks = 0;
+    port_block = 1'b0;
+    r_stall_percent = 0;
+    ar_gap_percent = 0;
+    w_gap_percent = 0;
+    b_stall_percent = 0;
+    check_percent = 0;
+    measure_armed = 0;
+    retire_events = 0;
+    restarts = 0;
+    ar_queue_full = 0;
+    seeks = 0;
+    resumes = 0;
+    header_faults = 0;
+    stale_reads = 0;
+    r_stalls = 0;
+    bursts_sent = 0;
+    beats_seen = 0;
+    reset_scoreboard();
+    model_reset();
+
+    // access held from reset through the init sweep
+    first_ar_pending = 1;
+    first_aw_pending = 1;
+    rst_n = 1'b0;
+    ar_pending.push_back(make_burst(1, 0, 0, 3, 2, AXI_BURST_INCR));
+    queue_write();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait (tier_init_done);
+    wait_idle();
+    checks++;
+    if (init_cycles != FRAMES) fail($sformatf("init sweep took %0d cycles", init_cycles));
+    if (first_ar_pending || first_aw_pending) fail("first access not taken");
+
+    build_frames(40);
+    directed_errors();
+    measure(16, 0, 1'b1);
+    measure(256, 0, 1'b1);
+    measure(16, 10, 1'b0);
+    run_random(600, 40);
+    port_block_test();
+    pin_test();
+    build_frames(10);
+    run_random(400, 20);
+    reset_in_burst();
+    build_frames(30);
+    run_random(600, 30);
+
+    // paths that the random traffic must have reached
+    $display(
+        "tb: decode starts %0d, seeks %0d, resumes %0d, header faults %0d, stale reads %0d, R stalls %0d",
+        restarts, seeks, resumes, header_faults, stale_reads, r_stalls);
+    $display("tb: %0d cycles with four ARs queued", ar_queue_full);
+    if (seeks == 0 || resumes == 0 || header_faults == 0 || stale_reads == 0 || r_stalls == 0
+        || ar_queue_full == 0) begin
+      fail("a decode path was not reached");
+    end
+    $display("tb: %0d bursts, %0d beats, %0d checks, %0d errors", bursts_sent, beats_seen, checks,
+             errors);
+    if (errors == 0) $display("tb: PASS");
+    else $error("tb: FAIL");
+    $finish;
+  end
+
+endmodule
