@@ -405,13 +405,18 @@ Every other beat is SLVERR with zero data:
 - a beat with an active byte at or beyond the raw length (a beat that
   straddles the end is SLVERR as a whole),
 - every beat of a burst whose entry is EMPTY or holds another sequence,
-- every beat of a FIXED or WRAP burst, or of ``ARSIZE`` above 2,
+- every beat of a FIXED or WRAP burst, of the reserved burst type 3, or of
+  ``ARSIZE`` above 2,
+- every beat of an LZSS, TS or TS+LZSS frame in this release, and of a
+  frame whose header disagrees with its entry,
 - every beat of a COLD frame in this release, and later of a COLD frame
   whose fetch fails the header check, the CRC check or an AXI4 read error.
 
 Every beat of a burst is sent, with ``RLAST`` on the last. A burst with at
 least one SLVERR beat counts once in ``READ_ERRORS`` and raises interrupt
-``READ_ERROR``.
+``READ_ERROR`` after its last beat. An illegal INCR burst that crosses a
+4 KiB boundary treats the bytes past offset 4,095 as beyond the end.
+Refused writes are not counted.
 
 The slave takes no writes. AW and every W beat up to ``WLAST`` are
 accepted, then one B response with SLVERR and the AW's ID.
