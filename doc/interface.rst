@@ -62,7 +62,7 @@ IDs, with the same signal set named ``m_axi_<signal>_o`` or ``_i``.
    psel_i        in    1
    penable_i     in    1
    pwrite_i      in    1
-   paddr_i       in    12     byte address, bits 1:0 ignored
+   paddr_i       in    12     byte address, word-aligned
    pwdata_i      in    32
    pstrb_i       in    4      ignored: every write writes the whole register
    pprot_i       in    3      ignored
@@ -114,8 +114,10 @@ not change before ``TLAST``; a beat whose ``TID`` differs from the record in
 progress drops the partial record (``DROP_TID``) and starts a new record.
 Every other record counts in ``REC_ACCEPTED`` when its last beat is taken.
 
-At dispatch, after the close and open decision, the record is checked
-against the stream's enable and the mode of the frame it enters:
+At dispatch the record is checked against the frame it would enter. That
+is the stream's open frame when the record fits under ``FRAME_LIMIT``, and
+otherwise a new frame with the stream's current ``MODE`` register (enable,
+mode and window). The checks are:
 
 - a disabled stream drops the record (``DROP_DISABLED``),
 - RAW and LZSS take records of 4 to 256 bytes, TS and TS+LZSS take records
@@ -123,7 +125,9 @@ against the stream's enable and the mode of the frame it enters:
 - a mode that this release does not build is dropped (``DROP_MODE``),
 - a blocked stream drops the record (``DROP_BLOCKED``, see the tier table).
 
-A dropped record never opens a frame.
+A record dropped at dispatch changes no frame: it neither closes the open
+frame nor opens a new one. A record that passes closes the open frame if it
+does not fit and opens a new frame if needed.
 
 Ingest buffer and overflow
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -147,9 +151,10 @@ Frames
 ------
 
 A frame holds whole records of one stream, at most ``FRAME_LIMIT`` raw
-bytes. The stream's first record opens a frame, taking the stream's
-``MODE`` register (enable, mode and window) at that moment; a later write
-of ``MODE`` applies to the stream's next frame. The frames of a stream get
+bytes, where the limit is the value in force when each record is
+dispatched. The stream's first record opens a frame, taking the stream's
+``MODE`` register (enable, mode and window) at that moment. A later write
+of ``MODE``, including a disable, applies to the stream's next frame. The frames of a stream get
 consecutive 14-bit sequence numbers, from 0 after reset, wrapping.
 
 A frame is closed by:
@@ -234,7 +239,8 @@ boundary. The decoder knows the number of records from the raw length.
 
 Each stream keeps a reference ``ref``, a delta ``delta``, the previous
 timestamp ``prev_t`` and the previous residual ``prev_r``. They carry across
-frames and are zero after reset. When a frame opens, its header takes the
+frames, are changed only by records coded in a time-series mode, and are
+zero after reset. When a frame opens, its header takes the
 first record's timestamp as ``first_ts`` and the stream's delta as
 ``start_delta``, and the coder starts from ``delta = start_delta``,
 ``ref = prev_t = first_ts - delta``, ``prev_r = 0`` and ``prev_v = 0``, so
@@ -255,15 +261,19 @@ For each record the residual is ``r = t - (ref + delta)``, taken as a signed
    any other              ``1111``, r[31:0]               36
    =====================  ==============================  ======
 
-The smallest class that holds r is used. The state then moves as follows:
+The smallest class that holds r is used, and a decoder may reject a code
+of a larger class, a value code longer than needed, and nonzero padding. The state then moves as follows:
 
 - r = 0: ``ref = t``.
+- r nonzero while ``delta`` is 0, or r in the 9-, 12- or 32-bit class:
+  ``delta = t - prev_t`` and ``ref = t`` (re-anchor).
 - r in the 7-bit class and different from ``prev_r``: ``ref = ref + delta``
   (isolated jitter, the grid is kept).
 - r in the 7-bit class and equal to ``prev_r``: ``ref = t`` (the grid has
   moved).
-- r in the 9-, 12- or 32-bit class: ``delta = t - prev_t`` and ``ref = t``
-  (re-anchor).
+
+The rules are taken in this order. The second one learns a short period at
+the stream's second record instead of after 64 growing residuals.
 
 Finally ``prev_t = t`` and ``prev_r = r``.
 
@@ -325,7 +335,8 @@ lives in entry ``{s, n[3:0]}``, so each stream keeps its newest 16 frames.
    29:17    raw_len     raw bytes
    34:30    pages       hot pages of the frame
    58:35    location    HOT, MIGRATING, FAULTED: first page in 42:35, last
-                        page in 50:43; COLD: cold block index
+                        page in 50:43; COLD: first cold block, counted
+                        from ``COLD_BASE`` (0 to ``COLD_BLOCKS`` - 1)
    63:59    zero
    =======  ==========  ==================================================
 

@@ -1,0 +1,407 @@
+Kazachok-LZSS verification plan
+===============================
+
+Kazachok-LZSS is checked at its ports against one transaction-level
+reference model. The model and the tests are written from the interface
+specification by engineers who do not read the RTL, and where the model and
+the RTL disagree, the specification decides which one is fixed. This release builds the RAW path
+from ingest through the hot tier to the read port, with the registers and
+the Q-Channel deny handshake. The time-series encoder, the CAM match finder,
+migration, cold fetch and power control follow, and each brings the tests
+marked *planned* below.
+
+Testbench
+---------
+
+The top-level testbench (``kz_tb``) is class based and constrained random.
+It runs in the simulator for every test and in Verilator for line and
+branch coverage, so it keeps to the language subset that both accept. One
+agent sits on each port of ``kz_top``, and a scoreboard compares what the
+agents see with the model.
+
+.. table:: Agents
+
+   =====================  ===========================================================================
+   agent                  role
+   =====================  ===========================================================================
+   AXIS record source     records of random stream, length and gap, bad ``TKEEP``, ``TID`` changes
+   APB driver             register accesses, commands, directory reads, unmapped and illegal writes
+   AXI4 host reader       bursts of every type, size and alignment, four outstanding, refused writes
+   AXI4 cold memory       latency per burst, SLVERR and DECERR at a set rate or on chosen bursts
+   Q-Channel driver       ``qreqn_i`` asynchronous to ``clk_i``, handshake and answer delay
+   =====================  ===========================================================================
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model is written in SystemVerilog classes. It follows each stream's
+frames from the register writes and the records, and encodes every mode and
+window bit-exactly, then decodes its own output back and compares it with
+the input. The CRC of every frame comes from zlib's ``crc32`` over DPI-C.
+The model also holds the tier table, the hot queue and the cold ring, and
+predicts counters and interrupt bits. Where the specification leaves an
+order free (a ``MODE`` write in the cycle of an open, records in the buffer
+at a flush), the model accepts each allowed outcome and follows the one that
+the hardware showed.
+
+Scoreboard
+~~~~~~~~~~
+
+The scoreboard holds the three invariants of the requirements in every test.
+
+
+- Every OKAY read beat carries the original record bytes of its frame and
+  offset, and every SLVERR beat is one that the specification makes SLVERR.
+- Every frame that the hardware writes matches the model bit for bit,
+  header and CRC included, in every mode and window. Frames are compared
+  where they leave the block on the cold port and, before migration
+  exists, by a monitor on the frame builder's page writes (*planned*).
+- Every committed frame is owned by exactly one tier, and no frame is lost
+  or duplicated across commit, migration, fault, requeue and eviction. The
+  check reads the tier entries through ``DIR_INDEX`` and compares the cold
+  memory image with the model's ring.
+
+At the end of a test the block is drained and every counter and status
+register is compared with the model.
+
+Assertions
+~~~~~~~~~~
+
+Each unit has a checker module under ``rtl/sva``, bound to it in every
+run. It must hold the handshake rules of the unit's ports, FIFO overflow and
+underflow, and the unit's own invariants. Sequences are written without
+``or``, ``within`` and ``[->N]``, which Verilator does not check, so that
+the coverage run checks the same properties.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Only the hardest units get a testbench of their own. Most of them drive
+the unit's ports at random against a small model of the unit.
+
+.. table:: Unit testbenches
+
+   =============  ==============================================================  ========
+   name           checks                                                           status
+   =============  ==============================================================  ========
+   regs           register map, legal ranges, counters, interrupts, Q deny        exists
+   ingest         chunked buffer, overflow policies, record checks, reservations  exists
+   frame_build    packed words, page chains, header words, CRC, commit            exists
+   hot            page banks, link table, free list, reservation counters         exists
+   tier           every port of the table at random, init sweep, hot queue        exists
+   read_port      read path over a behavioral hot tier, pins, resume, SLVERR      exists
+   crc            8-bit and 64-bit CRC-32 networks against zlib                   exists
+   model          model self-test against hand-written frames and a bitwise CRC   exists
+   common         FIFO, RAM wrappers, reset synchronizer and clock gate           exists
+   ram_macro      RAM wrappers with the PDK's SRAM macro models behind them       exists
+   ts_enc         timestamp and value codes, context across frames and at wrap    planned
+   cam            match choice against a brute-force search, window sets, swap    planned
+   migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   planned
+   cold_fetch     staging buffers, tags, CRC and header checks, prefetch          planned
+   =============  ==============================================================  ========
+
+Running the tests
+~~~~~~~~~~~~~~~~~
+
+Top-level tests are listed in ``dv/tests/tests.list``, each with a fixed
+seed. A test marked ``random-start`` starts every flop and memory of
+``kz_top`` from random values. The cycle watchdog fails a test that stops
+making progress. A test that fails stays in the list, is named with its
+reason in ``dv/known_issues.list``, and does not fail ``make test``.
+
+Tests
+-----
+
+.. table:: Top-level tests that exist
+
+   ======================  ====================================================  ==============================================
+   test                    drives                                                checks
+   ======================  ====================================================  ==============================================
+   raw_random              RAW records on many streams, random reads             read bytes, tier entries, counters
+   frame_limit             frames exactly full at ``FRAME_LIMIT`` 256 and 4096   close by the limit, raw lengths, sequences
+   timeout_flush           age timeout, ``TIMEOUT`` 0, flush of one and of all   close window, flush order, empty flush
+   overflow_backpressure   a full buffer behind a waiting record                 ``TREADY`` low, nothing dropped
+   overflow_drop           the same with drop oldest                             oldest undispatched record dropped, counted
+   malformed               bad records, ``TID`` changes, disabled streams        every drop counter, ``DROP`` interrupt
+   read_errors             every SLVERR case of the read slave, writes           beat responses, ``READ_ERRORS``, B response
+   read_race               reads of frames while their stream commits more       commit waits for the pin, bytes unchanged
+   slots_rollover          a stream's 17th frame while its first is read         17th frame opens, fails until migration exists
+   pressure                every page held by open frames, illegal writes        pressure close, ``HOT_USAGE``, ``CFG_ERROR``
+   hot_high                used pages crossing ``HOT_HIGH``                      ``HOT_HIGH`` interrupt
+   reset_traffic           reset in mid-traffic, accesses right after it         no transfer in reset or sweep, ``INIT_DONE``
+   random_init             raw_random from a random state of every flop          same as raw_random
+   q_deny                  Q-Channel requests with and without traffic           deny handshake, ``Q_DENIES``, ``Q_DENY``
+   rate_write              RAW records at full rate                              write rate against 0.95 bytes per cycle
+   rate_read               sequential 1 KiB bursts over hot RAW frames           read rate against 0.95 bytes per cycle
+   ======================  ====================================================  ==============================================
+
+The tests below are planned. Each joins the list when the unit it needs
+passes its own tests.
+
+.. table:: Planned tests of the modes and the targets
+
+   ======================  ====================================================  ==============================================
+   test                    drives                                                checks
+   ======================  ====================================================  ==============================================
+   modes_random            64 streams in random modes and windows, interleaved   every frame bit for bit, CRC by zlib, bytes
+   lzss_windows            LZSS at each window on text, binary, repetitive data  frames bit for bit, match choice
+   lzss_matches            overlapping runs, distances ``W`` and ``W + 1``,      longest and nearest choice, cut at record
+                           ties, length 34, a partial last group                 end, unused flag bits zero
+   ts_codes                residuals and zigzag values at every class edge       codes, grid kept, moved and re-anchored
+   ts_wrap                 timestamps across 2^32, non-monotonic timestamps      escape at the wrap, context across frames
+   ts_lzss_segments        TS+LZSS records whose repeats cross segment ends      no match past a segment, pad byte segment
+   mode_change             ``MODE`` writes while frames open and at an open      frame keeps its mode, checks use that mode
+   pressure_modes          pressure closes with LZSS and TS+LZSS frames          close tail reserved, no deadlock
+   rate_lzss               text-like logs at window 512, one stream, then a      LZSS input rate (Targets)
+                           stream switch every 80-byte record
+   rate_decode             sequential bursts over hot frames of every mode       decode rate (Targets), bytes
+   read_interleave         two readers interleaving bursts of two frames         bytes, rate printed with no target
+   ts_bits                 fixed-period streams with jitter (Targets)            bits per timestamp (Targets)
+   idle_activity           traffic, then ingest idle with no migration due       enabled flop bits per cycle (Targets)
+   cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
+   ======================  ====================================================  ==============================================
+
+.. table:: Planned tests of the tiers
+
+   ======================  ====================================================  ==============================================
+   test                    drives                                                checks
+   ======================  ====================================================  ==============================================
+   migrate_basic           used pages past ``HOT_HIGH``, random memory latency   8 bursts at most, swap after every OKAY, then
+                                                                                 free, stop at ``HOT_LOW``, cold image
+   migrate_drain           every stream past its 16th frame, ``MIGRATE_ALL``     drains in queue order, slots roll over
+   migrate_retry           SLVERR and DECERR on single bursts                    same blocks re-written, ``MIG_RETRIES``
+   migrate_fault           a frame that always gets SLVERR, then ``REQUEUE``     FAULTED, pages kept, only its stream blocked
+   fault_after_open        a frame that faults after its successor opened        successor waits, no copy lost
+   migrate_read_slverr     host reads of a frame whose migration gets SLVERR     bytes from the hot pages, OKAY beats
+   migrate_read_resume     sequential bursts while the frame migrates and its    no byte from a reused page
+                           pages are freed and reused
+   urgent_migration        a waiting reservation below ``HOT_HIGH``              urgent request starts migration
+   eviction                ring wrap, ``COLD_BLOCKS`` 20, failed attempts, pins  overlap rule, no split, pinned frame waits
+   slow_stream             one slow and many fast streams on a large ring        no eviction while the ring has free blocks
+   cold_read               reads of COLD frames in every mode and window         bytes, staging reuse
+   cold_errors             bad payload, bad header, SLVERR, DECERR on reads      SLVERR beats, ``CRC_ERRORS``, tag cleared
+   cold_stale_tag          sequence repeat, eviction, retirement when staged     no stale staging copy served
+   cold_prefetch           sequential cold reads, LZSS coded to over 42%         prefetch, cold decode rate
+   tiering_random          long random traffic with every error and reads        all three invariants
+   ======================  ====================================================  ==============================================
+
+.. table:: Planned tests of power control and reset
+
+   ======================  ====================================================  ==============================================
+   test                    drives                                                checks
+   ======================  ====================================================  ==============================================
+   q_accept                ``Q_POLICY`` 2 with open frames, quiet block          accept, ports closed, frames kept open
+   q_flush                 ``Q_POLICY`` 1 with open frames                       frames closed and committed before accept
+   q_deny_open             ``Q_POLICY`` 0 with an open frame                     deny
+   q_deny_activity         port activity and master responses while pending      deny on port activity only
+   q_bursts                ``qreqn_i`` falls with 8 write bursts in flight       accept only after the last B response
+   q_timeout               a request that cannot quiesce, ``Q_TIMEOUT`` 0        deny after ``Q_TIMEOUT``, none at 0
+   q_full_hot              a request with a full hot tier, a commit waiting      drains run, an answer, no hang
+   reset_migration         reset with bursts in flight on both AXI4 ports        clean restart with the memory reset too
+   reset_random            reset at random cycles of tiering_random              as reset_traffic, in every unit
+   netlist_reset           the synthesized netlist started from X                control outputs known, one test passes
+   ======================  ====================================================  ==============================================
+
+Corner cases and design review
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The corner cases of the requirements each have a test of their own.
+
+.. table:: Corner cases
+
+   ====================================================  ========================
+   case                                                  test
+   ====================================================  ========================
+   matches that overlap the bytes being written          ``lzss_matches``
+   a window or mode change requested mid-frame           ``mode_change``
+   a delta-of-delta escape at timestamp wrap             ``ts_wrap``
+   a host read of a frame whose migration gets SLVERR    ``migrate_read_slverr``
+   ``qreqn_i`` falling with bursts in flight             ``q_bursts``
+   ====================================================  ========================
+
+Reset of the block alone in mid-traffic is tested in ``reset_traffic`` and
+``reset_random``. The AXIS source and the APB driver are not reset and keep
+their requests up through it. The host reader and the cold memory are reset
+with the block, as the interface specification assumes in section Reset.
+An access is presented in the first cycle after reset ends and again in the
+first cycle after the sweep.
+
+.. table:: Design review findings and their tests
+
+   =====  ======================================================================
+   id     tests
+   =====  ======================================================================
+   DR-1   ``ts_bits``, ``ts_codes``, model self-test
+   DR-2   ``rate_lzss`` with a stream switch every record
+   DR-3   ``lzss_windows``, ``lzss_matches``, ``modes_random``
+   DR-4   ``read_race``, ``migrate_read_resume``
+   DR-5   ``eviction``, tiering model
+   DR-6   ``migrate_fault``, tiering model
+   DR-7   ``pressure``, ``pressure_modes``
+   DR-8   ``q_full_hot``
+   DR-9   ``overflow_drop``
+   DR-10  ``cold_prefetch``
+   DR-11  ``malformed``, ``mode_change``
+   DR-12  ``malformed``
+   DR-13  ``pressure``, ``urgent_migration``, regs unit test
+   DR-14  ``cold_stale_tag``, ``cold_errors``
+   DR-15  ``reset_traffic``, ``reset_migration``
+   DR-16  ``rate_read``, ``read_interleave``
+   R-1    ``fault_after_open``, tiering model
+   R-2    ``slow_stream``
+   R-3    ``overflow_drop``, ingest unit test
+   R-4    ``q_accept``
+   =====  ======================================================================
+
+Targets
+-------
+
+The figures are the targets of the requirements. The tests that measure
+them print each figure with its make target and fail when it is missed.
+
+.. table:: Targets and how they are measured
+
+   ==========================  ===============  ======================================================================
+   target                      figure           measurement
+   ==========================  ===============  ======================================================================
+   LZSS input at window 512    >= 0.95 B/cycle  record bytes from the first beat to the last commit, text-like logs,
+                                                free pages throughout
+   decode                      >= 0.95 B/cycle  bytes from the first AR handshake to the last ``RLAST``, sequential
+                                                bursts of one frame after another
+   bits per timestamp          <= 1.5           timestamp code bits per record in the hardware's payload, periods 1 to
+                                                10^6 ticks, 128 to 512 records per frame, 5% of samples off by 1 to
+                                                60 ticks either way
+   idle flop activity          <= 2%            flop bits enabled per cycle, ingest idle and no migration due
+   128-byte window             <= 1/4           CAM comparators enabled per cycle at window code 0
+   ==========================  ===============  ======================================================================
+
+The text-like logs of ``rate_lzss`` are generated by the testbench from a
+fixed vocabulary of event words, numbers and timestamps on a fixed seed.
+
+A flop bit counts as enabled in a cycle when its clock gate is open and its
+register enable is asserted. A probe bound to each unit sums these widths
+per cycle, and the probe widths must add up to the flop count that synthesis
+reports, so that no register is left out. Comparators are counted from the
+CAM's bank enables.
+
+Cover points
+------------
+
+The covergroups are measured in the simulator, because Verilator reports
+no figure for them. Every bin of a built unit's cover points must be hit by
+the test list or be listed with its reason.
+
+.. table:: Cover points
+
+   ====================  ==============================================  ===================================================
+   name                  sampled                                         bins
+   ====================  ==============================================  ===================================================
+   record_length         record length and frame mode at dispatch        4, 5 to 7, 8, 9 to 31, 32, 33 to 255, 256, per mode
+   tkeep                 ``TKEEP`` of the last beat                      each legal pattern, illegal, on a middle beat
+   tid_change            ``TID`` change before ``TLAST``                 after the first beat, later
+   drop_reason           every record drop                               format, TID, mode, disabled, overflow, blocked
+   close_reason          every frame close                               limit, timeout, flush, flush all, pressure, Q flush
+   frames_per_stream     frames committed per stream                     0, 1, 2 to 15, 16, 17 and more
+   frame_pages           pages of a committed frame                      1, 2 to 4, 5 to 16, 17 to 20
+   read_burst            ``ARLEN``, ``ARSIZE``, ``ARBURST``, alignment   1, 16 and 256 beats and between, each size, type and offset
+   read_response         beat response and its cause                     OKAY and each SLVERR rule of Host reads
+   straddle              a beat across the raw length                    one, two and three bytes inside
+   ar_outstanding        AR requests held by the read port               0 to 4
+   overflow_policy       ``CTRL.OVF_DROP`` when the buffer is full       backpressure, drop, nothing droppable
+   reservation_wait      a record waiting for pages                      short, long, ended by commit, by pressure close
+   pressure_close        frames closed by pressure in a row              1, 2 to 4, more
+   stream_switch         stream of consecutive dispatched records        same, different, different every record
+   illegal_write         register and cause of a ``CFG_ERROR``           every checked field, low and high side
+   q_outcome             result of a Q-Channel request                   accept, each deny cause, bursts in flight
+   mode_window           mode and window at frame open                   every mode crossed with every window
+   match                 length and distance of each match               length 3, 4 to 33, 34, distance 1, 2 to W - 1, W
+   ts_residual           residual class and grid step                    each class, kept, moved, re-anchored, wrap
+   ts_value              value code class                                each of the four
+   migration             outcome of each frame's migration               clean, retried, faulted, requeued
+   eviction              cause of each eviction                          overlap, wrap, waited for a pin
+   cold_fetch            outcome of each cold fetch                      good, CRC, header, SLVERR, DECERR, prefetch used
+   ====================  ==============================================  ===================================================
+
+The last seven cover points, and the bins of later features in the others,
+join the required set with their units.
+
+Formal proofs
+-------------
+
+SymbiYosys proves, at the smallest sizes that each unit's parameters
+allow, what simulation misses most easily:
+
+- tier-table ownership, in which a commit writes only an EMPTY or COLD
+  entry and a pinned entry is never overwritten,
+- the CAM's longest and nearest choice against a brute-force search of a
+  16-byte window,
+- order, no loss and no duplication in the ingest and hot-tier free lists,
+  the hot queue and the read port's AR queue,
+- an answer to every Q-Channel request within a nonzero ``Q_TIMEOUT`` plus
+  the synchronizer delay.
+
+Yosys reads only immediate assertions and clocked properties of one
+expression, so each formal property is written that way in a harness beside
+the checker, with its history held in harness flops. The same property is
+also written as concurrent SVA in the unit's checker and runs in every
+simulation. A bounded proof states its depth, which must cover
+a full pass of the state it checks (for the CAM, a full window, the longest
+match and the pipeline). An undecided or timed-out proof fails.
+
+The tiering protocol has a Murphi model of one stream with two entries,
+sequences modulo 4, three hot pages, frames of up to two pages, three cold
+blocks, two pins and a retry limit of 1. It checks that every committed
+frame is held by its tier, that no page is lost or shared, that HOT entries
+and the hot queue agree, that pinned frames stay in place and that the
+stream can always open another frame. Its cover statements ask that a
+fault, an eviction, a wait for a pin and the ring wrap be reachable, so that
+no check passes for lack of a case. ``make model`` runs it outside CI with
+a limit of five minutes. It leaves out more than one stream, the records
+inside a frame and the timing of the tier-table port. A second model, of that port cycle by cycle, is planned with the
+migration unit, because migration and eviction read an entry and write it
+later. Each counterexample either model finds becomes a top-level test.
+
+Mutation testing
+----------------
+
+Thirty one-line faults are planted, each in a copy of the RTL. A script
+draws the lines once with ``shuf`` across the units, half of them in control
+logic, and picks each fault from a fixed list of operators (an inverted
+condition, a swapped comparison, a constant off by one, a stuck enable). One
+table holds the old text, the new text and the test that must catch it, and
+says that these are deliberate test bugs. The table is committed before any
+run, a row leaves it only if it does not build or its line is gone, and
+later draws only add rows.
+
+A fault is killed when its test fails by an assertion, a scoreboard
+mismatch or the cycle watchdog, never by a build error or a wall-clock
+time-out. A survivor gets a new test or is proved equivalent with eqy or
+mcy, and at most two are waived, each with a reason. A unit's share joins
+CI in the change where the unit's own tests first pass.
+
+Sign-off
+--------
+
+.. table:: Make targets
+
+   ===========  ==================================================================  ===============
+   target       checks                                                              when
+   ===========  ==================================================================  ===============
+   lint         Verilator ``-Wall`` and slang, with and without the checkers        CI, now
+   elab         no unintended latch, loop, undriven or multiply driven net          CI, now
+   test         unit and top-level tests, assertions on, targets measured           CI, now
+   coverage     90% of lines and branches, required cover point bins hit            CI, planned
+   formal       the SymbiYosys proofs above                                         CI, planned
+   mutants      every fault of the table killed, proved equivalent or waived        CI, planned
+   model        the Murphi models                                                   outside CI, now
+   synth        the full design synthesized and timed                               planned
+   pnr          routed, no DRC violation or negative slack at either corner,        release, planned
+                routed netlist equal to the RTL, ``netlist_reset``
+   ===========  ==================================================================  ===============
+
+Every lint waiver and coverage exclusion carries its reason. CI runs
+``lint``, ``elab`` and ``test`` today and aims at ten minutes. Once every
+unit runs at the top level it adds ``coverage``, ``formal`` and ``mutants``
+and aims at half an hour. A release has every feature built and
+no known data corruption or hang. The tools that run each target are
+listed under ``tools/``.

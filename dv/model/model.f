@@ -1,0 +1,1 @@
+dv/model/kz_model_pkg.sv
