@@ -125,9 +125,9 @@ mode and window). The checks are:
 - a mode that this release does not build is dropped (``DROP_MODE``),
 - a blocked stream drops the record (``DROP_BLOCKED``, see the tier table).
 
-A record dropped at dispatch changes no frame: it neither closes the open
-frame nor opens a new one. A record that passes closes the open frame if it
-does not fit and opens a new frame if needed.
+The close decision comes first: a record that does not fit closes the
+stream's open frame even when the checks then drop it. A dropped record
+never opens a frame.
 
 Ingest buffer and overflow
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

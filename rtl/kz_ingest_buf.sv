@@ -1,0 +1,180 @@
+// Chunk free list, chunk links and descriptor queue of the record buffer.
+module kz_ingest_buf
+  import kz_pkg::*;
+  import kz_ingest_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic cfg_ovf_drop_i,
+
+    input  logic              rx_buf_alloc_valid_i,
+    output logic              buf_rx_alloc_ready_o,
+    output kz_chunk_t         buf_rx_alloc_chunk_o,
+    input  logic              rx_buf_link_valid_i,
+    input  kz_chunk_t         rx_buf_link_prev_i,
+    input  kz_chunk_t         rx_buf_link_read_i,
+    output kz_chunk_t         buf_rx_link_next_o,
+    input  kz_ingest_splice_t rx_buf_splice_i,
+    input  logic              rx_buf_room_i,
+    input  logic              rx_buf_desc_valid_i,
+    input  kz_ingest_desc_t   rx_buf_desc_i,
+
+    output logic            buf_class_head_valid_o,
+    output kz_ingest_desc_t buf_class_head_o,
+    input  logic            class_buf_pop_i,
+    input  logic            class_buf_drop_i,
+    input  logic            class_buf_lock_i,
+    output logic            buf_class_overflow_o,
+
+    input  kz_chunk_t         out_buf_link_read_i,
+    output kz_chunk_t         buf_out_link_next_o,
+    input  kz_ingest_splice_t out_buf_splice_i,
+
+    output logic [CHUNK_COUNT_W-1:0] buf_free_count_o,
+    output logic [$clog2(DESC_DEPTH+1)-1:0] buf_desc_count_o
+);
+
+  localparam int unsigned SOURCES = 3;
+  localparam logic [CHUNK_COUNT_W-1:0] ALL_FREE = CHUNK_COUNT_W'(CHUNKS);
+
+  // ==========================================================================
+  // DESCRIPTOR QUEUE
+  // ==========================================================================
+  logic desc_in_ready;
+  logic head_pop;
+  logic overflow_drop;
+
+  // Drop oldest frees the head record only for a beat that waits for room,
+  // and never while the classifier holds the head.
+  assign overflow_drop = rx_buf_room_i && cfg_ovf_drop_i && buf_class_head_valid_o
+                       && !class_buf_lock_i && !class_buf_pop_i && !class_buf_drop_i;
+  assign head_pop = class_buf_pop_i || class_buf_drop_i || overflow_drop;
+
+  kz_fifo #(
+      .WIDTH($bits(kz_ingest_desc_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rx_buf_desc_valid_i),
+      .in_ready_o (desc_in_ready),
+      .in_data_i  (rx_buf_desc_i),
+      .out_valid_o(buf_class_head_valid_o),
+      .out_ready_i(head_pop),
+      .out_data_o (buf_class_head_o),
+      .count_o    (buf_desc_count_o)
+  );
+
+  assign buf_class_overflow_o = overflow_drop;
+
+  // ==========================================================================
+  // CHUNK LINKS AND FREE LIST
+  // ==========================================================================
+  kz_chunk_t                             link_q       [ CHUNKS];
+  kz_chunk_t                             free_head_q;
+  kz_chunk_t                             free_head_d;
+  kz_chunk_t                             free_tail_q;
+  kz_chunk_t                             free_tail_d;
+  logic              [CHUNK_COUNT_W-1:0] free_count_q;
+  logic              [CHUNK_COUNT_W-1:0] free_count_d;
+  logic                                  free_en;
+
+  kz_ingest_splice_t                     splice       [SOURCES];
+  logic              [      SOURCES-1:0] splice_write;
+  kz_chunk_t                             splice_prev  [SOURCES];
+  logic                                  list_empty;
+  kz_chunk_t                             list_tail;
+
+  assign buf_rx_alloc_ready_o = free_count_q != '0;
+  assign buf_rx_alloc_chunk_o = free_head_q;
+  assign buf_rx_link_next_o   = link_q[rx_buf_link_read_i];
+  assign buf_out_link_next_o  = link_q[out_buf_link_read_i];
+  assign buf_free_count_o     = free_count_q;
+
+  // Splice sources
+  always_comb begin
+    splice[0]       = rx_buf_splice_i;
+    splice[1]       = '0;
+    splice[1].valid = class_buf_drop_i || overflow_drop;
+    splice[1].first = buf_class_head_o.first;
+    splice[1].last  = buf_class_head_o.last;
+    splice[1].count = REC_CHUNKS_W'(((buf_class_head_o.len - 1'b1) >> 5) + 1'b1);
+    splice[2]       = out_buf_splice_i;
+  end
+
+  // Up to three chains join the tail in one cycle, each one linked behind the
+  // one before it.
+  always_comb begin
+    free_count_d = free_count_q - CHUNK_COUNT_W'(rx_buf_alloc_valid_i);
+    list_empty   = free_count_d == '0;
+    free_head_d  = rx_buf_alloc_valid_i ? link_q[free_head_q] : free_head_q;
+    list_tail    = free_tail_q;
+    for (int unsigned k = 0; k < SOURCES; k++) begin
+      splice_write[k] = 1'b0;
+      splice_prev[k]  = list_tail;
+      if (splice[k].valid) begin
+        if (list_empty) begin
+          free_head_d = splice[k].first;
+        end else begin
+          splice_write[k] = 1'b1;
+        end
+        list_tail    = splice[k].last;
+        list_empty   = 1'b0;
+        free_count_d = free_count_d + CHUNK_COUNT_W'(splice[k].count);
+      end
+    end
+    free_tail_d = list_tail;
+  end
+
+  assign free_en = rx_buf_alloc_valid_i || splice[0].valid || splice[1].valid || splice[2].valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_head_q  <= '0;
+      free_tail_q  <= kz_chunk_t'(CHUNKS - 1);
+      free_count_q <= ALL_FREE;
+    end else if (free_en) begin
+      free_head_q  <= free_head_d;
+      free_tail_q  <= free_tail_d;
+      free_count_q <= free_count_d;
+    end
+  end
+
+  // Link table, reset to the chain 0, 1, ..., 63
+  for (genvar i = 0; i < CHUNKS; i++) begin : g_link
+    logic      link_en;
+    kz_chunk_t link_d;
+
+    always_comb begin
+      link_en = 1'b0;
+      link_d  = link_q[i];
+      if (rx_buf_link_valid_i && (rx_buf_link_prev_i == kz_chunk_t'(i))) begin
+        link_en = 1'b1;
+        link_d  = buf_rx_alloc_chunk_o;
+      end
+      for (int unsigned k = 0; k < SOURCES; k++) begin
+        if (splice_write[k] && (splice_prev[k] == kz_chunk_t'(i))) begin
+          link_en = 1'b1;
+          link_d  = splice[k].first;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        link_q[i] <= kz_chunk_t'((i + 1) % CHUNKS);
+      end else if (link_en) begin
+        link_q[i] <= link_d;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // UNUSED
+  // ==========================================================================
+  // The queue cannot fill: every record in it holds at least one of the 64
+  // chunks. The checker asserts it.
+  logic unused_desc_ready;
+  assign unused_desc_ready = desc_in_ready;
+
+endmodule

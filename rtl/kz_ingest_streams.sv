@@ -1,0 +1,201 @@
+// Per-stream frame state of the classifier: open, pending and age bitmaps, sequences and status.
+module kz_ingest_streams
+  import kz_pkg::*;
+  import kz_ingest_pkg::*;
+(
+    input logic           clk_i,
+    input logic           rst_ni,
+    input logic    [31:0] cfg_timeout_i,
+    input kz_cmd_t        cmd_i,
+    input logic           power_flush_i,
+
+    input logic                      class_streams_open_i,
+    input logic                      class_streams_close_i,
+    input logic                      class_streams_block_i,
+    input logic                      class_streams_unblock_i,
+    input logic       [STREAM_W-1:0] class_streams_stream_i,
+    input logic       [STREAM_W-1:0] class_streams_close_stream_i,
+    input kz_mode_e                  class_streams_mode_i,
+    input kz_window_e                class_streams_window_i,
+
+    output logic                   streams_class_open_o,
+    output logic       [SEQ_W-1:0] streams_class_next_seq_o,
+    output kz_mode_e               streams_class_mode_o,
+    output logic       [SEQ_W-1:0] streams_class_close_seq_o,
+    output kz_mode_e               streams_class_close_mode_o,
+    output kz_window_e             streams_class_close_window_o,
+
+    output logic [ STREAMS-1:0] streams_class_open_map_o,
+    output logic                streams_class_pend_o,
+    output logic [STREAM_W-1:0] streams_class_pend_stream_o,
+
+    input  logic                             status_req_valid_i,
+    input  logic              [STREAM_W-1:0] status_req_stream_i,
+    output logic                             status_rsp_valid_o,
+    output kz_stream_status_t                status_rsp_o
+);
+
+  // ==========================================================================
+  // BITMAPS
+  // ==========================================================================
+  logic [STREAMS-1:0] open_q;
+  logic [STREAMS-1:0] open_d;
+  logic [STREAMS-1:0] pend_q;
+  logic [STREAMS-1:0] pend_d;
+  logic [STREAMS-1:0] age_q;
+  logic [STREAMS-1:0] age_d;
+  logic [STREAMS-1:0] blocked_q;
+  logic [STREAMS-1:0] blocked_d;
+  logic               bitmap_en;
+
+  logic [STREAMS-1:0] stream_bit;
+  logic [STREAMS-1:0] open_set;
+  logic [STREAMS-1:0] close_set;
+  logic [STREAMS-1:0] flush_set;
+  logic [STREAMS-1:0] open_pend;
+  logic               any_open;
+
+  assign stream_bit = STREAMS'(1) << class_streams_stream_i;
+  assign open_set   = class_streams_open_i ? stream_bit : '0;
+  assign close_set  = class_streams_close_i ? (STREAMS'(1) << class_streams_close_stream_i) : '0;
+  assign any_open   = open_q != '0;
+  assign open_pend  = pend_q & open_q;
+
+  // Flush commands mark the frames open at that moment
+  always_comb begin
+    flush_set = '0;
+    if (cmd_i.op == CMD_FLUSH_ALL || power_flush_i) begin
+      flush_set = '1;
+    end else if (cmd_i.op == CMD_FLUSH) begin
+      flush_set = STREAMS'(1) << cmd_i.arg[FRAME_IDX_W-1-:STREAM_W];
+    end
+  end
+
+  // ==========================================================================
+  // AGE EPOCH
+  // ==========================================================================
+  // The epoch counter runs only while a frame is open. At each epoch end the
+  // frames already marked old are closed and every open frame is marked, so
+  // a frame closes between one and two timeouts after it opened.
+  logic [31:0] epoch_q;
+  logic [31:0] epoch_d;
+  logic        epoch_en;
+  logic        epoch_end;
+
+  assign epoch_end = any_open && (cfg_timeout_i != '0) && ((epoch_q + 1'b1) >= cfg_timeout_i);
+
+  always_comb begin
+    epoch_en = 1'b0;
+    epoch_d  = epoch_q + 1'b1;
+    if (!any_open || epoch_end) begin
+      epoch_en = epoch_q != '0;
+      epoch_d  = '0;
+    end else if (cfg_timeout_i != '0) begin
+      epoch_en = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (epoch_en) begin
+      epoch_q <= epoch_d;
+    end
+  end
+
+  // ==========================================================================
+  // UPDATE
+  // ==========================================================================
+  assign open_d = (open_q | open_set) & ~close_set;
+  assign pend_d = (pend_q | (flush_set & open_q) | (epoch_end ? age_q & open_q : '0)) & ~close_set;
+  assign age_d = (epoch_end ? open_q : age_q) & ~close_set & ~open_set;
+  assign blocked_d = class_streams_block_i ? (blocked_q | stream_bit)
+                   : class_streams_unblock_i ? (blocked_q & ~stream_bit) : blocked_q;
+  assign bitmap_en = class_streams_open_i || class_streams_close_i || (flush_set != '0)
+                   || epoch_end || class_streams_block_i || class_streams_unblock_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q    <= '0;
+      pend_q    <= '0;
+      age_q     <= '0;
+      blocked_q <= '0;
+    end else if (bitmap_en) begin
+      open_q    <= open_d;
+      pend_q    <= pend_d;
+      age_q     <= age_d;
+      blocked_q <= blocked_d;
+    end
+  end
+
+  // Sequence and active settings, written at frame open
+  logic       [SEQ_W-1:0] next_seq_q[STREAMS];
+  kz_mode_e               mode_q    [STREAMS];
+  kz_window_e             window_q  [STREAMS];
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_seq_q[s] <= '0;
+        mode_q[s]     <= MODE_RAW;
+        window_q[s]   <= WINDOW_128;
+      end else if (open_set[s]) begin
+        next_seq_q[s] <= next_seq_q[s] + 1'b1;
+        mode_q[s]     <= class_streams_mode_i;
+        window_q[s]   <= class_streams_window_i;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // LOOKUPS
+  // ==========================================================================
+  assign streams_class_open_o         = open_q[class_streams_stream_i];
+  assign streams_class_next_seq_o     = next_seq_q[class_streams_stream_i];
+  assign streams_class_mode_o         = mode_q[class_streams_stream_i];
+  assign streams_class_close_seq_o    = next_seq_q[class_streams_close_stream_i] - 1'b1;
+  assign streams_class_close_mode_o   = mode_q[class_streams_close_stream_i];
+  assign streams_class_close_window_o = window_q[class_streams_close_stream_i];
+  assign streams_class_open_map_o     = open_q;
+  assign streams_class_pend_o         = open_pend != '0;
+  assign streams_class_pend_stream_o  = lowest64(open_pend);
+
+  // ==========================================================================
+  // STREAM STATUS
+  // ==========================================================================
+  kz_stream_status_t status_q;
+  kz_stream_status_t status_d;
+  logic              status_valid_q;
+
+  always_comb begin
+    status_d          = '0;
+    status_d.next_seq = next_seq_q[status_req_stream_i];
+    status_d.blocked  = blocked_q[status_req_stream_i];
+    status_d.window   = window_q[status_req_stream_i];
+    status_d.mode     = mode_q[status_req_stream_i];
+    status_d.open     = open_q[status_req_stream_i];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_valid_q <= 1'b0;
+    end else if (status_req_valid_i || status_valid_q) begin
+      status_valid_q <= status_req_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q <= '0;
+    end else if (status_req_valid_i) begin
+      status_q <= status_d;
+    end
+  end
+
+  assign status_rsp_valid_o = status_valid_q;
+  assign status_rsp_o       = status_q;
+
+  logic unused_cmd;
+  assign unused_cmd = ^cmd_i.arg[SLOT_W-1:0];
+
+endmodule
