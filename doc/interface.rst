@@ -414,8 +414,9 @@ README lists this.
 Read pins
 ~~~~~~~~~
 
-Each read burst looks up its entry, and the lookup pins the frame from the
-cycle it is granted until the burst's last beat. Two pins exist, for the
+Each read burst looks up its entry, and a lookup that finds the burst's
+sequence pins the frame from the cycle it is granted until the burst's last
+beat. A lookup that misses pins nothing. Two pins exist, for the
 burst being served and the next one. A commit into a pinned entry waits
 until the pin is released; migration's free and the cold ring's eviction
 (*later*) wait the same way.
@@ -596,7 +597,8 @@ and the increment is kept.
    4    READ_ERROR      a read burst with an SLVERR beat
    5    CRC_ERROR       a cold fetch failing a check
    6    CFG_ERROR       an illegal register write
-   7    HOT_HIGH        used pages reaching ``HOT_HIGH``
+   7    HOT_HIGH        used pages climbing from below ``HOT_HIGH`` to
+                        ``HOT_HIGH`` or more
    8    Q_DENY          a denied Q-Channel request
    ===  ==============  ==============================================
 

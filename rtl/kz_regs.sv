@@ -386,6 +386,19 @@ module kz_regs
   // ==========================================================================
   // INTERRUPTS
   // ==========================================================================
+  // HOT_HIGH crossing, set once each time the used pages climb to the mark
+  logic hot_above;
+  logic hot_above_q;
+  logic hot_high_rise;
+
+  assign hot_above     = hot_used_pages_i >= hot_high_q;
+  assign hot_high_rise = hot_above && !hot_above_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hot_above_q <= 1'b0;
+    else if (hot_above != hot_above_q) hot_above_q <= hot_above;
+  end
+
   logic [IRQS-1:0] irq_status_q;
   logic [IRQS-1:0] irq_status_d;
   logic [IRQS-1:0] irq_enable_q;
@@ -403,7 +416,7 @@ module kz_regs
   assign irq_set[IRQ_READ_ERROR]     = irq_src_i.read_error;
   assign irq_set[IRQ_CRC_ERROR]      = irq_src_i.crc_error;
   assign irq_set[IRQ_CFG_ERROR]      = irq_src_i.cfg_error || cfg_error_set;
-  assign irq_set[IRQ_HOT_HIGH]       = irq_src_i.hot_high;
+  assign irq_set[IRQ_HOT_HIGH]       = irq_src_i.hot_high || hot_high_rise;
   assign irq_set[IRQ_Q_DENY]         = irq_src_i.q_deny;
 
   // A new event wins over a clear of the same bit in the same cycle

@@ -707,10 +707,15 @@ module tb;
     qdeny_prev = qdeny;
   endfunction
 
+  // HOT_HIGH is set when the used pages climb to the mark. The mark is taken from cfg_o, which is
+  // checked against the register model on its own.
+  logic hot_above_prev;
+
   always @(posedge clk) begin
     int slot;
     slot = cycle % HISTORY;
     if (!rst_n) begin
+      hot_above_prev = 1'b0;
       model_reset();
       in_access     = 1'b0;
       init_prev     = 1'b0;
@@ -734,6 +739,8 @@ module tb;
       for (int b = 0; b < NUM_IRQS; b++) begin
         if ((regs_irq & irq_of(b)) != '0) irq_set_event(b, cycle);
       end
+      if (hot_used >= cfg.hot_high && !hot_above_prev) irq_set_event(7, cycle);
+      hot_above_prev = hot_used >= cfg.hot_high;
 
       // APB transfer
       if (pready && !(psel && penable)) fail("pready_o outside an access phase");
