@@ -79,8 +79,9 @@ Frame builder
 ~~~~~~~~~~~~~
 
 The frame builder packs bytes into 64-bit little-endian words and writes a
-word to the hot tier when it fills. A partial word at a stream change is
-written with a byte mask and its bytes stay in the context. The CRC-32 runs
+word to the hot tier when it fills. The bytes of a partial word stay in the
+context at a stream change and are written when the word fills, or with a
+byte mask at CLOSE. The CRC-32 runs
 on whole payload words through the 64-bit network and on the remaining
 bytes through the 8-bit network. The first page is taken at OPEN and the
 payload starts at its byte 24, so payload words stay word-aligned in the

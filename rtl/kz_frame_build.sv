@@ -1,0 +1,448 @@
+// Frame builder: packs encoded beats into hot-tier pages per stream and hands closed frames to the tier.
+module kz_frame_build
+  import kz_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  kz_announce_t                     announce_i,
+    // Token fields and record marks are read by the LZSS packer only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kz_beat_t                         beat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             beat_valid_i,
+    output logic                             beat_ready_o,
+    output logic                             hot_alloc_valid_o,
+    output logic                             hot_alloc_has_prev_o,
+    output logic         [       PAGE_W-1:0] hot_alloc_prev_o,
+    input  logic                             hot_alloc_ready_i,
+    input  logic         [       PAGE_W-1:0] hot_alloc_page_i,
+    output logic                             hot_wr_valid_o,
+    output kz_hot_wr_t                       hot_wr_o,
+    output logic                             hot_release_valid_o,
+    output logic         [FRAME_PAGES_W-1:0] hot_release_pages_o,
+    output logic                             tier_commit_valid_o,
+    output kz_commit_t                       tier_commit_o,
+    input  logic                             tier_commit_ready_i,
+    output logic                             power_idle_o,
+    output kz_count_t                        count_o
+);
+
+  localparam int unsigned POS_W = FRAME_PAGES_W + $clog2(PAGE_BYTES);  // byte position in the frame
+  localparam int unsigned PARTIAL_W = WORD_W - 8;  // open word, bytes 0 to 6
+  localparam int unsigned SETS = 2;
+  localparam int unsigned LANES = 1;
+  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
+  localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
+
+  // Stream context, held in a register set while the stream is active and in
+  // the context RAMs otherwise
+  typedef struct packed {
+    logic [PARTIAL_W-1:0] partial;
+    logic [31:0]          crc;
+    logic [POS_W-1:0]     pos;
+    logic [PAGE_W-1:0]    cur_page;
+    logic [PAGE_W-1:0]    first_page;
+  } ctx_t;
+
+  localparam int unsigned CTX_LOW_W = 32 + POS_W + 2 * PAGE_W;
+
+  // ==========================================================================
+  // INPUT STAGE
+  // ==========================================================================
+  // Only the fields of RAW beats are held. The token fields join the stage
+  // with the LZSS packer.
+  typedef struct packed {
+    kz_beat_kind_e       kind;
+    logic [STREAM_W-1:0] stream;
+    kz_frame_info_t      info;
+    logic [7:0]          data;
+  } beat_t;
+
+  logic  beat_valid_q;
+  beat_t beat_q;
+  logic  beat_go;
+  logic  beat_load;
+
+  assign beat_ready_o = !beat_valid_q || beat_go;
+  assign beat_load    = beat_valid_i && beat_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else if (beat_load || beat_go) begin
+      beat_valid_q <= beat_load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (beat_load) begin
+      beat_q.kind   <= beat_i.kind;
+      beat_q.stream <= beat_i.stream;
+      beat_q.info   <= beat_i.info;
+      beat_q.data   <= beat_i.data;
+    end
+  end
+
+  logic beat_open;
+  logic beat_data;
+  logic beat_close;
+
+  assign beat_open  = beat_q.kind == BEAT_OPEN;
+  assign beat_data  = beat_q.kind == BEAT_DATA;
+  assign beat_close = beat_q.kind == BEAT_CLOSE;
+
+  // ==========================================================================
+  // REGISTER SETS
+  // ==========================================================================
+  logic [SETS-1:0]               set_valid_q;
+  logic [SETS-1:0]               set_dirty_q;
+  logic [SETS-1:0]               set_fresh_q;  // prefetched, no beat yet
+  logic [SETS-1:0][STREAM_W-1:0] set_stream_q;
+  ctx_t [SETS-1:0]               set_ctx_q;
+  logic                          recent_q;  // set of the last beat
+
+  logic [SETS-1:0]               beat_hit;
+  logic                          beat_hit_any;
+  logic                          beat_hit_set;
+  logic [SETS-1:0]               announce_hit;
+
+  for (genvar set = 0; set < SETS; set++) begin : g_hit
+    assign beat_hit[set]     = set_valid_q[set] && (set_stream_q[set] == beat_q.stream);
+    assign announce_hit[set] = set_valid_q[set] && (set_stream_q[set] == announce_i.stream);
+  end
+
+  assign beat_hit_any = beat_valid_q && (beat_hit != '0);
+  assign beat_hit_set = beat_hit[1];
+
+  // ==========================================================================
+  // CONTEXT LOADER
+  // ==========================================================================
+  // The loader works on the set that the beat stage does not use. A set that
+  // was prefetched for the announced record is kept until its first beat
+  // arrives, because the announce moves on before that beat gets here. A
+  // missing context is always loaded on demand, so the announce is only a
+  // hint.
+  logic                victim;
+  logic                victim_dirty;
+  logic                victim_held;
+  logic                demand;
+  logic                prefetch;
+  logic                load_want;
+  logic                load_read_needed;
+  logic [STREAM_W-1:0] load_stream;
+  logic                writeback;
+  logic                load_read;
+  logic                load_pending_q;
+  logic                load_set_q;
+  logic [STREAM_W-1:0] load_stream_q;
+
+  assign victim           = beat_hit_any ? !beat_hit_set : !recent_q;
+  assign victim_dirty     = set_dirty_q[victim];
+  assign victim_held      = set_valid_q[victim] && set_fresh_q[victim];
+
+  assign demand           = beat_valid_q && !beat_hit_any;
+  assign prefetch         = announce_i.valid && (announce_hit == '0) && !victim_held;
+
+  assign load_want        = !load_pending_q && (demand || prefetch);
+  assign load_read_needed = demand ? !beat_open : 1'b1;
+  assign load_stream      = demand ? beat_q.stream : announce_i.stream;
+  assign writeback        = load_want && victim_dirty;
+  assign load_read        = load_want && !victim_dirty && load_read_needed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_pending_q <= 1'b0;
+    end else if (load_read || load_pending_q) begin
+      load_pending_q <= load_read;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_set_q    <= 1'b0;
+      load_stream_q <= '0;
+    end else if (load_read) begin
+      load_set_q    <= victim;
+      load_stream_q <= load_stream;
+    end
+  end
+
+  // ==========================================================================
+  // CONTEXT RAMS
+  // ==========================================================================
+  logic                            ctx_ram_cs;
+  logic [STREAM_W-1:0]             ctx_ram_addr;
+  logic [    SETS-1:0][WORD_W-1:0] ctx_ram_wdata;
+  logic [    SETS-1:0][WORD_W-1:0] ctx_ram_rdata;
+  ctx_t                            ctx_victim;
+  ctx_t                            ctx_loaded;
+
+  assign ctx_victim    = set_ctx_q[victim];
+  assign ctx_ram_cs    = writeback || load_read;
+  assign ctx_ram_addr  = writeback ? set_stream_q[victim] : load_stream;
+  assign ctx_ram_wdata = {
+    WORD_W'(ctx_victim.partial), WORD_W'(ctx_victim[CTX_LOW_W-1:0])
+  };
+
+  assign ctx_loaded = {
+    ctx_ram_rdata[1][PARTIAL_W-1:0], ctx_ram_rdata[0][CTX_LOW_W-1:0]
+  };
+
+  for (genvar ram = 0; ram < SETS; ram++) begin : g_ctx_ram
+    kz_ram_1p #(
+        .DEPTH(STREAMS),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .cs_i   (ctx_ram_cs),
+        .we_i   (writeback),
+        .addr_i (ctx_ram_addr),
+        .wdata_i(ctx_ram_wdata[ram]),
+        .wmask_i('1),
+        .rdata_o(ctx_ram_rdata[ram])
+    );
+  end
+
+  // ==========================================================================
+  // BEAT STAGE
+  // ==========================================================================
+  logic                          target;
+  logic                          ctx_ok;
+  ctx_t                          ctx_cur;
+  ctx_t                          ctx_open;
+  logic                          need_alloc;
+  logic                          alloc_ok;
+  logic                          close_ok;
+  logic                          close_ready;
+
+  logic                          pack_alloc;
+  logic       [       POS_W-1:0] pack_pos;
+  logic       [      PAGE_W-1:0] pack_page;
+  logic       [   PARTIAL_W-1:0] pack_partial;
+  logic       [            31:0] pack_crc;
+  logic                          pack_word_valid;
+  kz_hot_wr_t                    pack_word;
+  logic       [LANE_COUNT_W-1:0] pack_count;
+
+  // An OPEN needs no old context and takes over the free set at once. A dirty
+  // set is written back in the same cycle, because the OPEN is a demand. With
+  // a load in flight to the set, the beat wins and the load data is dropped.
+  assign target = beat_hit_any ? beat_hit_set : victim;
+  assign ctx_ok = beat_hit_any || beat_open;
+
+  // Only DATA and CLOSE read the context, and they always hit, so the hit
+  // alone selects it.
+  assign ctx_cur = set_ctx_q[beat_hit_set];
+
+  assign pack_count = LANE_COUNT_W'(beat_data);
+
+  kz_frame_build_pack #(
+      .LANES(LANES),
+      .POS_W(POS_W)
+  ) u_pack (
+      .pos_i       (ctx_cur.pos),
+      .page_i      (ctx_cur.cur_page),
+      .partial_i   (ctx_cur.partial),
+      .crc_i       (ctx_cur.crc),
+      .count_i     (pack_count),
+      .bytes_i     (beat_q.data),
+      .alloc_page_i(hot_alloc_page_i),
+      .alloc_o     (pack_alloc),
+      .pos_o       (pack_pos),
+      .page_o      (pack_page),
+      .partial_o   (pack_partial),
+      .crc_o       (pack_crc),
+      .word_valid_o(pack_word_valid),
+      .word_o      (pack_word)
+  );
+
+  assign need_alloc           = beat_open || (beat_data && pack_alloc);
+  assign alloc_ok             = !need_alloc || hot_alloc_ready_i;
+  assign close_ok             = !beat_close || close_ready;
+  assign beat_go              = beat_valid_q && ctx_ok && alloc_ok && close_ok;
+
+  assign hot_alloc_valid_o    = beat_valid_q && ctx_ok && need_alloc;
+  assign hot_alloc_has_prev_o = !beat_open;
+  assign hot_alloc_prev_o     = beat_open ? '0 : ctx_cur.cur_page;
+
+  always_comb begin
+    ctx_open            = '0;
+    ctx_open.crc        = CRC_INIT;
+    ctx_open.pos        = POS_W'(HDR_BYTES);
+    ctx_open.cur_page   = hot_alloc_page_i;
+    ctx_open.first_page = hot_alloc_page_i;
+  end
+
+  // ==========================================================================
+  // SET UPDATE
+  // ==========================================================================
+  ctx_t ctx_next;
+
+  always_comb begin
+    ctx_next          = ctx_cur;
+    ctx_next.partial  = pack_partial;
+    ctx_next.crc      = pack_crc;
+    ctx_next.pos      = pack_pos;
+    ctx_next.cur_page = pack_page;
+    if (beat_open) begin
+      ctx_next = ctx_open;
+    end
+  end
+
+  for (genvar set = 0; set < SETS; set++) begin : g_set
+    logic beat_write;
+    logic load_write;
+    logic evict;
+    logic clean;
+    logic flags_en;
+    logic valid_d;
+    logic dirty_d;
+    logic fresh_d;
+
+    assign beat_write = beat_go && (target == 1'(set));
+    assign load_write = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
+    assign evict      = load_read && (victim == 1'(set));
+    assign clean      = writeback && (victim == 1'(set));
+    assign flags_en   = beat_write || load_write || evict || clean;
+
+    always_comb begin
+      valid_d = set_valid_q[set] && !evict;
+      dirty_d = 1'b0;
+      fresh_d = set_fresh_q[set] && !evict;
+      if (beat_write) begin
+        valid_d = 1'b1;
+        dirty_d = !beat_close;
+        fresh_d = 1'b0;
+      end else if (load_write) begin
+        valid_d = 1'b1;
+        fresh_d = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        set_valid_q[set] <= 1'b0;
+        set_dirty_q[set] <= 1'b0;
+        set_fresh_q[set] <= 1'b0;
+      end else if (flags_en) begin
+        set_valid_q[set] <= valid_d;
+        set_dirty_q[set] <= dirty_d;
+        set_fresh_q[set] <= fresh_d;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        set_stream_q[set] <= '0;
+      end else if (beat_write || load_write) begin
+        set_stream_q[set] <= beat_write ? beat_q.stream : load_stream_q;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        set_ctx_q[set] <= '0;
+      end else if ((beat_write && !beat_close) || load_write) begin
+        set_ctx_q[set] <= load_write ? ctx_loaded : ctx_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_q <= 1'b0;
+    end else if (beat_go) begin
+      recent_q <= target;
+    end
+  end
+
+  // ==========================================================================
+  // CLOSE PATH
+  // ==========================================================================
+  logic       beat_word;
+  logic       word_end_held;
+  logic       close_wr_valid;
+  logic       close_wr_ready;
+  kz_hot_wr_t close_wr;
+  logic       close_idle;
+  logic       close_committed;
+
+  // The close path yields the port to every DATA beat that ends a word, even
+  // one that stalls, so that its grant does not wait for the beat stage.
+  assign beat_word = beat_go && beat_data && pack_word_valid;
+  assign word_end_held = beat_valid_q && beat_data && beat_hit_any && (ctx_cur.pos[$clog2(
+      WORD_BYTES
+  )-1:0] == '1);
+  assign close_wr_ready = !word_end_held;
+
+  kz_frame_build_close #(
+      .POS_W(POS_W)
+  ) u_close (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .close_valid_i      (beat_valid_q && beat_close && beat_hit_any),
+      .close_ready_o      (close_ready),
+      .close_info_i       (beat_q.info),
+      .close_first_page_i (ctx_cur.first_page),
+      .close_last_page_i  (ctx_cur.cur_page),
+      .close_pos_i        (ctx_cur.pos),
+      .close_crc_i        (ctx_cur.crc),
+      .close_partial_i    (ctx_cur.partial),
+      .wr_valid_o         (close_wr_valid),
+      .wr_ready_i         (close_wr_ready),
+      .wr_o               (close_wr),
+      .tier_commit_valid_o(tier_commit_valid_o),
+      .tier_commit_o      (tier_commit_o),
+      .tier_commit_ready_i(tier_commit_ready_i),
+      .release_valid_o    (hot_release_valid_o),
+      .release_pages_o    (hot_release_pages_o),
+      .committed_o        (close_committed),
+      .idle_o             (close_idle)
+  );
+
+  // ==========================================================================
+  // PAGE WRITE PORT
+  // ==========================================================================
+  // Payload words win the port and the close path takes the cycles left free.
+  // Writes leave through a register, so the last header write of a frame
+  // reaches its page in the cycle that the commit is first offered.
+  logic       wr_valid_q;
+  kz_hot_wr_t wr_q;
+  logic       wr_valid_d;
+  kz_hot_wr_t wr_d;
+
+  assign wr_valid_d = beat_word || (close_wr_valid && close_wr_ready);
+  assign wr_d       = beat_word ? pack_word : close_wr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else if (wr_valid_d || wr_valid_q) begin
+      wr_valid_q <= wr_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q <= '0;
+    end else if (wr_valid_d) begin
+      wr_q <= wr_d;
+    end
+  end
+
+  assign hot_wr_valid_o = wr_valid_q;
+  assign hot_wr_o       = wr_q;
+
+  // ==========================================================================
+  // STATUS
+  // ==========================================================================
+  always_comb begin
+    count_o                 = '0;
+    count_o.frame_committed = close_committed;
+  end
+
+  assign power_idle_o = !beat_valid_q && !load_pending_q && !wr_valid_q && close_idle;
+
+endmodule

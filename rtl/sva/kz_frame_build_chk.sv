@@ -1,0 +1,289 @@
+// Assertions of the frame builder.
+module kz_frame_build_chk
+  import kz_pkg::*;
+(
+    input logic                                         clk_i,
+    // The reset is sampled by disable iff here and is asynchronous in the design.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input kz_beat_t                                     beat_i,
+    input logic                                         beat_valid_i,
+    input logic                                         beat_ready_o,
+    input logic                                         hot_alloc_valid_o,
+    input logic                                         hot_alloc_has_prev_o,
+    input logic       [       PAGE_W-1:0]               hot_alloc_prev_o,
+    input logic                                         hot_alloc_ready_i,
+    input logic                                         hot_wr_valid_o,
+    input kz_hot_wr_t                                   hot_wr_o,
+    input logic                                         hot_release_valid_o,
+    input logic       [FRAME_PAGES_W-1:0]               hot_release_pages_o,
+    input logic                                         tier_commit_valid_o,
+    input kz_commit_t                                   tier_commit_o,
+    input logic                                         tier_commit_ready_i,
+    input logic                                         power_idle_o,
+    input kz_count_t                                    count_o,
+    input logic       [              1:0]               set_valid_q,
+    input logic       [              1:0]               set_dirty_q,
+    input logic       [              1:0][STREAM_W-1:0] set_stream_q,
+    input logic                                         beat_go,
+    input logic                                         beat_open,
+    input logic                                         target,
+    input logic                                         victim,
+    input logic                                         writeback,
+    input logic                                         load_read,
+    input logic                                         load_pending_q,
+    input logic                                         load_set_q,
+    input logic                                         beat_word,
+    input logic                                         close_wr_valid,
+    input logic                                         close_wr_ready
+);
+
+  localparam int unsigned FRAME_PAGES_MAX = 20;  // 4,096 raw bytes at the worst coding
+
+  logic beat_fire;
+  logic commit_fire;
+
+  assign beat_fire   = beat_valid_i && beat_ready_o;
+  assign commit_fire = tier_commit_valid_o && tier_commit_ready_i;
+
+  // ==========================================================================
+  // BEAT LINK
+  // ==========================================================================
+  a_controls_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        beat_valid_i,
+        beat_ready_o,
+        hot_alloc_valid_o,
+        hot_wr_valid_o,
+        hot_release_valid_o,
+        tier_commit_valid_o,
+        power_idle_o,
+        count_o
+      }
+  ))
+  else $error("kz_frame_build: unknown control");
+
+  a_beat_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_i && !beat_ready_o |=> beat_valid_i && $stable(
+      beat_i
+  ))
+  else $error("kz_frame_build: beat changed before it was taken");
+
+  // Frame order per stream: OPEN, DATA, CLOSE
+  logic [STREAMS-1:0] open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (beat_fire) begin
+      unique case (beat_i.kind)
+        BEAT_OPEN: begin
+          a_open_once :
+          assert (!open_q[beat_i.stream])
+          else $error("kz_frame_build: OPEN of stream %0d, whose frame is open", beat_i.stream);
+          open_q[beat_i.stream] <= 1'b1;
+        end
+        BEAT_CLOSE: begin
+          a_close_open :
+          assert (open_q[beat_i.stream] && beat_i.info.stream == beat_i.stream)
+          else $error("kz_frame_build: CLOSE of stream %0d without an open frame", beat_i.stream);
+          open_q[beat_i.stream] <= 1'b0;
+        end
+        default: begin
+          a_data_open :
+          assert (beat_i.kind == BEAT_DATA && open_q[beat_i.stream])
+          else
+            $error(
+                "kz_frame_build: beat of kind %0d on stream %0d without an open frame",
+                beat_i.kind,
+                beat_i.stream
+            );
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // HOT TIER REQUESTS
+  // ==========================================================================
+  a_alloc_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hot_alloc_valid_o && !hot_alloc_ready_i |=> hot_alloc_valid_o
+      && $stable(
+      {hot_alloc_has_prev_o, hot_alloc_prev_o}
+  ))
+  else $error("kz_frame_build: allocation request dropped or changed");
+
+  a_alloc_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hot_alloc_valid_o |-> !$isunknown(
+      {hot_alloc_has_prev_o, hot_alloc_prev_o}
+  ))
+  else $error("kz_frame_build: allocation request unknown");
+
+  a_write_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hot_wr_valid_o |-> !$isunknown(
+      hot_wr_o
+  ) && hot_wr_o.mask != '0)
+  else $error("kz_frame_build: page write unknown or empty");
+
+  // ==========================================================================
+  // COMMIT AND RELEASE
+  // ==========================================================================
+  a_commit_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tier_commit_valid_o && !tier_commit_ready_i |=> tier_commit_valid_o
+      && $stable(
+      tier_commit_o
+  ))
+  else $error("kz_frame_build: commit dropped or changed before it completed");
+
+  a_commit_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tier_commit_valid_o |-> !$isunknown(
+      tier_commit_o
+  ) && tier_commit_o.entry.state == TIER_HOT && tier_commit_o.idx == frame_idx(
+      tier_commit_o.idx[FRAME_IDX_W-1-:STREAM_W], tier_commit_o.entry.seq
+  ) && tier_commit_o.entry.pages != '0 && 32'(tier_commit_o.entry.pages) <= FRAME_PAGES_MAX)
+  else $error("kz_frame_build: malformed commit");
+
+  // Reservations of closed frames in close order, to check the release
+  logic [FRAME_PAGES_W-1:0] resv_queue[$];
+  logic [FRAME_PAGES_W-1:0] release_expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_queue.delete();
+      release_expected_q <= '0;
+    end else begin
+      if (beat_fire && beat_i.kind == BEAT_CLOSE) begin
+        resv_queue.push_back(beat_i.info.resv_pages);
+      end
+      if (commit_fire) begin
+        a_commit_closed :
+        assert (resv_queue.size() != 0)
+        else $error("kz_frame_build: commit without a CLOSE");
+        if (resv_queue.size() != 0) begin
+          a_resv_covers_pages :
+          assert (resv_queue[0] >= tier_commit_o.entry.pages)
+          else
+            $error(
+                "kz_frame_build: frame of %0d pages reserved only %0d",
+                tier_commit_o.entry.pages,
+                resv_queue[0]
+            );
+          release_expected_q <= resv_queue[0] - tier_commit_o.entry.pages;
+          void'(resv_queue.pop_front());
+        end
+      end
+    end
+  end
+
+  a_release_after_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> hot_release_valid_o == $past(
+      commit_fire
+  ) && count_o.frame_committed == $past(
+      commit_fire
+  ))
+  else $error("kz_frame_build: release or count pulse not one cycle after the commit");
+
+  a_release_pages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hot_release_valid_o |-> hot_release_pages_o == release_expected_q)
+  else
+    $error(
+        "kz_frame_build: released %0d pages, expected %0d", hot_release_pages_o, release_expected_q
+    );
+
+  kz_count_t count_others;
+
+  always_comb begin
+    count_others                 = count_o;
+    count_others.frame_committed = 1'b0;
+  end
+
+  a_count_only_commits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_others == '0)
+  else $error("kz_frame_build: counter pulse other than frame_committed");
+
+  // ==========================================================================
+  // CONTEXT SETS
+  // ==========================================================================
+  a_sets_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    &set_valid_q |-> set_stream_q[0] != set_stream_q[1])
+  else $error("kz_frame_build: both register sets hold stream %0d", set_stream_q[0]);
+
+  a_dirty_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (set_dirty_q & ~set_valid_q) == '0)
+  else $error("kz_frame_build: dirty set without a context");
+
+  a_loader_off_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_go && (writeback || load_read) && victim == target |-> beat_open && writeback)
+  else $error("kz_frame_build: context RAM access on the set in use");
+
+  a_one_ram_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(writeback && load_read))
+  else $error("kz_frame_build: write-back and load in one cycle");
+
+  a_pending_on_victim :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_pending_q |-> load_set_q == victim)
+  else $error("kz_frame_build: load in flight to a set other than the free one");
+
+  a_pending_taken_by_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_pending_q && beat_go && target == load_set_q |-> beat_open)
+  else $error("kz_frame_build: set taken by a beat that needs its loading context");
+
+  a_one_page_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_word |-> !(close_wr_valid && close_wr_ready))
+  else $error("kz_frame_build: payload word and close write in one cycle");
+
+  // ==========================================================================
+  // POWER
+  // ==========================================================================
+  a_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    power_idle_o |-> !hot_alloc_valid_o && !hot_wr_valid_o && !tier_commit_valid_o
+      && !hot_release_valid_o)
+  else $error("kz_frame_build: idle while requests are out");
+
+endmodule
+
+bind kz_frame_build kz_frame_build_chk u_frame_build_chk (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .beat_i              (beat_i),
+    .beat_valid_i        (beat_valid_i),
+    .beat_ready_o        (beat_ready_o),
+    .hot_alloc_valid_o   (hot_alloc_valid_o),
+    .hot_alloc_has_prev_o(hot_alloc_has_prev_o),
+    .hot_alloc_prev_o    (hot_alloc_prev_o),
+    .hot_alloc_ready_i   (hot_alloc_ready_i),
+    .hot_wr_valid_o      (hot_wr_valid_o),
+    .hot_wr_o            (hot_wr_o),
+    .hot_release_valid_o (hot_release_valid_o),
+    .hot_release_pages_o (hot_release_pages_o),
+    .tier_commit_valid_o (tier_commit_valid_o),
+    .tier_commit_o       (tier_commit_o),
+    .tier_commit_ready_i (tier_commit_ready_i),
+    .power_idle_o        (power_idle_o),
+    .count_o             (count_o),
+    .set_valid_q         (set_valid_q),
+    .set_dirty_q         (set_dirty_q),
+    .set_stream_q        (set_stream_q),
+    .beat_go             (beat_go),
+    .beat_open           (beat_open),
+    .target              (target),
+    .victim              (victim),
+    .writeback           (writeback),
+    .load_read           (load_read),
+    .load_pending_q      (load_pending_q),
+    .load_set_q          (load_set_q),
+    .beat_word           (beat_word),
+    .close_wr_valid      (close_wr_valid),
+    .close_wr_ready      (close_wr_ready)
+);
