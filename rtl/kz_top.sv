@@ -2,98 +2,101 @@
 module kz_top
   import kz_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Record ingest, AXI4-Stream
-  input  logic [AXIS_DATA_W-1:0] s_axis_tdata_i,
-  input  logic [AXIS_KEEP_W-1:0] s_axis_tkeep_i,
-  input  logic                   s_axis_tlast_i,
-  input  logic [STREAM_W-1:0]    s_axis_tid_i,
-  input  logic                   s_axis_tvalid_i,
-  output logic                   s_axis_tready_o,
+    // Record ingest, AXI4-Stream
+    input  logic [AXIS_DATA_W-1:0] s_axis_tdata_i,
+    input  logic [AXIS_KEEP_W-1:0] s_axis_tkeep_i,
+    input  logic                   s_axis_tlast_i,
+    input  logic [   STREAM_W-1:0] s_axis_tid_i,
+    input  logic                   s_axis_tvalid_i,
+    output logic                   s_axis_tready_o,
 
-  // Host read slave, AXI4
-  input  logic [S_ID_W-1:0]      s_axi_awid_i,
-  input  logic [S_ADDR_W-1:0]    s_axi_awaddr_i,
-  input  logic [7:0]             s_axi_awlen_i,
-  input  logic [2:0]             s_axi_awsize_i,
-  input  logic [1:0]             s_axi_awburst_i,
-  input  logic                   s_axi_awvalid_i,
-  output logic                   s_axi_awready_o,
-  input  logic [S_DATA_W-1:0]    s_axi_wdata_i,
-  input  logic [S_STRB_W-1:0]    s_axi_wstrb_i,
-  input  logic                   s_axi_wlast_i,
-  input  logic                   s_axi_wvalid_i,
-  output logic                   s_axi_wready_o,
-  output logic [S_ID_W-1:0]      s_axi_bid_o,
-  output logic [1:0]             s_axi_bresp_o,
-  output logic                   s_axi_bvalid_o,
-  input  logic                   s_axi_bready_i,
-  input  logic [S_ID_W-1:0]      s_axi_arid_i,
-  input  logic [S_ADDR_W-1:0]    s_axi_araddr_i,
-  input  logic [7:0]             s_axi_arlen_i,
-  input  logic [2:0]             s_axi_arsize_i,
-  input  logic [1:0]             s_axi_arburst_i,
-  input  logic                   s_axi_arvalid_i,
-  output logic                   s_axi_arready_o,
-  output logic [S_ID_W-1:0]      s_axi_rid_o,
-  output logic [S_DATA_W-1:0]    s_axi_rdata_o,
-  output logic [1:0]             s_axi_rresp_o,
-  output logic                   s_axi_rlast_o,
-  output logic                   s_axi_rvalid_o,
-  input  logic                   s_axi_rready_i,
+    // Host read slave, AXI4
+    input  logic [  S_ID_W-1:0] s_axi_awid_i,
+    input  logic [S_ADDR_W-1:0] s_axi_awaddr_i,
+    input  logic [         7:0] s_axi_awlen_i,
+    input  logic [         2:0] s_axi_awsize_i,
+    input  logic [         1:0] s_axi_awburst_i,
+    input  logic                s_axi_awvalid_i,
+    output logic                s_axi_awready_o,
+    input  logic [S_DATA_W-1:0] s_axi_wdata_i,
+    input  logic [S_STRB_W-1:0] s_axi_wstrb_i,
+    input  logic                s_axi_wlast_i,
+    input  logic                s_axi_wvalid_i,
+    output logic                s_axi_wready_o,
+    output logic [  S_ID_W-1:0] s_axi_bid_o,
+    output logic [         1:0] s_axi_bresp_o,
+    output logic                s_axi_bvalid_o,
+    input  logic                s_axi_bready_i,
+    input  logic [  S_ID_W-1:0] s_axi_arid_i,
+    input  logic [S_ADDR_W-1:0] s_axi_araddr_i,
+    input  logic [         7:0] s_axi_arlen_i,
+    input  logic [         2:0] s_axi_arsize_i,
+    input  logic [         1:0] s_axi_arburst_i,
+    input  logic                s_axi_arvalid_i,
+    output logic                s_axi_arready_o,
+    output logic [  S_ID_W-1:0] s_axi_rid_o,
+    output logic [S_DATA_W-1:0] s_axi_rdata_o,
+    output logic [         1:0] s_axi_rresp_o,
+    output logic                s_axi_rlast_o,
+    output logic                s_axi_rvalid_o,
+    input  logic                s_axi_rready_i,
 
-  // Cold tier master, AXI4
-  output logic [M_ID_W-1:0]      m_axi_awid_o,
-  output logic [M_ADDR_W-1:0]    m_axi_awaddr_o,
-  output logic [7:0]             m_axi_awlen_o,
-  output logic [2:0]             m_axi_awsize_o,
-  output logic [1:0]             m_axi_awburst_o,
-  output logic                   m_axi_awvalid_o,
-  input  logic                   m_axi_awready_i,
-  output logic [M_DATA_W-1:0]    m_axi_wdata_o,
-  output logic [M_STRB_W-1:0]    m_axi_wstrb_o,
-  output logic                   m_axi_wlast_o,
-  output logic                   m_axi_wvalid_o,
-  input  logic                   m_axi_wready_i,
-  input  logic [M_ID_W-1:0]      m_axi_bid_i,
-  input  logic [1:0]             m_axi_bresp_i,
-  input  logic                   m_axi_bvalid_i,
-  output logic                   m_axi_bready_o,
-  output logic [M_ID_W-1:0]      m_axi_arid_o,
-  output logic [M_ADDR_W-1:0]    m_axi_araddr_o,
-  output logic [7:0]             m_axi_arlen_o,
-  output logic [2:0]             m_axi_arsize_o,
-  output logic [1:0]             m_axi_arburst_o,
-  output logic                   m_axi_arvalid_o,
-  input  logic                   m_axi_arready_i,
-  input  logic [M_ID_W-1:0]      m_axi_rid_i,
-  input  logic [M_DATA_W-1:0]    m_axi_rdata_i,
-  input  logic [1:0]             m_axi_rresp_i,
-  input  logic                   m_axi_rlast_i,
-  input  logic                   m_axi_rvalid_i,
-  output logic                   m_axi_rready_o,
+    // Cold tier master, AXI4. Its response inputs are read by the migration
+    // and cold fetch units, which are not in this release.
+    /* verilator lint_off UNUSEDSIGNAL */
+    output logic [  M_ID_W-1:0] m_axi_awid_o,
+    output logic [M_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [         7:0] m_axi_awlen_o,
+    output logic [         2:0] m_axi_awsize_o,
+    output logic [         1:0] m_axi_awburst_o,
+    output logic                m_axi_awvalid_o,
+    input  logic                m_axi_awready_i,
+    output logic [M_DATA_W-1:0] m_axi_wdata_o,
+    output logic [M_STRB_W-1:0] m_axi_wstrb_o,
+    output logic                m_axi_wlast_o,
+    output logic                m_axi_wvalid_o,
+    input  logic                m_axi_wready_i,
+    input  logic [  M_ID_W-1:0] m_axi_bid_i,
+    input  logic [         1:0] m_axi_bresp_i,
+    input  logic                m_axi_bvalid_i,
+    output logic                m_axi_bready_o,
+    output logic [  M_ID_W-1:0] m_axi_arid_o,
+    output logic [M_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [         7:0] m_axi_arlen_o,
+    output logic [         2:0] m_axi_arsize_o,
+    output logic [         1:0] m_axi_arburst_o,
+    output logic                m_axi_arvalid_o,
+    input  logic                m_axi_arready_i,
+    input  logic [  M_ID_W-1:0] m_axi_rid_i,
+    input  logic [M_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [         1:0] m_axi_rresp_i,
+    input  logic                m_axi_rlast_i,
+    input  logic                m_axi_rvalid_i,
+    output logic                m_axi_rready_o,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // Configuration, APB4
-  input  logic                   psel_i,
-  input  logic                   penable_i,
-  input  logic                   pwrite_i,
-  input  logic [APB_ADDR_W-1:0]  paddr_i,
-  input  logic [APB_DATA_W-1:0]  pwdata_i,
-  input  logic [3:0]             pstrb_i,
-  input  logic [2:0]             pprot_i,
-  output logic [APB_DATA_W-1:0]  prdata_o,
-  output logic                   pready_o,
-  output logic                   pslverr_o,
+    // Configuration, APB4
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [APB_DATA_W-1:0] pwdata_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o,
 
-  // Power controller, Q-Channel
-  input  logic                   qreqn_i,
-  output logic                   qacceptn_o,
-  output logic                   qdeny_o,
-  output logic                   qactive_o,
+    // Power controller, Q-Channel
+    input  logic qreqn_i,
+    output logic qacceptn_o,
+    output logic qdeny_o,
+    output logic qactive_o,
 
-  output logic                   irq_o
+    output logic irq_o
 );
 
   // ==========================================================================
@@ -102,427 +105,433 @@ module kz_top
   logic rst_n;
 
   kz_rst_sync u_rst_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   // ==========================================================================
   // SHARED WIRES
   // ==========================================================================
-  kz_cfg_t                             regs_cfg;
-  kz_stream_cfg_t [STREAMS-1:0]        regs_stream_cfg;
-  kz_cmd_t                             regs_cmd;
-  logic                                tier_init_done;
-  logic                                power_port_block;
+  kz_cfg_t                               regs_cfg;
+  kz_stream_cfg_t    [      STREAMS-1:0] regs_stream_cfg;
+  kz_cmd_t                               regs_cmd;
+  logic                                  tier_init_done;
+  logic                                  power_port_block;
 
-  kz_count_t                           ingest_regs_count;
-  kz_count_t                           build_regs_count;
-  kz_count_t                           read_regs_count;
-  kz_count_t                           power_regs_count;
-  kz_count_t                           units_regs_count;
-  kz_irq_t                             ingest_regs_irq;
-  kz_irq_t                             read_regs_irq;
-  kz_irq_t                             power_regs_irq;
-  kz_irq_t                             units_regs_irq;
+  kz_count_t                             ingest_regs_count;
+  kz_count_t                             build_regs_count;
+  kz_count_t                             read_regs_count;
+  kz_count_t                             power_regs_count;
+  kz_count_t                             units_regs_count;
+  kz_irq_t                               ingest_regs_irq;
+  kz_irq_t                               read_regs_irq;
+  kz_irq_t                               power_regs_irq;
+  kz_irq_t                               units_regs_irq;
 
   // encode pipeline
-  kz_announce_t                        ingest_announce;
-  kz_beat_t                            ingest_build_beat;
-  logic                                ingest_build_valid;
-  logic                                build_ingest_ready;
+  kz_announce_t                          ingest_announce;
+  kz_beat_t                              ingest_build_beat;
+  logic                                  ingest_build_valid;
+  logic                                  build_ingest_ready;
 
   // reservations
-  logic [PAGE_COUNT_W-1:0]             hot_ingest_avail_pages;
-  logic                                ingest_hot_resv_valid;
-  logic [FRAME_PAGES_W-1:0]            ingest_hot_resv_pages;
-  logic                                build_hot_release_valid;
-  logic [FRAME_PAGES_W-1:0]            build_hot_release_pages;
-  logic [PAGE_COUNT_W-1:0]             hot_used_pages;
-  logic [PAGE_COUNT_W-1:0]             hot_resv_pages;
+  logic              [ PAGE_COUNT_W-1:0] hot_ingest_avail_pages;
+  logic                                  ingest_hot_resv_valid;
+  logic              [FRAME_PAGES_W-1:0] ingest_hot_resv_pages;
+  logic                                  build_hot_release_valid;
+  logic              [FRAME_PAGES_W-1:0] build_hot_release_pages;
+  logic              [ PAGE_COUNT_W-1:0] hot_used_pages;
+  logic              [ PAGE_COUNT_W-1:0] hot_resv_pages;
 
   // frame builder to hot tier
-  logic                                build_hot_alloc_valid;
-  logic                                build_hot_alloc_has_prev;
-  logic [PAGE_W-1:0]                   build_hot_alloc_prev;
-  logic                                hot_build_alloc_ready;
-  logic [PAGE_W-1:0]                   hot_build_alloc_page;
-  logic                                build_hot_wr_valid;
-  kz_hot_wr_t                          build_hot_wr;
+  logic                                  build_hot_alloc_valid;
+  logic                                  build_hot_alloc_has_prev;
+  logic              [       PAGE_W-1:0] build_hot_alloc_prev;
+  logic                                  hot_build_alloc_ready;
+  logic              [       PAGE_W-1:0] hot_build_alloc_page;
+  logic                                  build_hot_wr_valid;
+  kz_hot_wr_t                            build_hot_wr;
 
   // hot tier readers
-  logic                                decomp_hot_rd_valid;
-  kz_hot_rd_t                          decomp_hot_rd;
-  logic                                hot_decomp_rd_ready;
-  logic                                hot_decomp_rdata_valid;
-  logic [WORD_W-1:0]                   hot_decomp_rdata;
-  logic [PAGE_W-1:0]                   decomp_hot_link_page;
-  logic [PAGE_W-1:0]                   hot_decomp_link_next;
-  logic                                migrate_hot_rd_valid;
-  kz_hot_rd_t                          migrate_hot_rd;
-  logic                                hot_migrate_rd_ready;
-  logic                                hot_migrate_rdata_valid;
-  logic [WORD_W-1:0]                   hot_migrate_rdata;
-  logic [PAGE_W-1:0]                   migrate_hot_link_page;
-  logic [PAGE_W-1:0]                   hot_migrate_link_next;
-  logic                                migrate_hot_free_valid;
-  kz_hot_free_t                        migrate_hot_free;
-  logic                                hot_migrate_free_ready;
+  logic                                  decomp_hot_rd_valid;
+  kz_hot_rd_t                            decomp_hot_rd;
+  logic                                  hot_decomp_rd_ready;
+  logic                                  hot_decomp_rdata_valid;
+  logic              [       WORD_W-1:0] hot_decomp_rdata;
+  logic              [       PAGE_W-1:0] decomp_hot_link_page;
+  logic              [       PAGE_W-1:0] hot_decomp_link_next;
+  // the migration client's returns are unused until migration exists
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  migrate_hot_rd_valid;
+  kz_hot_rd_t                            migrate_hot_rd;
+  logic                                  hot_migrate_rd_ready;
+  logic                                  hot_migrate_rdata_valid;
+  logic              [       WORD_W-1:0] hot_migrate_rdata;
+  logic              [       PAGE_W-1:0] migrate_hot_link_page;
+  logic              [       PAGE_W-1:0] hot_migrate_link_next;
+  logic                                  migrate_hot_free_valid;
+  kz_hot_free_t                          migrate_hot_free;
+  logic                                  hot_migrate_free_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // tier table
-  logic                                build_tier_commit_valid;
-  kz_commit_t                          build_tier_commit;
-  logic                                tier_build_commit_ready;
-  logic                                ingest_tier_check_valid;
-  kz_frame_idx_t                       ingest_tier_check_idx;
-  logic                                tier_ingest_check_ready;
-  logic                                tier_ingest_check_rsp_valid;
-  kz_tier_entry_t                      tier_ingest_check_rsp;
-  logic                                tier_ingest_hotq_nonempty;
-  logic                                read_tier_lookup_valid;
-  kz_lookup_t                          read_tier_lookup;
-  logic                                tier_read_lookup_ready;
-  logic                                tier_read_lookup_rsp_valid;
-  kz_tier_entry_t                      tier_read_lookup_rsp;
-  kz_pin_t [1:0]                       read_pins;
-  logic                                regs_tier_dir_valid;
-  kz_frame_idx_t                       regs_tier_dir_idx;
-  logic                                tier_regs_dir_rsp_valid;
-  kz_tier_entry_t                      tier_regs_dir_rsp;
-  kz_tier_evt_t                        tier_evt;
+  logic                                  build_tier_commit_valid;
+  kz_commit_t                            build_tier_commit;
+  logic                                  tier_build_commit_ready;
+  logic                                  ingest_tier_check_valid;
+  kz_frame_idx_t                         ingest_tier_check_idx;
+  logic                                  tier_ingest_check_ready;
+  logic                                  tier_ingest_check_rsp_valid;
+  kz_tier_entry_t                        tier_ingest_check_rsp;
+  logic                                  tier_ingest_hotq_nonempty;
+  logic                                  read_tier_lookup_valid;
+  kz_lookup_t                            read_tier_lookup;
+  logic                                  tier_read_lookup_ready;
+  logic                                  tier_read_lookup_rsp_valid;
+  kz_tier_entry_t                        tier_read_lookup_rsp;
+  kz_pin_t           [              1:0] read_pins;
+  logic                                  regs_tier_dir_valid;
+  kz_frame_idx_t                         regs_tier_dir_idx;
+  logic                                  tier_regs_dir_rsp_valid;
+  kz_tier_entry_t                        tier_regs_dir_rsp;
+  kz_tier_evt_t                          tier_evt;
 
-  // migration boundary of the tier table
-  logic                                tier_migrate_head_valid;
-  kz_frame_idx_t                       tier_migrate_head;
-  logic                                migrate_tier_pop;
-  logic                                migrate_tier_upd_valid;
-  kz_frame_idx_t                       migrate_tier_upd_idx;
-  kz_tier_entry_t                      migrate_tier_upd_entry;
-  logic                                tier_migrate_upd_ready;
-  logic                                ingest_migrate_urgent;
-  logic                                ingest_migrate_drain_valid;
-  kz_frame_idx_t                       ingest_migrate_drain_idx;
+  // migration boundary of the tier table and hot tier, read by the
+  // migration unit, which is not in this release
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  tier_migrate_head_valid;
+  kz_frame_idx_t                         tier_migrate_head;
+  logic                                  migrate_tier_pop;
+  logic                                  migrate_tier_upd_valid;
+  kz_frame_idx_t                         migrate_tier_upd_idx;
+  kz_tier_entry_t                        migrate_tier_upd_entry;
+  logic                                  tier_migrate_upd_ready;
+  logic                                  ingest_migrate_urgent;
+  logic                                  ingest_migrate_drain_valid;
+  kz_frame_idx_t                         ingest_migrate_drain_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // read path
-  logic                                read_decomp_req_valid;
-  kz_dec_req_t                         read_decomp_req;
-  logic                                decomp_read_req_ready;
-  logic                                decomp_read_valid;
-  logic [7:0]                          decomp_read_data;
-  logic                                decomp_read_error;
-  logic                                read_decomp_ready;
+  logic                                  read_decomp_req_valid;
+  kz_dec_req_t                           read_decomp_req;
+  logic                                  decomp_read_req_ready;
+  logic                                  decomp_read_valid;
+  logic              [              7:0] decomp_read_data;
+  logic                                  decomp_read_error;
+  logic                                  read_decomp_ready;
 
   // status views
-  logic                                regs_ingest_status_valid;
-  logic [STREAM_W-1:0]                 regs_ingest_status_stream;
-  logic                                ingest_regs_status_valid;
-  kz_stream_status_t                   ingest_regs_status;
+  logic                                  regs_ingest_status_valid;
+  logic              [     STREAM_W-1:0] regs_ingest_status_stream;
+  logic                                  ingest_regs_status_valid;
+  kz_stream_status_t                     ingest_regs_status;
 
   // power
-  logic                                ingest_power_idle;
-  logic                                ingest_power_open;
-  logic                                build_power_idle;
-  logic                                read_power_idle;
-  logic                                power_ingest_flush;
+  logic                                  ingest_power_idle;
+  logic                                  ingest_power_open;
+  logic                                  build_power_idle;
+  logic                                  read_power_idle;
+  logic                                  power_ingest_flush;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
                           | power_regs_count;
-  assign units_regs_irq   = ingest_regs_irq | read_regs_irq | power_regs_irq;
+  assign units_regs_irq = ingest_regs_irq | read_regs_irq | power_regs_irq;
 
   // ==========================================================================
   // BOUNDARY OF UNITS NOT IN THIS RELEASE
   // ==========================================================================
   // Migration and cold fetch: the master port stays idle and the hot tier's
   // migration client and free port are unused.
-  assign m_axi_awid_o            = '0;
-  assign m_axi_awaddr_o          = '0;
-  assign m_axi_awlen_o           = '0;
-  assign m_axi_awsize_o          = '0;
-  assign m_axi_awburst_o         = '0;
-  assign m_axi_awvalid_o         = 1'b0;
-  assign m_axi_wdata_o           = '0;
-  assign m_axi_wstrb_o           = '0;
-  assign m_axi_wlast_o           = 1'b0;
-  assign m_axi_wvalid_o          = 1'b0;
-  assign m_axi_bready_o          = 1'b1;
-  assign m_axi_arid_o            = '0;
-  assign m_axi_araddr_o          = '0;
-  assign m_axi_arlen_o           = '0;
-  assign m_axi_arsize_o          = '0;
-  assign m_axi_arburst_o         = '0;
-  assign m_axi_arvalid_o         = 1'b0;
-  assign m_axi_rready_o          = 1'b1;
+  assign m_axi_awid_o = '0;
+  assign m_axi_awaddr_o = '0;
+  assign m_axi_awlen_o = '0;
+  assign m_axi_awsize_o = '0;
+  assign m_axi_awburst_o = '0;
+  assign m_axi_awvalid_o = 1'b0;
+  assign m_axi_wdata_o = '0;
+  assign m_axi_wstrb_o = '0;
+  assign m_axi_wlast_o = 1'b0;
+  assign m_axi_wvalid_o = 1'b0;
+  assign m_axi_bready_o = 1'b1;
+  assign m_axi_arid_o = '0;
+  assign m_axi_araddr_o = '0;
+  assign m_axi_arlen_o = '0;
+  assign m_axi_arsize_o = '0;
+  assign m_axi_arburst_o = '0;
+  assign m_axi_arvalid_o = 1'b0;
+  assign m_axi_rready_o = 1'b1;
 
-  assign migrate_hot_rd_valid    = 1'b0;
-  assign migrate_hot_rd          = '0;
-  assign migrate_hot_link_page   = '0;
-  assign migrate_hot_free_valid  = 1'b0;
-  assign migrate_hot_free        = '0;
-  assign migrate_tier_pop        = 1'b0;
-  assign migrate_tier_upd_valid  = 1'b0;
-  assign migrate_tier_upd_idx    = '0;
-  assign migrate_tier_upd_entry  = '0;
+  assign migrate_hot_rd_valid = 1'b0;
+  assign migrate_hot_rd = '0;
+  assign migrate_hot_link_page = '0;
+  assign migrate_hot_free_valid = 1'b0;
+  assign migrate_hot_free = '0;
+  assign migrate_tier_pop = 1'b0;
+  assign migrate_tier_upd_valid = 1'b0;
+  assign migrate_tier_upd_idx = '0;
+  assign migrate_tier_upd_entry = '0;
 
   // ==========================================================================
   // UNITS
   // ==========================================================================
   kz_regs u_regs (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_n),
-    .init_done_i           (tier_init_done),
-    .psel_i                (psel_i),
-    .penable_i             (penable_i),
-    .pwrite_i              (pwrite_i),
-    .paddr_i               (paddr_i),
-    .pwdata_i              (pwdata_i),
-    .pstrb_i               (pstrb_i),
-    .pprot_i               (pprot_i),
-    .prdata_o              (prdata_o),
-    .pready_o              (pready_o),
-    .pslverr_o             (pslverr_o),
-    .cfg_o                 (regs_cfg),
-    .stream_cfg_o          (regs_stream_cfg),
-    .cmd_o                 (regs_cmd),
-    .count_i               (units_regs_count),
-    .irq_src_i             (units_regs_irq),
-    .irq_o                 (irq_o),
-    .hot_used_pages_i      (hot_used_pages),
-    .hot_resv_pages_i      (hot_resv_pages),
-    .status_req_valid_o    (regs_ingest_status_valid),
-    .status_req_stream_o   (regs_ingest_status_stream),
-    .status_rsp_valid_i    (ingest_regs_status_valid),
-    .status_rsp_i          (ingest_regs_status),
-    .dir_req_valid_o       (regs_tier_dir_valid),
-    .dir_req_idx_o         (regs_tier_dir_idx),
-    .dir_rsp_valid_i       (tier_regs_dir_rsp_valid),
-    .dir_rsp_i             (tier_regs_dir_rsp)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .init_done_i        (tier_init_done),
+      .psel_i             (psel_i),
+      .penable_i          (penable_i),
+      .pwrite_i           (pwrite_i),
+      .paddr_i            (paddr_i),
+      .pwdata_i           (pwdata_i),
+      .pstrb_i            (pstrb_i),
+      .pprot_i            (pprot_i),
+      .prdata_o           (prdata_o),
+      .pready_o           (pready_o),
+      .pslverr_o          (pslverr_o),
+      .cfg_o              (regs_cfg),
+      .stream_cfg_o       (regs_stream_cfg),
+      .cmd_o              (regs_cmd),
+      .count_i            (units_regs_count),
+      .irq_src_i          (units_regs_irq),
+      .irq_o              (irq_o),
+      .hot_used_pages_i   (hot_used_pages),
+      .hot_resv_pages_i   (hot_resv_pages),
+      .status_req_valid_o (regs_ingest_status_valid),
+      .status_req_stream_o(regs_ingest_status_stream),
+      .status_rsp_valid_i (ingest_regs_status_valid),
+      .status_rsp_i       (ingest_regs_status),
+      .dir_req_valid_o    (regs_tier_dir_valid),
+      .dir_req_idx_o      (regs_tier_dir_idx),
+      .dir_rsp_valid_i    (tier_regs_dir_rsp_valid),
+      .dir_rsp_i          (tier_regs_dir_rsp)
   );
 
   kz_ingest u_ingest (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_n),
-    .init_done_i           (tier_init_done),
-    .port_block_i          (power_port_block),
-    .s_axis_tdata_i        (s_axis_tdata_i),
-    .s_axis_tkeep_i        (s_axis_tkeep_i),
-    .s_axis_tlast_i        (s_axis_tlast_i),
-    .s_axis_tid_i          (s_axis_tid_i),
-    .s_axis_tvalid_i       (s_axis_tvalid_i),
-    .s_axis_tready_o       (s_axis_tready_o),
-    .cfg_i                 (regs_cfg),
-    .stream_cfg_i          (regs_stream_cfg),
-    .cmd_i                 (regs_cmd),
-    .announce_o            (ingest_announce),
-    .beat_o                (ingest_build_beat),
-    .beat_valid_o          (ingest_build_valid),
-    .beat_ready_i          (build_ingest_ready),
-    .hot_avail_pages_i     (hot_ingest_avail_pages),
-    .hot_resv_valid_o      (ingest_hot_resv_valid),
-    .hot_resv_pages_o      (ingest_hot_resv_pages),
-    .tier_check_valid_o    (ingest_tier_check_valid),
-    .tier_check_idx_o      (ingest_tier_check_idx),
-    .tier_check_ready_i    (tier_ingest_check_ready),
-    .tier_check_rsp_valid_i(tier_ingest_check_rsp_valid),
-    .tier_check_rsp_i      (tier_ingest_check_rsp),
-    .tier_hotq_nonempty_i  (tier_ingest_hotq_nonempty),
-    .migrate_urgent_o      (ingest_migrate_urgent),
-    .migrate_drain_valid_o (ingest_migrate_drain_valid),
-    .migrate_drain_idx_o   (ingest_migrate_drain_idx),
-    .status_req_valid_i    (regs_ingest_status_valid),
-    .status_req_stream_i   (regs_ingest_status_stream),
-    .status_rsp_valid_o    (ingest_regs_status_valid),
-    .status_rsp_o          (ingest_regs_status),
-    .power_flush_i         (power_ingest_flush),
-    .power_idle_o          (ingest_power_idle),
-    .power_open_o          (ingest_power_open),
-    .count_o               (ingest_regs_count),
-    .irq_o                 (ingest_regs_irq)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .init_done_i           (tier_init_done),
+      .port_block_i          (power_port_block),
+      .s_axis_tdata_i        (s_axis_tdata_i),
+      .s_axis_tkeep_i        (s_axis_tkeep_i),
+      .s_axis_tlast_i        (s_axis_tlast_i),
+      .s_axis_tid_i          (s_axis_tid_i),
+      .s_axis_tvalid_i       (s_axis_tvalid_i),
+      .s_axis_tready_o       (s_axis_tready_o),
+      .cfg_i                 (regs_cfg),
+      .stream_cfg_i          (regs_stream_cfg),
+      .cmd_i                 (regs_cmd),
+      .announce_o            (ingest_announce),
+      .beat_o                (ingest_build_beat),
+      .beat_valid_o          (ingest_build_valid),
+      .beat_ready_i          (build_ingest_ready),
+      .hot_avail_pages_i     (hot_ingest_avail_pages),
+      .hot_resv_valid_o      (ingest_hot_resv_valid),
+      .hot_resv_pages_o      (ingest_hot_resv_pages),
+      .tier_check_valid_o    (ingest_tier_check_valid),
+      .tier_check_idx_o      (ingest_tier_check_idx),
+      .tier_check_ready_i    (tier_ingest_check_ready),
+      .tier_check_rsp_valid_i(tier_ingest_check_rsp_valid),
+      .tier_check_rsp_i      (tier_ingest_check_rsp),
+      .tier_hotq_nonempty_i  (tier_ingest_hotq_nonempty),
+      .migrate_urgent_o      (ingest_migrate_urgent),
+      .migrate_drain_valid_o (ingest_migrate_drain_valid),
+      .migrate_drain_idx_o   (ingest_migrate_drain_idx),
+      .status_req_valid_i    (regs_ingest_status_valid),
+      .status_req_stream_i   (regs_ingest_status_stream),
+      .status_rsp_valid_o    (ingest_regs_status_valid),
+      .status_rsp_o          (ingest_regs_status),
+      .power_flush_i         (power_ingest_flush),
+      .power_idle_o          (ingest_power_idle),
+      .power_open_o          (ingest_power_open),
+      .count_o               (ingest_regs_count),
+      .irq_o                 (ingest_regs_irq)
   );
 
   kz_frame_build u_frame_build (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_n),
-    .announce_i            (ingest_announce),
-    .beat_i                (ingest_build_beat),
-    .beat_valid_i          (ingest_build_valid),
-    .beat_ready_o          (build_ingest_ready),
-    .hot_alloc_valid_o     (build_hot_alloc_valid),
-    .hot_alloc_has_prev_o  (build_hot_alloc_has_prev),
-    .hot_alloc_prev_o      (build_hot_alloc_prev),
-    .hot_alloc_ready_i     (hot_build_alloc_ready),
-    .hot_alloc_page_i      (hot_build_alloc_page),
-    .hot_wr_valid_o        (build_hot_wr_valid),
-    .hot_wr_o              (build_hot_wr),
-    .hot_release_valid_o   (build_hot_release_valid),
-    .hot_release_pages_o   (build_hot_release_pages),
-    .tier_commit_valid_o   (build_tier_commit_valid),
-    .tier_commit_o         (build_tier_commit),
-    .tier_commit_ready_i   (tier_build_commit_ready),
-    .power_idle_o          (build_power_idle),
-    .count_o               (build_regs_count)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .announce_i          (ingest_announce),
+      .beat_i              (ingest_build_beat),
+      .beat_valid_i        (ingest_build_valid),
+      .beat_ready_o        (build_ingest_ready),
+      .hot_alloc_valid_o   (build_hot_alloc_valid),
+      .hot_alloc_has_prev_o(build_hot_alloc_has_prev),
+      .hot_alloc_prev_o    (build_hot_alloc_prev),
+      .hot_alloc_ready_i   (hot_build_alloc_ready),
+      .hot_alloc_page_i    (hot_build_alloc_page),
+      .hot_wr_valid_o      (build_hot_wr_valid),
+      .hot_wr_o            (build_hot_wr),
+      .hot_release_valid_o (build_hot_release_valid),
+      .hot_release_pages_o (build_hot_release_pages),
+      .tier_commit_valid_o (build_tier_commit_valid),
+      .tier_commit_o       (build_tier_commit),
+      .tier_commit_ready_i (tier_build_commit_ready),
+      .power_idle_o        (build_power_idle),
+      .count_o             (build_regs_count)
   );
 
   kz_hot u_hot (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_n),
-    .resv_valid_i          (ingest_hot_resv_valid),
-    .resv_pages_i          (ingest_hot_resv_pages),
-    .avail_pages_o         (hot_ingest_avail_pages),
-    .release_valid_i       (build_hot_release_valid),
-    .release_pages_i       (build_hot_release_pages),
-    .used_pages_o          (hot_used_pages),
-    .resv_pages_o          (hot_resv_pages),
-    .alloc_valid_i         (build_hot_alloc_valid),
-    .alloc_has_prev_i      (build_hot_alloc_has_prev),
-    .alloc_prev_i          (build_hot_alloc_prev),
-    .alloc_ready_o         (hot_build_alloc_ready),
-    .alloc_page_o          (hot_build_alloc_page),
-    .wr_valid_i            (build_hot_wr_valid),
-    .wr_i                  (build_hot_wr),
-    .decomp_rd_valid_i     (decomp_hot_rd_valid),
-    .decomp_rd_i           (decomp_hot_rd),
-    .decomp_rd_ready_o     (hot_decomp_rd_ready),
-    .decomp_rdata_valid_o  (hot_decomp_rdata_valid),
-    .decomp_rdata_o        (hot_decomp_rdata),
-    .decomp_link_page_i    (decomp_hot_link_page),
-    .decomp_link_next_o    (hot_decomp_link_next),
-    .migrate_rd_valid_i    (migrate_hot_rd_valid),
-    .migrate_rd_i          (migrate_hot_rd),
-    .migrate_rd_ready_o    (hot_migrate_rd_ready),
-    .migrate_rdata_valid_o (hot_migrate_rdata_valid),
-    .migrate_rdata_o       (hot_migrate_rdata),
-    .migrate_link_page_i   (migrate_hot_link_page),
-    .migrate_link_next_o   (hot_migrate_link_next),
-    .free_valid_i          (migrate_hot_free_valid),
-    .free_i                (migrate_hot_free),
-    .free_ready_o          (hot_migrate_free_ready)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .resv_valid_i         (ingest_hot_resv_valid),
+      .resv_pages_i         (ingest_hot_resv_pages),
+      .avail_pages_o        (hot_ingest_avail_pages),
+      .release_valid_i      (build_hot_release_valid),
+      .release_pages_i      (build_hot_release_pages),
+      .used_pages_o         (hot_used_pages),
+      .resv_pages_o         (hot_resv_pages),
+      .alloc_valid_i        (build_hot_alloc_valid),
+      .alloc_has_prev_i     (build_hot_alloc_has_prev),
+      .alloc_prev_i         (build_hot_alloc_prev),
+      .alloc_ready_o        (hot_build_alloc_ready),
+      .alloc_page_o         (hot_build_alloc_page),
+      .wr_valid_i           (build_hot_wr_valid),
+      .wr_i                 (build_hot_wr),
+      .decomp_rd_valid_i    (decomp_hot_rd_valid),
+      .decomp_rd_i          (decomp_hot_rd),
+      .decomp_rd_ready_o    (hot_decomp_rd_ready),
+      .decomp_rdata_valid_o (hot_decomp_rdata_valid),
+      .decomp_rdata_o       (hot_decomp_rdata),
+      .decomp_link_page_i   (decomp_hot_link_page),
+      .decomp_link_next_o   (hot_decomp_link_next),
+      .migrate_rd_valid_i   (migrate_hot_rd_valid),
+      .migrate_rd_i         (migrate_hot_rd),
+      .migrate_rd_ready_o   (hot_migrate_rd_ready),
+      .migrate_rdata_valid_o(hot_migrate_rdata_valid),
+      .migrate_rdata_o      (hot_migrate_rdata),
+      .migrate_link_page_i  (migrate_hot_link_page),
+      .migrate_link_next_o  (hot_migrate_link_next),
+      .free_valid_i         (migrate_hot_free_valid),
+      .free_i               (migrate_hot_free),
+      .free_ready_o         (hot_migrate_free_ready)
   );
 
   kz_tier u_tier (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_n),
-    .init_done_o           (tier_init_done),
-    .commit_valid_i        (build_tier_commit_valid),
-    .commit_i              (build_tier_commit),
-    .commit_ready_o        (tier_build_commit_ready),
-    .check_valid_i         (ingest_tier_check_valid),
-    .check_idx_i           (ingest_tier_check_idx),
-    .check_ready_o         (tier_ingest_check_ready),
-    .check_rsp_valid_o     (tier_ingest_check_rsp_valid),
-    .check_rsp_o           (tier_ingest_check_rsp),
-    .hotq_nonempty_o       (tier_ingest_hotq_nonempty),
-    .lookup_valid_i        (read_tier_lookup_valid),
-    .lookup_i              (read_tier_lookup),
-    .lookup_ready_o        (tier_read_lookup_ready),
-    .lookup_rsp_valid_o    (tier_read_lookup_rsp_valid),
-    .lookup_rsp_o          (tier_read_lookup_rsp),
-    .pins_i                (read_pins),
-    .dir_valid_i           (regs_tier_dir_valid),
-    .dir_idx_i             (regs_tier_dir_idx),
-    .dir_rsp_valid_o       (tier_regs_dir_rsp_valid),
-    .dir_rsp_o             (tier_regs_dir_rsp),
-    .migrate_head_valid_o  (tier_migrate_head_valid),
-    .migrate_head_o        (tier_migrate_head),
-    .migrate_pop_i         (migrate_tier_pop),
-    .migrate_upd_valid_i   (migrate_tier_upd_valid),
-    .migrate_upd_idx_i     (migrate_tier_upd_idx),
-    .migrate_upd_entry_i   (migrate_tier_upd_entry),
-    .migrate_upd_ready_o   (tier_migrate_upd_ready),
-    .evt_o                 (tier_evt)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .init_done_o         (tier_init_done),
+      .commit_valid_i      (build_tier_commit_valid),
+      .commit_i            (build_tier_commit),
+      .commit_ready_o      (tier_build_commit_ready),
+      .check_valid_i       (ingest_tier_check_valid),
+      .check_idx_i         (ingest_tier_check_idx),
+      .check_ready_o       (tier_ingest_check_ready),
+      .check_rsp_valid_o   (tier_ingest_check_rsp_valid),
+      .check_rsp_o         (tier_ingest_check_rsp),
+      .hotq_nonempty_o     (tier_ingest_hotq_nonempty),
+      .lookup_valid_i      (read_tier_lookup_valid),
+      .lookup_i            (read_tier_lookup),
+      .lookup_ready_o      (tier_read_lookup_ready),
+      .lookup_rsp_valid_o  (tier_read_lookup_rsp_valid),
+      .lookup_rsp_o        (tier_read_lookup_rsp),
+      .pins_i              (read_pins),
+      .dir_valid_i         (regs_tier_dir_valid),
+      .dir_idx_i           (regs_tier_dir_idx),
+      .dir_rsp_valid_o     (tier_regs_dir_rsp_valid),
+      .dir_rsp_o           (tier_regs_dir_rsp),
+      .migrate_head_valid_o(tier_migrate_head_valid),
+      .migrate_head_o      (tier_migrate_head),
+      .migrate_pop_i       (migrate_tier_pop),
+      .migrate_upd_valid_i (migrate_tier_upd_valid),
+      .migrate_upd_idx_i   (migrate_tier_upd_idx),
+      .migrate_upd_entry_i (migrate_tier_upd_entry),
+      .migrate_upd_ready_o (tier_migrate_upd_ready),
+      .evt_o               (tier_evt)
   );
 
   kz_read_port u_read_port (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_n),
-    .init_done_i           (tier_init_done),
-    .port_block_i          (power_port_block),
-    .s_axi_awid_i          (s_axi_awid_i),
-    .s_axi_awaddr_i        (s_axi_awaddr_i),
-    .s_axi_awlen_i         (s_axi_awlen_i),
-    .s_axi_awsize_i        (s_axi_awsize_i),
-    .s_axi_awburst_i       (s_axi_awburst_i),
-    .s_axi_awvalid_i       (s_axi_awvalid_i),
-    .s_axi_awready_o       (s_axi_awready_o),
-    .s_axi_wdata_i         (s_axi_wdata_i),
-    .s_axi_wstrb_i         (s_axi_wstrb_i),
-    .s_axi_wlast_i         (s_axi_wlast_i),
-    .s_axi_wvalid_i        (s_axi_wvalid_i),
-    .s_axi_wready_o        (s_axi_wready_o),
-    .s_axi_bid_o           (s_axi_bid_o),
-    .s_axi_bresp_o         (s_axi_bresp_o),
-    .s_axi_bvalid_o        (s_axi_bvalid_o),
-    .s_axi_bready_i        (s_axi_bready_i),
-    .s_axi_arid_i          (s_axi_arid_i),
-    .s_axi_araddr_i        (s_axi_araddr_i),
-    .s_axi_arlen_i         (s_axi_arlen_i),
-    .s_axi_arsize_i        (s_axi_arsize_i),
-    .s_axi_arburst_i       (s_axi_arburst_i),
-    .s_axi_arvalid_i       (s_axi_arvalid_i),
-    .s_axi_arready_o       (s_axi_arready_o),
-    .s_axi_rid_o           (s_axi_rid_o),
-    .s_axi_rdata_o         (s_axi_rdata_o),
-    .s_axi_rresp_o         (s_axi_rresp_o),
-    .s_axi_rlast_o         (s_axi_rlast_o),
-    .s_axi_rvalid_o        (s_axi_rvalid_o),
-    .s_axi_rready_i        (s_axi_rready_i),
-    .lookup_valid_o        (read_tier_lookup_valid),
-    .lookup_o              (read_tier_lookup),
-    .lookup_ready_i        (tier_read_lookup_ready),
-    .lookup_rsp_valid_i    (tier_read_lookup_rsp_valid),
-    .lookup_rsp_i          (tier_read_lookup_rsp),
-    .pins_o                (read_pins),
-    .dec_req_valid_o       (read_decomp_req_valid),
-    .dec_req_o             (read_decomp_req),
-    .dec_req_ready_i       (decomp_read_req_ready),
-    .dec_valid_i           (decomp_read_valid),
-    .dec_data_i            (decomp_read_data),
-    .dec_error_i           (decomp_read_error),
-    .dec_ready_o           (read_decomp_ready),
-    .power_idle_o          (read_power_idle),
-    .count_o               (read_regs_count),
-    .irq_o                 (read_regs_irq)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .init_done_i       (tier_init_done),
+      .port_block_i      (power_port_block),
+      .s_axi_awid_i      (s_axi_awid_i),
+      .s_axi_awaddr_i    (s_axi_awaddr_i),
+      .s_axi_awlen_i     (s_axi_awlen_i),
+      .s_axi_awsize_i    (s_axi_awsize_i),
+      .s_axi_awburst_i   (s_axi_awburst_i),
+      .s_axi_awvalid_i   (s_axi_awvalid_i),
+      .s_axi_awready_o   (s_axi_awready_o),
+      .s_axi_wdata_i     (s_axi_wdata_i),
+      .s_axi_wstrb_i     (s_axi_wstrb_i),
+      .s_axi_wlast_i     (s_axi_wlast_i),
+      .s_axi_wvalid_i    (s_axi_wvalid_i),
+      .s_axi_wready_o    (s_axi_wready_o),
+      .s_axi_bid_o       (s_axi_bid_o),
+      .s_axi_bresp_o     (s_axi_bresp_o),
+      .s_axi_bvalid_o    (s_axi_bvalid_o),
+      .s_axi_bready_i    (s_axi_bready_i),
+      .s_axi_arid_i      (s_axi_arid_i),
+      .s_axi_araddr_i    (s_axi_araddr_i),
+      .s_axi_arlen_i     (s_axi_arlen_i),
+      .s_axi_arsize_i    (s_axi_arsize_i),
+      .s_axi_arburst_i   (s_axi_arburst_i),
+      .s_axi_arvalid_i   (s_axi_arvalid_i),
+      .s_axi_arready_o   (s_axi_arready_o),
+      .s_axi_rid_o       (s_axi_rid_o),
+      .s_axi_rdata_o     (s_axi_rdata_o),
+      .s_axi_rresp_o     (s_axi_rresp_o),
+      .s_axi_rlast_o     (s_axi_rlast_o),
+      .s_axi_rvalid_o    (s_axi_rvalid_o),
+      .s_axi_rready_i    (s_axi_rready_i),
+      .lookup_valid_o    (read_tier_lookup_valid),
+      .lookup_o          (read_tier_lookup),
+      .lookup_ready_i    (tier_read_lookup_ready),
+      .lookup_rsp_valid_i(tier_read_lookup_rsp_valid),
+      .lookup_rsp_i      (tier_read_lookup_rsp),
+      .pins_o            (read_pins),
+      .dec_req_valid_o   (read_decomp_req_valid),
+      .dec_req_o         (read_decomp_req),
+      .dec_req_ready_i   (decomp_read_req_ready),
+      .dec_valid_i       (decomp_read_valid),
+      .dec_data_i        (decomp_read_data),
+      .dec_error_i       (decomp_read_error),
+      .dec_ready_o       (read_decomp_ready),
+      .power_idle_o      (read_power_idle),
+      .count_o           (read_regs_count),
+      .irq_o             (read_regs_irq)
   );
 
   kz_decomp u_decomp (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_n),
-    .req_valid_i           (read_decomp_req_valid),
-    .req_i                 (read_decomp_req),
-    .req_ready_o           (decomp_read_req_ready),
-    .out_valid_o           (decomp_read_valid),
-    .out_data_o            (decomp_read_data),
-    .out_error_o           (decomp_read_error),
-    .out_ready_i           (read_decomp_ready),
-    .hot_rd_valid_o        (decomp_hot_rd_valid),
-    .hot_rd_o              (decomp_hot_rd),
-    .hot_rd_ready_i        (hot_decomp_rd_ready),
-    .hot_rdata_valid_i     (hot_decomp_rdata_valid),
-    .hot_rdata_i           (hot_decomp_rdata),
-    .hot_link_page_o       (decomp_hot_link_page),
-    .hot_link_next_i       (hot_decomp_link_next),
-    .tier_evt_i            (tier_evt)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .req_valid_i      (read_decomp_req_valid),
+      .req_i            (read_decomp_req),
+      .req_ready_o      (decomp_read_req_ready),
+      .out_valid_o      (decomp_read_valid),
+      .out_data_o       (decomp_read_data),
+      .out_error_o      (decomp_read_error),
+      .out_ready_i      (read_decomp_ready),
+      .hot_rd_valid_o   (decomp_hot_rd_valid),
+      .hot_rd_o         (decomp_hot_rd),
+      .hot_rd_ready_i   (hot_decomp_rd_ready),
+      .hot_rdata_valid_i(hot_decomp_rdata_valid),
+      .hot_rdata_i      (hot_decomp_rdata),
+      .hot_link_page_o  (decomp_hot_link_page),
+      .hot_link_next_i  (hot_decomp_link_next),
+      .tier_evt_i       (tier_evt)
   );
 
   kz_power u_power (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_n),
-    .cfg_i                 (regs_cfg),
-    .qreqn_i               (qreqn_i),
-    .qacceptn_o            (qacceptn_o),
-    .qdeny_o               (qdeny_o),
-    .qactive_o             (qactive_o),
-    .axis_tvalid_i         (s_axis_tvalid_i),
-    .axi_arvalid_i         (s_axi_arvalid_i),
-    .axi_awvalid_i         (s_axi_awvalid_i),
-    .psel_i                (psel_i),
-    .ingest_idle_i         (ingest_power_idle),
-    .ingest_open_i         (ingest_power_open),
-    .build_idle_i          (build_power_idle),
-    .read_idle_i           (read_power_idle),
-    .ingest_flush_o        (power_ingest_flush),
-    .port_block_o          (power_port_block),
-    .count_o               (power_regs_count),
-    .irq_o                 (power_regs_irq)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (regs_cfg),
+      .qreqn_i       (qreqn_i),
+      .qacceptn_o    (qacceptn_o),
+      .qdeny_o       (qdeny_o),
+      .qactive_o     (qactive_o),
+      .axis_tvalid_i (s_axis_tvalid_i),
+      .axi_arvalid_i (s_axi_arvalid_i),
+      .axi_awvalid_i (s_axi_awvalid_i),
+      .psel_i        (psel_i),
+      .ingest_idle_i (ingest_power_idle),
+      .ingest_open_i (ingest_power_open),
+      .build_idle_i  (build_power_idle),
+      .read_idle_i   (read_power_idle),
+      .ingest_flush_o(power_ingest_flush),
+      .port_block_o  (power_port_block),
+      .count_o       (power_regs_count),
+      .irq_o         (power_regs_irq)
   );
 
 endmodule
