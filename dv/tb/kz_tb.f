@@ -1,0 +1,6 @@
+-f dv/model/model.f
+dv/tb/kz_tb_if.sv
+dv/tb/kz_tb_pkg.sv
+-f rtl/kz_top.f
+-f rtl/sva/kz_sva.f
+dv/tb/kz_tb.sv

@@ -1,0 +1,174 @@
+`timescale 1ns / 1ps
+
+interface kz_ctl_if (
+    input logic clk_i
+);
+  logic rst_n;
+  logic irq;
+
+  clocking cb @(posedge clk_i);
+    default input #1step output #0;
+    input rst_n;
+    input irq;
+  endclocking
+endinterface
+
+interface kz_axis_if (
+    input logic clk_i,
+    input logic rst_ni
+);
+  logic [31:0] tdata;
+  logic [ 3:0] tkeep;
+  logic        tlast;
+  logic [ 5:0] tid;
+  logic        tvalid;
+  logic        tready;
+
+  clocking cb @(posedge clk_i);
+    default input #1step output #0;
+    output tdata, tkeep, tlast, tid, tvalid;
+    input tready;
+  endclocking
+
+  clocking mon @(posedge clk_i);
+    default input #1step;
+    input tdata, tkeep, tlast, tid, tvalid, tready;
+  endclocking
+endinterface
+
+// Host read slave, 32-bit data
+interface kz_host_axi_if (
+    input logic clk_i,
+    input logic rst_ni
+);
+  logic [ 3:0] awid;
+  logic [31:0] awaddr;
+  logic [ 7:0] awlen;
+  logic [ 2:0] awsize;
+  logic [ 1:0] awburst;
+  logic        awvalid;
+  logic        awready;
+  logic [31:0] wdata;
+  logic [ 3:0] wstrb;
+  logic        wlast;
+  logic        wvalid;
+  logic        wready;
+  logic [ 3:0] bid;
+  logic [ 1:0] bresp;
+  logic        bvalid;
+  logic        bready;
+  logic [ 3:0] arid;
+  logic [31:0] araddr;
+  logic [ 7:0] arlen;
+  logic [ 2:0] arsize;
+  logic [ 1:0] arburst;
+  logic        arvalid;
+  logic        arready;
+  logic [ 3:0] rid;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+  logic        rlast;
+  logic        rvalid;
+  logic        rready;
+
+  clocking cb @(posedge clk_i);
+    default input #1step output #0;
+    output awid, awaddr, awlen, awsize, awburst, awvalid;
+    output wdata, wstrb, wlast, wvalid;
+    output bready;
+    output arid, araddr, arlen, arsize, arburst, arvalid;
+    output rready;
+    input awready, wready, bid, bresp, bvalid, arready;
+    input rid, rdata, rresp, rlast, rvalid;
+  endclocking
+endinterface
+
+// Cold tier master, 64-bit data
+interface kz_cold_axi_if (
+    input logic clk_i,
+    input logic rst_ni
+);
+  logic [ 3:0] awid;
+  logic [31:0] awaddr;
+  logic [ 7:0] awlen;
+  logic [ 2:0] awsize;
+  logic [ 1:0] awburst;
+  logic        awvalid;
+  logic        awready;
+  logic [63:0] wdata;
+  logic [ 7:0] wstrb;
+  logic        wlast;
+  logic        wvalid;
+  logic        wready;
+  logic [ 3:0] bid;
+  logic [ 1:0] bresp;
+  logic        bvalid;
+  logic        bready;
+  logic [ 3:0] arid;
+  logic [31:0] araddr;
+  logic [ 7:0] arlen;
+  logic [ 2:0] arsize;
+  logic [ 1:0] arburst;
+  logic        arvalid;
+  logic        arready;
+  logic [ 3:0] rid;
+  logic [63:0] rdata;
+  logic [ 1:0] rresp;
+  logic        rlast;
+  logic        rvalid;
+  logic        rready;
+
+  clocking cb @(posedge clk_i);
+    default input #1step output #0;
+    input awid, awaddr, awlen, awsize, awburst, awvalid;
+    input wdata, wstrb, wlast, wvalid;
+    input bready;
+    input arid, araddr, arlen, arsize, arburst, arvalid;
+    input rready;
+    output awready, wready, bid, bresp, bvalid, arready;
+    output rid, rdata, rresp, rlast, rvalid;
+  endclocking
+endinterface
+
+interface kz_apb_if (
+    input logic clk_i,
+    input logic rst_ni
+);
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+
+  clocking cb @(posedge clk_i);
+    default input #1step output #0;
+    output psel, penable, pwrite, paddr, pwdata, pstrb, pprot;
+    input prdata, pready, pslverr;
+  endclocking
+endinterface
+
+interface kz_q_if (
+    input logic clk_i,
+    input logic rst_ni
+);
+  logic qreqn;
+  logic qacceptn;
+  logic qdeny;
+  logic qactive;
+
+  clocking cb @(posedge clk_i);
+    default input #1step output #0;
+    output qreqn;
+    input qacceptn, qdeny, qactive;
+  endclocking
+
+  clocking mon @(posedge clk_i);
+    default input #1step;
+    input qreqn, qacceptn, qdeny, qactive;
+  endclocking
+endinterface
