@@ -32,6 +32,31 @@ ELAB_RUN = gatesyn lint --top kz_top --rules chip --no-latches --blackbox kz_icg
            $(addprefix --ours ,$(ELAB_MODELS)) -f $(RTL_LIST)
 
 # ==============================================================================
+# SYNTHESIS
+# ==============================================================================
+# SYNTH_RUN(top, file list, constraints, reset port, output folder) writes the
+# netlist <top>.v and the reports that SYNTH_SUMMARY(output folder, log) checks
+# and sums up into summary.txt.
+SYNTH_PDK_DIRS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib \
+                 $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+SYNTH_RUN = gatesyn tools/synth.tcl top=$(1) list=$(2) sdc=$(3) reset=$(4) out=$(5) threads=$(JOBS)
+SYNTH_SUMMARY = python3 tools/synth_summary.py $(1) $(2)
+
+# ==============================================================================
+# PLACE AND ROUTE
+# ==============================================================================
+# PNR_RUN(work folder, design, netlist, results folder, target) runs the
+# OpenROAD flow scripts on our netlist. The flow's synthesis results must be
+# in the results folder already. They are named with -o, so that make takes
+# them as they are and does not run the flow's own synthesis.
+PNR_EXE = $(shell command -v laypnr)
+PNR_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(1)) \
+            DESIGN_NAME=$(2) SYNTH_NETLIST_FILES=$(abspath $(3)) \
+            OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(JOBS) \
+            -o $(abspath $(4))/1_2_yosys.v -o $(abspath $(4))/1_2_yosys.sdc $(5)
+
+# ==============================================================================
 # VERSIONS
 # ==============================================================================
 TEAM_TOOL_VERSIONS = for tool in $(TEAM_TOOLS); do $$tool --version | head -1; done
