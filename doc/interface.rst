@@ -544,7 +544,7 @@ A write of ``DIR_INDEX`` reads that tier entry into ``DIR_LO`` and
 ``DIR_HI``, and the write's access phase waits until the entry is there. A
 read of ``STREAM_STATUS`` waits the same way. ``STREAM_STATUS`` shows
 whether the stream has an open frame, the mode and window of its open frame
-(or of its last frame, or the reset value), whether it is blocked, and the
+(or of its last frame, or zero before its first frame), whether it is blocked, and the
 sequence its next frame will take.
 
 .. table:: Commands (``CMD``)

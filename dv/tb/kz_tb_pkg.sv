@@ -2521,10 +2521,19 @@ package kz_tb_pkg;
     endtask
   endclass
 
-  // read_race: reads of frames while their stream commits more
+  // read_race: reads of committed frames while their stream commits more. A burst whose lookup
+  // finds its frame pins the entry until its last beat, so bursts are held with RREADY low while
+  // the stream commits, and the pinned entries must not change. A lookup that misses pins nothing,
+  // so a commit into the entry of a missed burst goes ahead.
+  // A commit into a pinned entry cannot be reached on the RAW path: a frame opens only into an
+  // EMPTY or COLD entry, a HOT entry goes COLD only by migration, and a lookup of an EMPTY entry
+  // pins nothing. The rest of this race needs migration and waits for it: the ring of 16 entries
+  // coming back to a pinned frame, the free and eviction of a pinned frame, and a sequential burst
+  // that resumes in a page freed by migration.
   class kz_test_read_race extends kz_test;
     int unsigned stream = 10;
-    int unsigned frames = 12;
+    int unsigned frames = 14;
+    int unsigned held_cycles = 6000;
     bit writer_done;
 
     function new(string name, kz_env env);
@@ -2540,16 +2549,40 @@ package kz_tb_pkg;
       writer_done = 1;
     endtask
 
+    task send_range(kz_axis_item items[$], int unsigned first, int unsigned last);
+      for (int i = first; i <= last; i++) env.source.send(items[i]);
+    endtask
+
+    // Polls until the frame is committed; says whether it was within the limit
+    task wait_hot(input bit [13:0] seq, input int unsigned limit, output bit hot);
+      bit [63:0] entry;
+      longint unsigned start = tb_cycle;
+      do begin
+        env.dir_entry(stream, seq, entry);
+        hot = entry[2:0] == MODEL_HOT && entry[16:3] == seq;
+      end while (!hot && tb_cycle - start < limit);
+    endtask
+
+    task wait_rvalid(string what);
+      longint unsigned start = tb_cycle;
+      while (!env.host.rvalid_seen && tb_cycle - start < 5000) env.cycles(1);
+      tb_check(env.host.rvalid_seen, $sformatf("no RVALID for %s within 5000 cycles", what));
+    endtask
+
     virtual task body();
       byte unsigned content[$][$];
       bit committed[$];
       kz_axis_item items[$];
       kz_axis_item later[$];
-      kz_read_burst pin;
+      kz_read_burst missed;
+      kz_read_burst pinned[$];
+      bit [63:0] held_entry[4];
       bit [63:0] entry;
       bit have[$];
+      bit hot;
       byte unsigned none[$];
       int unsigned round = 0;
+      longint unsigned start;
 
       enable_streams('{stream});
       env.set_frame_limit(512);
@@ -2569,34 +2602,83 @@ package kz_tb_pkg;
       end
       items.push_back(kz_axis_item::from_record(make_record(stream, 4)));
 
-      // a commit into a pinned entry waits: frame 2 is read, with RREADY held, before it exists
+      // frames 0 and 1 committed, frame 2 open
+      send_range(items, 0, 8);
+      wait_hot(1, 20000, hot);
+      tb_check(hot, "frame 1 not committed");
+
+      // a missed lookup pins nothing: frame 3 commits while its burst is held
       env.host.rready_hold = 1;
-      pin = new(read_address(stream, 2, 0), 63);
-      env.host.read(pin);
-      while (!env.host.rvalid_seen) env.cycles(1);
-      for (int i = 0; i < 17; i++) env.source.send(items[i]);
-      env.wait_source_idle();
-      env.cycles(3000);
-      for (int f = 0; f < 3; f++) begin
+      missed = new(read_address(stream, 3, 0), 31);
+      env.host.read(missed);
+      wait_rvalid("a burst of a frame not yet open");
+      send_range(items, 9, 16);
+      wait_hot(3, 20000, hot);
+      tb_check(hot, "frame 3 not committed while a burst whose lookup missed was held");
+      tb_check(!missed.done, "the held burst ended with RREADY low");
+      env.host.rready_hold = 0;
+      env.host.wait_burst(missed);
+      env.check_burst(missed, 0, 0, none, have);
+
+      // bursts of frames 0 to 3 held, the first two pinned, while frames 4 to 9 commit
+      env.host.rready_hold = 1;
+      for (int f = 0; f < 4; f++) begin
+        env.dir_entry(stream, f, held_entry[f]);
+        tb_check(
+            held_entry[f][2:0] == MODEL_HOT && held_entry[f][16:3] == f && held_entry[f][29:17] == 512,
+            $sformatf("frame %0d entry 0x%016h before the held bursts", f, held_entry[f]));
+        pinned.push_back(kz_read_burst::make(read_address(stream, f, 4 * f), 8'(127 - f)));
+        env.host.read(pinned[f]);
+      end
+      wait_rvalid("a burst of a committed frame");
+      send_range(items, 17, 40);
+      start = tb_cycle;
+      while (tb_cycle - start < held_cycles) begin
+        for (int f = 0; f < 4; f++) begin
+          env.dir_entry(stream, f, entry);
+          if (entry != held_entry[f]) begin
+            tb_fail($sformatf(
+                    "frame %0d entry changed from 0x%016h to 0x%016h during its held burst",
+                    f,
+                    held_entry[f],
+                    entry
+                    ));
+            held_entry[f] = entry;
+          end
+        end
+        env.cycles(100);
+      end
+      foreach (pinned[f])
+        tb_check(!pinned[f].done, $sformatf("burst %0d ended with RREADY low", f));
+      tb_check(env.source.idle(), "records held back while bursts were pinned");
+      for (int f = 4; f < 10; f++) begin
         env.dir_entry(stream, f, entry);
-        tb_check((entry[2:0] == MODEL_HOT) == (f != 2), $sformatf(
-                 "frame %0d state %0d while frame 2 is pinned", f, entry[2:0]));
+        tb_check(
+            entry[2:0] == MODEL_HOT && entry[16:3] == f, $sformatf(
+            "frame %0d entry 0x%016h after %0d cycles with bursts pinned", f, entry, held_cycles));
       end
       env.host.rready_hold = 0;
-      env.host.wait_burst(pin);
-      env.check_burst(pin, 0, 0, none, have);
+      foreach (pinned[f]) begin
+        byte unsigned frame_bytes[$] = content[f];
+        env.host.wait_burst(pinned[f]);
+        env.check_burst(pinned[f], 1, 512, frame_bytes, have, 1);
+        env.dir_entry(stream, f, entry);
+        tb_check_equal(entry, held_entry[f], $sformatf("frame %0d entry after its burst", f));
+        committed[f] = 1;
+      end
 
-      // random bursts while the rest commits: a burst sees all of its frame or none of it
-      for (int i = 17; i < items.size(); i++) later.push_back(items[i]);
+      // random bursts, slowed by RREADY, while the rest commits: a burst sees all of its frame or
+      // none of it
+      for (int i = 41; i < items.size(); i++) later.push_back(items[i]);
       writer_done = 0;
       fork
         writer(later);
       join_none
-      env.host.rready_percent  = 60;
       env.host.max_outstanding = 4;
       while (!writer_done || round < 40) begin
         kz_read_burst bursts[$];
         bit known_hit[$];
+        env.host.rready_percent = $urandom_range(5, 60);
         for (int i = 0; i < 4; i++) begin
           int unsigned f = $urandom_range(frames - 1);
           int unsigned offset = 4 * $urandom_range(0, 127);
@@ -2793,52 +2875,308 @@ package kz_tb_pkg;
     endtask
   endclass
 
-  // dispatch_drop: a record dropped at dispatch neither closes the open frame nor opens one
+  // dispatch_drop: a record that does not fit closes the open frame even when dispatch then drops
+  // it, and a dropped record opens no frame
   class kz_test_dispatch_drop extends kz_test;
+    // frame plan of each stream, with the drops at dispatch
+    bit plan_open[STREAMS];
+    int unsigned plan_bytes[STREAMS];
+    int unsigned plan_frames[STREAMS][$];  // raw lengths of the closed frames
+
     function new(string name, kz_env env);
       super.new(name, env);
     endfunction
 
-    task expect_frame_open(int unsigned stream, string when);
+    // Sends a record with the fate that the plan gives it under the MODE in force. MODE is written
+    // only while the stream has nothing buffered, so the plan sees the value that dispatch sees.
+    function kz_axis_item planned(int unsigned stream, int unsigned length);
+      bit [31:0] mode = env.mode_shadow[stream];
+      kz_expect_e fate = EXPECT_PASS;
+      if (!plan_open[stream] || plan_bytes[stream] + length > env.frame_limit) begin
+        if (plan_open[stream]) plan_frames[stream].push_back(plan_bytes[stream]);
+        plan_open[stream] = 0;
+        if (!mode[0]) fate = EXPECT_DROP_DISABLED;
+        else if (mode[2:1] != MODEL_RAW) fate = EXPECT_DROP_MODE;
+        else begin
+          plan_open[stream]  = 1;
+          plan_bytes[stream] = 0;
+        end
+      end
+      if (fate != EXPECT_PASS) return dropped(stream, length, fate);
+      plan_bytes[stream] += length;
+      return good(stream, length);
+    endfunction
+
+    task expect_stream(int unsigned stream, string when);
       bit [31:0] status;
       bit [63:0] entry;
+      int unsigned closed[$] = plan_frames[stream];
+      bit [13:0] next_seq = 14'(closed.size() + plan_open[stream]);
       env.stream_status(stream, status);
-      tb_check(status[0] == 1 && status[21:8] == 1, $sformatf(
-               "stream %0d %s: OPEN %0b NEXT_SEQ %0d, expected frame 0 open",
+      tb_check(status[0] == plan_open[stream] && status[21:8] == next_seq, $sformatf(
+               "stream %0d %s: OPEN %0b NEXT_SEQ %0d, expected %0b and %0d",
                stream,
                when,
                status[0],
-               status[21:8]
+               status[21:8],
+               plan_open[stream],
+               next_seq
                ));
-      env.dir_entry(stream, 0, entry);
-      tb_check(entry[2:0] == MODEL_EMPTY, $sformatf("stream %0d %s: frame 0 committed", stream, when
+      foreach (closed[f]) begin
+        env.dir_entry(stream, f, entry);
+        tb_check(entry[2:0] == MODEL_HOT && entry[16:3] == f && entry[29:17] == closed[f],
+                 $sformatf(
+                 "stream %0d %s: entry of frame %0d 0x%016h, expected HOT with %0d bytes",
+                 stream,
+                 when,
+                 f,
+                 entry,
+                 closed[f]
+                 ));
+      end
+
+      // the open frame, or the next one, is not in the table yet
+      env.dir_entry(stream, closed.size(), entry);
+      tb_check(entry[2:0] == MODEL_EMPTY, $sformatf(
+               "stream %0d %s: entry of frame %0d 0x%016h, expected EMPTY",
+               stream,
+               when,
+               closed.size(),
+               entry
+               ));
+    endtask
+
+    task expect_counter(kz_counter_e index, int unsigned expected, string when);
+      bit [31:0] value;
+      env.counter(index, value);
+      tb_check_equal(value, expected, $sformatf("%s %s", index.name(), when));
+    endtask
+
+    // Frames read back against the plan
+    function void compare_plan(int unsigned stream);
+      int unsigned expected[$] = plan_frames[stream];
+      if (plan_open[stream]) expected.push_back(plan_bytes[stream]);
+      tb_check_equal(env.sb.frame_lengths[stream].size(), expected.size(), $sformatf(
+                     "stream %0d frames read back against the plan", stream));
+      foreach (expected[f])
+      if (f < env.sb.frame_lengths[stream].size())
+        tb_check_equal(env.sb.frame_lengths[stream][f], expected[f], $sformatf(
+                       "stream %0d frame %0d raw length against the plan", stream, f));
+    endfunction
+
+    virtual task body();
+      int unsigned stream = 9;
+      int unsigned mixed = 33;
+      int unsigned count;
+
+      env.set_frame_limit(512);
+      env.set_mode(stream, 1, MODEL_RAW, 2);
+      void'(planned(stream, 200));
+      void'(planned(stream, 200));
+      env.settle();
+      expect_stream(stream, "with 400 bytes open");
+
+      // a record that fits enters the open frame, whose mode was fixed at open
+      env.set_mode(stream, 0, MODEL_RAW, 2);
+      void'(planned(stream, 100));
+      env.settle();
+      expect_stream(stream, "after a record that fits, with the stream disabled");
+
+      // one that does not fit closes the frame, then is dropped and opens nothing
+      void'(planned(stream, 100));
+      env.settle();
+      expect_stream(stream, "after a disabled record that does not fit");
+      expect_counter(CNT_FRAMES_COMMITTED, 1, "after the close by a dropped record");
+      expect_counter(CNT_DROP_DISABLED, 1, "after the close by a dropped record");
+
+      // with no frame open, records of a mode not built are dropped and open nothing
+      env.set_mode(stream, 1, MODEL_LZSS, 2);
+      void'(planned(stream, 100));
+      void'(planned(stream, 12));
+      env.settle();
+      expect_stream(stream, "after LZSS records with no frame open");
+      expect_counter(CNT_DROP_MODE, 2, "after LZSS records with no frame open");
+
+      // back to RAW: the next frame takes the next sequence and is filled exactly
+      env.set_mode(stream, 1, MODEL_RAW, 1);
+      void'(planned(stream, 256));
+      void'(planned(stream, 256));
+      env.settle();
+      expect_stream(stream, "with a full frame open");
+
+      // a full frame is closed by any record, here one dropped for its mode
+      env.set_mode(stream, 1, MODEL_TS, 0);
+      void'(planned(stream, 4));
+      env.settle();
+      expect_stream(stream, "after a TS record closed the full frame");
+      expect_counter(CNT_FRAMES_COMMITTED, 2, "after the second close by a dropped record");
+      expect_counter(CNT_DROP_MODE, 3, "after the second close by a dropped record");
+
+      // random lengths under a MODE that changes between batches
+      env.set_frame_limit(700);
+      for (int batch = 0; batch < 12; batch++) begin
+        int unsigned draw = $urandom_range(99);
+        if (draw < 50) env.set_mode(mixed, 1, MODEL_RAW, 2'($urandom_range(2)));
+        else if (draw < 75) env.set_mode(mixed, 0, MODEL_RAW, 2);
+        else env.set_mode(mixed, 1, MODEL_LZSS, 2);
+
+        // at most 14 frames, so that the 16 entries never come round
+        count = $urandom_range(1, 6);
+        repeat (count) if (plan_frames[mixed].size() < 13) void'(planned(mixed, random_length()));
+        env.settle();
+        expect_stream(mixed, $sformatf("after batch %0d", batch));
+      end
+
+      env.final_check();
+      compare_plan(stream);
+      compare_plan(mixed);
+    endtask
+  endclass
+
+  // drop_announced: drop oldest while a dispatched record waits behind a long one. Open frames
+  // leave three free pages, which the long record and the announced record take, so every record
+  // behind them waits for space and can be dropped, and the announced one must survive. Only the
+  // RAW side is checked; the LZSS history of the next record waits for the match finder.
+  class kz_test_drop_announced extends kz_test;
+    int unsigned filler = 20;
+    int unsigned long_stream = 40;
+    int unsigned announced_stream = 41;
+    int unsigned waiting_stream = 42;
+    int unsigned flood_streams[$] = '{43, 44, 45, 46, 47, 48};
+    int unsigned flood_records = 300;
+    longint unsigned first_drop_cycle;
+    bit watching;
+
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    task watch_drops();
+      bit [31:0] value;
+      first_drop_cycle = 0;
+      while (watching && first_drop_cycle == 0) begin
+        env.counter(CNT_DROP_OVERFLOW, value);
+        if (value != 0) first_drop_cycle = tb_cycle;
+      end
+    endtask
+
+    task expect_status(int unsigned stream, bit open, bit [13:0] next_seq, string when);
+      bit [31:0] status;
+      env.stream_status(stream, status);
+      tb_check(status[0] == open && status[21:8] == next_seq, $sformatf(
+               "stream %0d %s: OPEN %0b NEXT_SEQ %0d, expected %0b and %0d",
+               stream,
+               when,
+               status[0],
+               status[21:8],
+               open,
+               next_seq
                ));
     endtask
 
     virtual task body();
-      int unsigned stream = 9;
+      int unsigned streams[$];
+      int unsigned held, directory_pages = 0;
+      kz_axis_item long_item, announced;
+      bit [31:0] usage, status, overflow;
+      bit [63:0] entry;
+      longint unsigned start, open_cycle;
 
-      // a disable or a mode change reaches only records that would open the next frame
-      env.set_frame_limit(512);
-      env.set_mode(stream, 1, MODEL_RAW, 2);
-      void'(good(stream, 200));
-      void'(good(stream, 200));
+      for (int s = 0; s < 15; s++) streams.push_back(s);
+      streams.push_back(filler);
+      streams.push_back(long_stream);
+      streams.push_back(announced_stream);
+      streams.push_back(waiting_stream);
+      foreach (flood_streams[i]) streams.push_back(flood_streams[i]);
+      enable_streams(streams);
+
+      // a committed frame in the hot queue, so that no pressure close frees space
+      void'(good(filler, 100));
       env.settle();
-      env.set_mode(stream, 0, MODEL_RAW, 2);
-      void'(good(stream, 100));
+      env.flush_stream(filler);
       env.settle();
-      expect_frame_open(stream, "after a record that fits, with the stream disabled");
-      void'(dropped(stream, 100, EXPECT_DROP_DISABLED));
+
+      // open frames of 4,072 bytes on 14 streams and of 3,328 on one hold 252 pages
+      for (int s = 0; s < 15; s++) begin
+        if (s < 14) begin
+          repeat (15) void'(good(s, 256));
+          void'(good(s, 232));
+        end else begin
+          repeat (13) void'(good(s, 256));
+        end
+      end
       env.settle();
-      expect_frame_open(stream, "after a disabled record that does not fit");
-      env.set_mode(stream, 1, MODEL_LZSS, 2);
-      void'(dropped(stream, 100, EXPECT_DROP_MODE));
-      env.settle();
-      expect_frame_open(stream, "after an LZSS record that does not fit");
-      void'(good(stream, 12));
-      env.settle();
-      expect_frame_open(stream, "after a record that fills the frame");
-      env.final_check();
+      held = 1 + 14 * kz_frame_plan::reserve_pages(28 + 4072) +
+          kz_frame_plan::reserve_pages(28 + 3328);
+      env.reg_read(ADDR_HOT_USAGE, usage);
+      tb_check_equal(usage[8:0] + usage[24:16], held, "HOT_USAGE used plus reserved, filled");
+
+      // the long record takes two pages and the announced record the last one
+      env.reg_write(ADDR_CTRL, 1);
+      env.source.idle_percent = 0;
+      long_item = good(long_stream, 256);
+      announced = good(announced_stream, 8);
+      start = tb_cycle;
+      do env.stream_status(announced_stream, status); while (!status[0] && tb_cycle - start < 3000);
+      open_cycle = tb_cycle;
+      tb_check(status[0], "the announced record opened no frame within 3000 cycles");
+
+      // every record behind them needs a page, so it waits and can be dropped
+      env.sb.lenient[waiting_stream] = 1;
+      foreach (flood_streams[i]) env.sb.lenient[flood_streams[i]] = 1;
+      void'(good(waiting_stream, 4));
+      for (int i = 0; i < flood_records; i++) void'(good(flood_streams[i%flood_streams.size()], 4));
+      watching = 1;
+      fork
+        watch_drops();
+      join_none
+      env.wait_source_idle();
+      env.cycles(500);
+      watching = 0;
+      env.counter(CNT_DROP_OVERFLOW, overflow);
+      tb_note($sformatf(
+              "long record ended on cycle %0d, announced frame open on %0d, first drop on %0d",
+              long_item.last_cycle,
+              open_cycle,
+              first_drop_cycle
+              ));
+      tb_check(overflow != 0, "nothing dropped with every record behind the announced one waiting");
+      env.reg_read(ADDR_HOT_USAGE, usage);
+      tb_check_equal(usage[8:0] + usage[24:16], 256,
+                     "HOT_USAGE used plus reserved under the flood");
+      expect_status(long_stream, 1, 1, "under the flood");
+      expect_status(announced_stream, 1, 1, "under the flood");
+      expect_status(waiting_stream, 0, 0, "under the flood");
+      foreach (flood_streams[i]) expect_status(flood_streams[i], 0, 0, "under the flood");
+
+      // the open frames commit and return a page each, so the waiting records go on
+      env.flush_all();
+      env.final_check(READ_SEQUENTIAL);
+
+      tb_check(
+          env.sb.next_record[announced_stream] == 1 &&
+                   env.sb.frame_lengths[announced_stream].size() == 1 &&
+                   env.sb.frame_lengths[announced_stream][0] == announced.data.size(),
+          "the announced record was not read back as its own frame");
+      tb_check(env.sb.next_record[long_stream] == 1, "the long record was not read back");
+      env.counter(CNT_DROP_OVERFLOW, overflow);
+      tb_check_equal(overflow, env.sb.total_skipped(),
+                     "DROP_OVERFLOW against the records missing from the read-back logs");
+
+      // no reservation left, and the used pages are those of the committed frames
+      for (int s = 0; s < STREAMS; s++) begin
+        if (!env.sb.used[s]) continue;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          env.dir_entry(s, slot, entry);
+          if (entry[2:0] == MODEL_HOT) directory_pages += entry[34:30];
+        end
+      end
+      env.reg_read(ADDR_HOT_USAGE, usage);
+      tb_check_equal(usage[24:16], 0, "HOT_USAGE reserved pages after every frame committed");
+      tb_check_equal(usage[8:0], directory_pages, "HOT_USAGE used pages against the directory");
+      tb_note($sformatf(
+              "%0d records dropped, %0d pages used by committed frames", overflow, directory_pages
+              ));
     endtask
   endclass
 
@@ -3012,6 +3350,113 @@ package kz_tb_pkg;
       enable_streams(streams);
       traffic(streams, 40);
       env.final_check();
+    endtask
+  endclass
+
+  // reset_mid_frames: reset while several streams have frames open and bursts are held, then the
+  // whole table, every counter and every stream status from reset, and a fresh run read back.
+  // The host reader and the cold memory are reset with the block, and so are the record source
+  // and the APB driver, so that nothing reaches the block between the reset and the checks.
+  class kz_test_reset_mid_frames extends kz_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    task traffic(int unsigned streams[$], int unsigned count);
+      for (int i = 0; i < count; i++) begin
+        kz_axis_item item = good(streams[$urandom_range(streams.size()-1)], random_length());
+        item.gap = $urandom_range(0, 10);
+      end
+    endtask
+
+    virtual task body();
+      int unsigned streams[$] = '{2, 17, 30, 45, 58};
+      int unsigned open_streams = 0;
+      kz_read_burst held[$];
+      kz_read_burst stale;
+      bit [31:0] status, first_status;
+      bit [63:0] entry;
+      byte unsigned none[$];
+      bit have[$];
+      longint unsigned start;
+
+      // frames committed by the limit on every stream, and the last frame of each left open
+      enable_streams(streams);
+      env.set_frame_limit(1024);
+      foreach (streams[i]) repeat (14) void'(good(streams[i], $urandom_range(150, 256)));
+      env.settle();
+      foreach (streams[i]) begin
+        env.stream_status(streams[i], status);
+        open_streams += status[0];
+        env.dir_entry(streams[i], 0, entry);
+        tb_check(entry[2:0] == MODEL_HOT, $sformatf(
+                 "stream %0d frame 0 not committed before the reset", streams[i]));
+      end
+      tb_check(open_streams >= 3, $sformatf(
+               "%0d streams with a frame open before the reset, expected 3 or more", open_streams));
+      env.check_stream(streams[0], READ_RANDOM, 1);
+
+      // bursts held by RREADY and records still arriving when reset comes
+      env.host.rready_hold = 1;
+      for (int i = 0; i < 4; i++) begin
+        held.push_back(kz_read_burst::make(read_address(streams[i], 0, 0), 63));
+        env.host.read(held[i]);
+      end
+      start = tb_cycle;
+      while (!env.host.rvalid_seen && tb_cycle - start < 5000) env.cycles(1);
+      tb_check(env.host.rvalid_seen, "no RVALID for the bursts held before the reset");
+      traffic(streams, 30);
+      env.cycles($urandom_range(100, 400));
+      tb_check(!env.source.idle(), "the record source was idle when reset came");
+
+      env.assert_reset();
+      env.cycles($urandom_range(2, 20));
+      env.release_reset();
+      env.host.rready_hold = 0;
+      env.wait_init_done();
+      foreach (held[i])
+        tb_check(held[i].aborted && !held[i].done, $sformatf(
+                 "held burst %0d was not cut by the reset", i));
+
+      // registers, counters, every stream and every tier entry from reset
+      env.check_reset_values();
+      for (int s = 0; s < STREAMS; s++) begin
+        env.stream_status(s, status);
+        if (s == 0) first_status = status;
+        tb_check(
+            (status & ~32'h1E) == 0, $sformatf(
+            "STREAM_STATUS[%0d] 0x%08h after the reset: open, blocked or NEXT_SEQ set", s, status));
+
+        // mode and window show the one reset value on every stream
+        tb_check(status[4:1] == first_status[4:1], $sformatf(
+                 "STREAM_STATUS[%0d] 0x%08h after the reset, stream 0 shows 0x%08h",
+                 s,
+                 status,
+                 first_status
+                 ));
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          env.dir_entry(s, slot, entry);
+          tb_check(entry[2:0] == MODEL_EMPTY, $sformatf(
+                   "entry %0d of stream %0d state %0d after the reset", slot, s, entry[2:0]));
+          tb_check_equal(entry, 0, $sformatf("entry %0d of stream %0d after the reset", slot, s));
+        end
+      end
+
+      // a frame that was committed before the reset is gone
+      stale = kz_read_burst::make(read_address(streams[0], 0, 0), 7);
+      env.host.read(stale);
+      env.host.wait_burst(stale);
+      env.check_burst(stale, 0, 0, none, have);
+
+      // a fresh run from sequence 0
+      enable_streams(streams);
+      env.set_frame_limit(512);
+      env.host.rready_percent = 70;
+      traffic(streams, 50);
+      env.final_check(READ_RANDOM);
+      foreach (streams[i])
+        tb_check(env.sb.frame_lengths[streams[i]].size() != 0, $sformatf(
+                 "stream %0d has no frame after the reset", streams[i]));
     endtask
   endclass
 
@@ -3203,8 +3648,10 @@ package kz_tb_pkg;
     kz_test_pressure pressure;
     kz_test_hot_high hot_high;
     kz_test_dispatch_drop dispatch_drop;
+    kz_test_drop_announced drop_announced;
     kz_test_register_map register_map;
     kz_test_reset_traffic reset_traffic;
+    kz_test_reset_mid_frames reset_mid_frames;
     kz_test_random_init random_init;
     kz_test_q_deny q_deny;
     kz_test_rate_write rate_write;
@@ -3258,6 +3705,10 @@ package kz_tb_pkg;
         dispatch_drop = new(name, env);
         return dispatch_drop;
       end
+      "drop_announced": begin
+        drop_announced = new(name, env);
+        return drop_announced;
+      end
       "hot_high": begin
         hot_high = new(name, env);
         return hot_high;
@@ -3265,6 +3716,10 @@ package kz_tb_pkg;
       "reset_traffic": begin
         reset_traffic = new(name, env);
         return reset_traffic;
+      end
+      "reset_mid_frames": begin
+        reset_mid_frames = new(name, env);
+        return reset_mid_frames;
       end
       "q_deny": begin
         q_deny = new(name, env);
