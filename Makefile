@@ -102,6 +102,13 @@ FAIL_PATTERN := FAIL|Error|$(SIM_FAIL_PATTERN)
 
 top_field = $(shell sed -e 's/\#.*//' $(TESTS_LIST) | awk '$$1 == "$(1)" { print $$$(2) }')
 
+# RTL_ROOT can name a copy of rtl/ whose own file lists point into it, such as
+# a mutant's. Each test's list is then rewritten into the test's folder.
+RTL_ROOT ?= rtl
+test_list = $(if $(filter rtl,$(RTL_ROOT)),$(1),$(TEST_DIR)/$(2)/files.f)
+copy_list = $(if $(filter rtl,$(RTL_ROOT)),:,mkdir -p $(TEST_DIR)/$(2) && { test ! -f $(1) \
+  || sed -E 's|^(-f +)?rtl/|\1$(RTL_ROOT)/|' $(1) > $(TEST_DIR)/$(2)/files.f; })
+
 # run_test(name, file list, top module, seed, extra words) leaves PASS or FAIL
 # in the test's result file and never stops make.
 define run_test
@@ -148,10 +155,12 @@ test: tests-check
 test-run: $(ALL_TESTS:%=$(TEST_DIR)/%/result)
 
 $(UNIT_TESTS:%=$(TEST_DIR)/%/result): $(TEST_DIR)/%/result: FORCE
-	@$(call run_test,$*,dv/unit/$*/tb.f,tb,$(UNIT_SEED),)
+	@$(call copy_list,dv/unit/$*/tb.f,$*)
+	@$(call run_test,$*,$(call test_list,dv/unit/$*/tb.f,$*),tb,$(UNIT_SEED),)
 
 $(TOP_TESTS:%=$(TEST_DIR)/%/result): $(TEST_DIR)/%/result: FORCE
-	@$(call run_test,$*,$(TOP_TB_LIST),kz_tb,$(call top_field,$*,2),+TEST=$* \
+	@$(call copy_list,$(TOP_TB_LIST),$*)
+	@$(call run_test,$*,$(call test_list,$(TOP_TB_LIST),$*),kz_tb,$(call top_field,$*,2),+TEST=$* \
 	  $(if $(call top_field,$*,3),$(call SIM_RANDOM_START,$(call top_field,$*,2),kz_top)))
 
 FORCE:
@@ -177,6 +186,68 @@ tests-check:
 	  END { exit bad }'
 
 # ==============================================================================
+# SYNTHESIS
+# ==============================================================================
+# The whole design is built at the slow corner with the SRAM macros. Each unit
+# can also be built alone from its own files, for example while the top does
+# not build, with the constraints of the top on its ports.
+SYNTH_DIR := $(BUILD_DIR)/synth
+SYNTH_SDC := syn/kz_top.sdc
+SYNTH_RESET := rst_ni
+
+.PHONY: synth synth-units synth-pdk-check
+synth-pdk-check:
+	@for dir in $(SYNTH_PDK_DIRS); do \
+	  test -d "$$dir" || { echo "PDK libraries not found in '$$dir', set PDK_ROOT"; exit 1; }; \
+	done
+
+synth: filelists-check synth-pdk-check
+	@rm -rf $(SYNTH_DIR)/kz_top
+	@mkdir -p $(SYNTH_DIR)/kz_top
+	$(call SYNTH_RUN,kz_top,$(RTL_LIST),$(SYNTH_SDC),$(SYNTH_RESET),$(SYNTH_DIR)/kz_top) \
+	  2>&1 | tee $(SYNTH_DIR)/kz_top/synth.log
+	@$(call SYNTH_SUMMARY,$(SYNTH_DIR)/kz_top,$(SYNTH_DIR)/kz_top/synth.log)
+
+synth-units: synth-pdk-check
+	@$(MAKE) --no-print-directory -k $(RTL_UNITS:%=synth-unit-%)
+
+synth-unit-%:
+	@rm -rf $(SYNTH_DIR)/units/kz_$*
+	@mkdir -p $(SYNTH_DIR)/units/kz_$*
+	@printf '%s\n' $(RTL_HEAD) $(call unit_files,$*) > $(SYNTH_DIR)/units/kz_$*/files.f
+	@echo "== kz_$*"
+	@$(call SYNTH_RUN,kz_$*,$(SYNTH_DIR)/units/kz_$*/files.f,$(SYNTH_SDC),$(SYNTH_RESET),$(SYNTH_DIR)/units/kz_$*) \
+	  > $(SYNTH_DIR)/units/kz_$*/synth.log 2>&1 \
+	  || { echo "kz_$* did not build, see $(SYNTH_DIR)/units/kz_$*/synth.log"; exit 1; }
+	@$(call SYNTH_SUMMARY,$(SYNTH_DIR)/units/kz_$*,$(SYNTH_DIR)/units/kz_$*/synth.log) \
+	  | sed -n '/^DESIGN/,/^$$/p'
+
+# ==============================================================================
+# PLACE AND ROUTE
+# ==============================================================================
+# Not part of ci. PNR_TOP names the design: kz_top takes the netlist of synth,
+# a unit (kz_regs) that of synth-units. Every run starts afresh in its own
+# folder, with the netlist and constraints put where the flow expects the
+# results of its synthesis step.
+PNR_TOP ?= kz_top
+PNR_TARGET ?= finish
+PNR_DIR = $(SYNTH_DIR)/pnr/$(PNR_TOP)
+PNR_NETLIST = $(if $(filter kz_top,$(PNR_TOP)),$(SYNTH_DIR)/kz_top/kz_top.v,$(SYNTH_DIR)/units/$(PNR_TOP)/$(PNR_TOP).v)
+PNR_RESULTS = $(PNR_DIR)/results/ihp-sg13g2/$(PNR_TOP)/base
+
+.PHONY: pnr
+pnr:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "layout flow not found, set FLOW_HOME"; exit 1; }
+	@test -n "$(PNR_EXE)" || { echo "the router is not installed"; exit 1; }
+	@test -f $(PNR_NETLIST) || { echo "$(PNR_NETLIST) is missing, run synth or synth-units first"; exit 1; }
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_RESULTS)
+	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	$(call PNR_RUN,$(PNR_DIR),$(PNR_TOP),$(PNR_NETLIST),$(PNR_RESULTS),$(PNR_TARGET)) \
+	  2>&1 | tee $(PNR_DIR)/pnr.log
+
+# ==============================================================================
 # PROTOCOL MODELS
 # ==============================================================================
 MODELS := $(wildcard model/*.m)
@@ -199,6 +270,60 @@ model:
 	exit $$status
 
 # ==============================================================================
+# MUTANTS
+# ==============================================================================
+# The rows of the mutant table are deliberate test bugs. Each one is applied to
+# its own copy of rtl/ under MUTANT_DIR by util/mutants.py, which runs
+# mutant-run for it. A unit's rows join CI here once its own tests pass.
+MUTANT_DIR := $(BUILD_DIR)/mutants
+MUTANT_UNITS := kz_regs kz_power kz_tier kz_read_port kz_decomp
+MUTANT_JOBS ?= $(JOBS)
+
+MUTANT_PROOFS := $(sort $(wildcard dv/mutants/*.sby))
+
+.PHONY: mutants mutant-run mutant-proofs
+mutants: mutant-proofs
+	@python3 util/mutants.py run --check --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+
+# The proofs behind waived rows must still pass on the design as it is.
+mutant-proofs:
+	@mkdir -p $(MUTANT_DIR)/proofs
+	@status=0; \
+	for proof in $(MUTANT_PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  sby -f -d $(MUTANT_DIR)/proofs/$$name $$proof > $(MUTANT_DIR)/proofs/$$name.log 2>&1 \
+	    && echo "proof $$name passed" \
+	    || { status=1; echo "proof $$name failed, see $(MUTANT_DIR)/proofs/$$name.log"; }; \
+	done; \
+	exit $$status
+
+# mutant-run writes the verdict of MUTANT under MUTANT_TEST: killed, survived,
+# no-build or time-out. A kill needs a failure report from the testbench or an
+# assertion, so a build the simulator refuses is never counted as one. The
+# front end must also accept the copy before the test runs. grep reads the
+# whole log here, because under pipefail an early exit of grep -q can fail tail.
+mutant_copy = $(MUTANT_DIR)/$(MUTANT)
+mutant_top = $(if $(filter $(MUTANT_TEST),$(UNIT_TESTS)),tb,kz_tb)
+mutant_list = $(if $(filter $(MUTANT_TEST),$(UNIT_TESTS)),dv/unit/$(MUTANT_TEST)/tb.f,$(TOP_TB_LIST))
+
+mutant-run:
+	@test -n "$(MUTANT)" && test -d $(mutant_copy)/rtl || { echo "no mutant copy for MUTANT='$(MUTANT)'"; exit 1; }
+	@printf '%s\n' $(ALL_TESTS) | grep -x "$(MUTANT_TEST)" > /dev/null || { echo "no test '$(MUTANT_TEST)'"; exit 1; }
+	@rm -f $(mutant_copy)/verdict
+	@sed -E 's#^(-f +)?rtl/#\1$(mutant_copy)/rtl/#' $(mutant_list) > $(mutant_copy)/build.f
+	@if ! slang --top $(mutant_top) -f $(mutant_copy)/build.f > $(mutant_copy)/build.log 2>&1; then \
+	  echo no-build > $(mutant_copy)/verdict; \
+	else \
+	  $(MAKE) --no-print-directory RTL_ROOT=$(mutant_copy)/rtl TEST_DIR=$(mutant_copy)/test \
+	    $(mutant_copy)/test/$(MUTANT_TEST)/result; \
+	  log=$(mutant_copy)/test/$(MUTANT_TEST)/sim.log; \
+	  if grep -q '^time-out after' $$log; then echo time-out; \
+	  elif [ "$$(cat $(mutant_copy)/test/$(MUTANT_TEST)/result)" = PASS ]; then echo survived; \
+	  elif tail -n +2 $$log | grep -E '$(FAIL_PATTERN)' > /dev/null; then echo killed; \
+	  else echo no-build; fi > $(mutant_copy)/verdict; \
+	fi
+
+# ==============================================================================
 # CI AND HOUSEKEEPING
 # ==============================================================================
 OPEN_TOOLS := verilator slang verible-verilog-format verible-verilog-lint
@@ -209,6 +334,7 @@ ci:
 	$(MAKE) --no-print-directory lint || { status=1; echo "lint failed"; }; \
 	$(MAKE) --no-print-directory elab || { status=1; echo "elab failed"; }; \
 	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory mutants || { status=1; echo "mutants failed"; }; \
 	exit $$status
 
 check-tools:

@@ -283,7 +283,7 @@ def run(ids, units, record, check, jobs):
             len(row["status"].split(":", 1)[1].strip()) > 0
         ok = verdict == "killed" or (verdict == "survived" and accepted)
         failures += not ok
-        note = f"  ({row['status']})" if accepted else ""
+        note = f"  ({row['status'].split(':', 1)[0]})" if accepted else ""
         print(f"{row['id']}  {row['unit']:<14} {row['file']}:{row['line']:<5} {row['test']:<10} "
               f"{verdict}{note}")
         if record and row["status"] in RUN_STATUSES:
