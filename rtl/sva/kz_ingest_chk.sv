@@ -48,7 +48,11 @@ module kz_ingest_chk
     input logic                                         class_idle,
     input logic                                         out_idle,
     input logic                                         class_ram_rd_valid,
-    input kz_chunk_t                                    class_ram_rd_chunk
+    input kz_chunk_t                                    class_ram_rd_chunk,
+    input logic                                         rx_ram_wr_valid,
+    input logic              [          BUF_ADDR_W-1:0] rx_ram_wr_addr,
+    input logic                                         ram_rd_valid,
+    input logic              [          BUF_ADDR_W-1:0] ram_rd_addr
 );
 
   localparam int unsigned SOURCES = 3;
@@ -302,6 +306,15 @@ module kz_ingest_chk
         class_ram_rd_chunk
     );
 
+  // The buffer macro has no collision logic, so a read and a write of one
+  // word in the same cycle would return undefined data in silicon. A write
+  // goes to a chunk of the record being received and a read to a queued or
+  // dispatched record, and a chunk is never both.
+  a_buffer_no_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rx_ram_wr_valid && ram_rd_valid |-> rx_ram_wr_addr != ram_rd_addr)
+  else $error("kz_ingest: buffer word 0x%03h read and written in one cycle", ram_rd_addr);
+
   a_free_sent_chunk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_buf_splice.valid |-> sent_q[out_buf_splice.first])
@@ -425,5 +438,9 @@ bind kz_ingest kz_ingest_chk u_ingest_chk (
     .class_idle          (class_idle),
     .out_idle            (out_idle),
     .class_ram_rd_valid  (class_ram_rd_valid),
-    .class_ram_rd_chunk  (class_ram_rd_chunk)
+    .class_ram_rd_chunk  (class_ram_rd_chunk),
+    .rx_ram_wr_valid     (rx_ram_wr_valid),
+    .rx_ram_wr_addr      (rx_ram_wr_addr),
+    .ram_rd_valid        (ram_rd_valid),
+    .ram_rd_addr         (ram_rd_addr)
 );
