@@ -329,13 +329,30 @@ mutant-run:
 OPEN_TOOLS := verilator slang verible-verilog-format verible-verilog-lint
 
 .PHONY: ci check-tools clean
+# The test summary comes last, so that its closing line ends the CI log.
 ci:
 	@status=0; \
 	$(MAKE) --no-print-directory lint || { status=1; echo "lint failed"; }; \
 	$(MAKE) --no-print-directory elab || { status=1; echo "elab failed"; }; \
-	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory crc-tables || { status=1; echo "crc-tables failed"; }; \
+	$(MAKE) --no-print-directory ts-bits || { status=1; echo "ts-bits failed"; }; \
 	$(MAKE) --no-print-directory mutants || { status=1; echo "mutants failed"; }; \
+	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
+
+# ==============================================================================
+# GENERATED TABLES AND FORMAT STUDIES
+# ==============================================================================
+# crc-tables fails when the committed CRC tables differ from what the
+# generator writes, and prints the XOR count and depth of each network.
+# ts-bits codes generated fixed-period streams with the timestamp rule of the
+# specification and fails above 1.5 bits per timestamp or on a bad round trip.
+.PHONY: crc-tables ts-bits
+crc-tables:
+	python3 util/crc_gen.py --check
+
+ts-bits:
+	python3 util/ts_bits.py
 
 check-tools:
 	@missing=""; \
