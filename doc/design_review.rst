@@ -23,9 +23,9 @@ is not built.
    DR-3   serious   The flag byte precedes its tokens, so a CRC      The packer emits whole groups in payload         *planned*: LZSS frames checked
                     fed in emission order is wrong, and an 8-bit     order, CRC on 64-bit words with an 8-bit step    bit for bit against the model
                     CRC caps literal runs at 0.89 B/cycle.           for tails.
-   DR-4   serious   A sequential burst resumes in a hot page that    Two pins compared by commit, free and            ``read_race`` (commit against a
-                    was freed and reused after migration.            eviction; resume state tagged with its           pinned read); migration part
-                                                                     location and cleared by events.                  *planned*
+   DR-4   serious   A sequential burst resumes in a hot page that    Two pins compared by commit, free and            ``read_race``, ``tier_cases``;
+                    was freed and reused after migration.            eviction; resume state tagged with its           migration part *planned*
+                                                                     location and cleared by events.
    DR-5   serious   Eviction without block counts empties a good     Allocation records with block count and wrap,    tiering model (``make model``);
                     copy or a HOT entry after a failed migration.    eviction only of a COLD entry with the same      *planned* eviction test
                                                                      sequence and start block.
@@ -48,7 +48,8 @@ is not built.
                                                                      ignored with CFG_ERROR.
    DR-14  minor     A sequence repeat or CRC failure leaves a        Staging tag of frame, sequence and block, set    *planned*: cold fetch tests
                     stale staging tag.                               only on a good fetch, cleared by events.
-   DR-15  minor     Reset in mid-burst leaves the interconnect       The specification resets the interconnect and    ``reset_traffic``
+   DR-15  minor     Reset in mid-burst leaves the interconnect       The specification resets the interconnect and    ``reset_traffic``,
+                                                                                                                      ``reset_mid_frames``
                     waiting for W beats.                             cold memory with the block.
    DR-16  minor     Interleaved bursts of two frames restart         RAW frames seek by page; the rate target         ``rate_read``
                     decode from the frame start.                     covers sequential bursts.
@@ -57,7 +58,7 @@ is not built.
                                                                      blocked; the drain is asked one frame early.
    R-2    serious   A full eviction FIFO evicts a slow stream's      The cold ring keeps a list of COLD entries in    tiering model; *planned*
                     frame while the ring is nearly empty.            allocation order, evicts only on overlap.        slow-stream test
-   R-3    serious   Drop oldest discards an announced and            Open, reservation and announce are one step,     ``overflow_drop``, ingest unit
+   R-3    serious   Drop oldest discards an announced and            Open, reservation and announce are one step,     ``drop_announced``, ingest unit
                     reserved record, so the CAM codes the next       after which the record cannot be dropped.        test
                     record against the wrong history and the
                     reservation leaks.

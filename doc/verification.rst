@@ -94,6 +94,7 @@ the unit's ports at random against a small model of the unit.
    model          model self-test against hand-written frames and a bitwise CRC   exists
    common         FIFO, RAM wrappers, reset synchronizer and clock gate           exists
    ram_macro      RAM wrappers with the PDK's SRAM macro models behind them       exists
+   tier_cases     the tiering model's commit-against-lookup and resume cases      exists
    ts_enc         timestamp and value codes, context across frames and at wrap    planned
    cam            match choice against a brute-force search, window sets, swap    planned
    migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   planned
@@ -124,10 +125,16 @@ Tests
    overflow_drop           the same with drop oldest                             oldest undispatched record dropped, counted
    malformed               bad records, ``TID`` changes, disabled streams        every drop counter, ``DROP`` interrupt
    read_errors             every SLVERR case of the read slave, writes           beat responses, ``READ_ERRORS``, B response
-   read_race               reads of frames while their stream commits more       commit waits for the pin, bytes unchanged
+   read_race               bursts held open while their stream commits more      pinned entries unchanged, bytes exact, a
+                                                                                 missed lookup pins nothing
    slots_rollover          a stream's 17th frame while its first is read         17th frame opens, fails until migration exists
    pressure                every page held by open frames, illegal writes        pressure close, ``HOT_USAGE``, ``CFG_ERROR``
    hot_high                used pages crossing ``HOT_HIGH``                      ``HOT_HIGH`` interrupt
+   register_map            every register, reset values, illegal writes          values, ``CFG_ERROR``, ``PSLVERR``
+   dispatch_drop           records dropped at dispatch after a mode change       close before the drop, no open by a drop
+   drop_announced          drop oldest while the next record is announced        announced record kept, no leaked
+                                                                                 reservation
+   reset_mid_frames        reset with frames open and reads held                 empty table, zero counters, fresh run exact
    reset_traffic           reset in mid-traffic, accesses right after it         no transfer in reset or sweep, ``INIT_DONE``
    random_init             raw_random from a random state of every flop          same as raw_random
    q_deny                  Q-Channel requests with and without traffic           deny handshake, ``Q_DENIES``, ``Q_DENY``
@@ -249,7 +256,7 @@ first cycle after the sweep.
    DR-16  ``rate_read``, ``read_interleave``
    R-1    ``fault_after_open``, tiering model
    R-2    ``slow_stream``
-   R-3    ``overflow_drop``, ingest unit test
+   R-3    ``drop_announced``, ingest unit test
    R-4    ``q_accept``
    =====  ======================================================================
 
