@@ -364,9 +364,28 @@ stream can always open another frame. Its cover statements ask that a
 fault, an eviction, a wait for a pin and the ring wrap be reachable, so that
 no check passes for lack of a case. ``make model`` runs it outside CI with
 a limit of five minutes. It leaves out more than one stream, the records
-inside a frame and the timing of the tier-table port. A second model, of that port cycle by cycle, is planned with the
-migration unit, because migration and eviction read an entry and write it
-later. Each counterexample either model finds becomes a top-level test.
+inside a frame and the timing of the tier-table port. A second model, of
+that port cycle by cycle, is planned with the migration unit, because
+migration and eviction read an entry and write it later. Each counterexample
+that a model finds becomes a test.
+
+.. table:: Counterexamples of the tiering model and their tests
+
+   =====  ========================================================================  =======================
+   case   what went wrong before the rule was fixed                                 test
+   =====  ========================================================================  =======================
+   C1     a frame faulted after its successor opened and was retired                ``fault_after_open``
+   C2     a requeue while a stream waited on its drain left no trigger              ``migrate_fault``
+   C3     the full eviction FIFO evicted a COLD frame whose blocks were not reused  ``slow_stream``
+   C4     a wrap skipped a FIFO record and overwrote a COLD frame                   ``eviction``
+   C5     a lookup pinned the occupant between a commit's read and write            ``tier_cases`` (exists)
+   C6     resume state served another frame after a sequence wrap                   ``tier_cases`` (exists)
+   C7     a requeue of a HOT frame queued it twice                                  ``migrate_fault``
+   C8     a free released the pages of a pinned frame                               ``migrate_read_resume``
+   C9     an eviction emptied a pinned COLD entry                                   ``eviction``
+   C10    an eviction without the start-block compare removed a good copy           ``eviction``
+   =====  ========================================================================  =======================
+
 
 Mutation testing
 ----------------
