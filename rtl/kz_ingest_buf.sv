@@ -35,6 +35,9 @@ module kz_ingest_buf
 );
 
   localparam int unsigned SOURCES = 3;
+  localparam int unsigned DROP_SOURCE = 0;
+  localparam int unsigned RX_SOURCE = 1;
+  localparam int unsigned OUT_SOURCE = 2;
   localparam logic [CHUNK_COUNT_W-1:0] ALL_FREE = CHUNK_COUNT_W'(CHUNKS);
 
   // ==========================================================================
@@ -45,9 +48,11 @@ module kz_ingest_buf
   logic overflow_drop;
 
   // Drop oldest frees the head record only for a beat that waits for room,
-  // and never while the classifier holds the head.
+  // and never while the classifier holds the head. The lock covers every
+  // cycle in which the classifier pops or drops the head, so the pop, which
+  // settles late, is left out.
   assign overflow_drop = rx_buf_room_i && cfg_ovf_drop_i && buf_class_head_valid_o
-                       && !class_buf_lock_i && !class_buf_pop_i && !class_buf_drop_i;
+                       && !class_buf_lock_i;
   assign head_pop = class_buf_pop_i || class_buf_drop_i || overflow_drop;
 
   kz_fifo #(
@@ -80,10 +85,12 @@ module kz_ingest_buf
   logic                                  free_en;
 
   kz_ingest_splice_t                     splice       [SOURCES];
-  logic              [      SOURCES-1:0] splice_write;
-  kz_chunk_t                             splice_prev  [SOURCES];
+  logic              [      SOURCES-1:0] chain_write;
+  kz_chunk_t                             chain_next   [SOURCES];
+  logic                                  chains_valid;
+  logic                                  tail_write;
+  kz_chunk_t                             tail_next;
   logic                                  list_empty;
-  kz_chunk_t                             list_tail;
 
   assign buf_rx_alloc_ready_o = free_count_q != '0;
   assign buf_rx_alloc_chunk_o = free_head_q;
@@ -91,39 +98,66 @@ module kz_ingest_buf
   assign buf_out_link_next_o  = link_q[out_buf_link_read_i];
   assign buf_free_count_o     = free_count_q;
 
-  // Splice sources
+  // Splice sources, the latest first
   always_comb begin
-    splice[0]       = rx_buf_splice_i;
-    splice[1]       = '0;
-    splice[1].valid = class_buf_drop_i || overflow_drop;
-    splice[1].first = buf_class_head_o.first;
-    splice[1].last  = buf_class_head_o.last;
-    splice[1].count = REC_CHUNKS_W'(((buf_class_head_o.len - 1'b1) >> 5) + 1'b1);
-    splice[2]       = out_buf_splice_i;
+    splice[DROP_SOURCE]       = '0;
+    splice[DROP_SOURCE].valid = class_buf_drop_i || overflow_drop;
+    splice[DROP_SOURCE].first = buf_class_head_o.first;
+    splice[DROP_SOURCE].last  = buf_class_head_o.last;
+    splice[DROP_SOURCE].count = REC_CHUNKS_W'(((buf_class_head_o.len - 1'b1) >> 5) + 1'b1);
+    splice[RX_SOURCE]         = rx_buf_splice_i;
+    splice[OUT_SOURCE]        = out_buf_splice_i;
   end
 
   // Up to three chains join the tail in one cycle, each one linked behind the
-  // one before it.
+  // one before it. A link is written in the chunk that gets the successor:
+  // the list tail, or the last chunk of a chain that another one follows.
+  // These addresses do not depend on which chains are valid, so the valids,
+  // which settle late from the tier check answer and the port's TID, only
+  // enable the writes and choose the data. The latest source comes first,
+  // which makes its valid the last choice.
   always_comb begin
-    free_count_d = free_count_q - CHUNK_COUNT_W'(rx_buf_alloc_valid_i);
-    list_empty   = free_count_d == '0;
-    free_head_d  = rx_buf_alloc_valid_i ? link_q[free_head_q] : free_head_q;
-    list_tail    = free_tail_q;
-    for (int unsigned k = 0; k < SOURCES; k++) begin
-      splice_write[k] = 1'b0;
-      splice_prev[k]  = list_tail;
+    chains_valid = 1'b0;
+    tail_next    = '0;
+    for (int k = SOURCES - 1; k >= 0; k--) begin
+      chain_write[k] = splice[k].valid && chains_valid;
+      chain_next[k]  = tail_next;
       if (splice[k].valid) begin
-        if (list_empty) begin
-          free_head_d = splice[k].first;
-        end else begin
-          splice_write[k] = 1'b1;
-        end
-        list_tail    = splice[k].last;
-        list_empty   = 1'b0;
-        free_count_d = free_count_d + CHUNK_COUNT_W'(splice[k].count);
+        chains_valid = 1'b1;
+        tail_next    = splice[k].first;
       end
     end
-    free_tail_d = list_tail;
+  end
+
+  always_comb begin
+    list_empty  = free_count_q == CHUNK_COUNT_W'(rx_buf_alloc_valid_i);
+    tail_write  = chains_valid && !list_empty;
+    free_head_d = rx_buf_alloc_valid_i ? link_q[free_head_q] : free_head_q;
+    if (chains_valid && list_empty) begin
+      free_head_d = tail_next;
+    end
+    free_tail_d = free_tail_q;
+    for (int unsigned k = 0; k < SOURCES; k++) begin
+      if (splice[k].valid) begin
+        free_tail_d = splice[k].last;
+      end
+    end
+  end
+
+  // The receiver's change and then the head drop are counted last, because
+  // they settle latest.
+  always_comb begin
+    free_count_d = free_count_q;
+    if (splice[OUT_SOURCE].valid) begin
+      free_count_d = free_count_d + CHUNK_COUNT_W'(splice[OUT_SOURCE].count);
+    end
+    free_count_d = free_count_d - CHUNK_COUNT_W'(rx_buf_alloc_valid_i);
+    if (splice[RX_SOURCE].valid) begin
+      free_count_d = free_count_d + CHUNK_COUNT_W'(splice[RX_SOURCE].count);
+    end
+    if (splice[DROP_SOURCE].valid) begin
+      free_count_d = free_count_d + CHUNK_COUNT_W'(splice[DROP_SOURCE].count);
+    end
   end
 
   assign free_en = rx_buf_alloc_valid_i || splice[0].valid || splice[1].valid || splice[2].valid;
@@ -152,10 +186,14 @@ module kz_ingest_buf
         link_en = 1'b1;
         link_d  = buf_rx_alloc_chunk_o;
       end
+      if (tail_write && (free_tail_q == kz_chunk_t'(i))) begin
+        link_en = 1'b1;
+        link_d  = tail_next;
+      end
       for (int unsigned k = 0; k < SOURCES; k++) begin
-        if (splice_write[k] && (splice_prev[k] == kz_chunk_t'(i))) begin
+        if (chain_write[k] && (splice[k].last == kz_chunk_t'(i))) begin
           link_en = 1'b1;
-          link_d  = splice[k].first;
+          link_d  = chain_next[k];
         end
       end
     end

@@ -72,6 +72,7 @@ module kz_ingest_class
 
   typedef enum logic [2:0] {
     ST_SELECT,
+    ST_LOAD,
     ST_EVAL,
     ST_CLOSE,
     ST_CHECK_REQ,
@@ -110,6 +111,8 @@ module kz_ingest_class
   kz_window_e                     close_window;
   logic                           block_set;
   logic                           block_clear;
+  logic                           reserve_commit;
+  logic                           open_commit;
 
   kz_class_state_e                state_q;
   kz_class_state_e                state_d;
@@ -123,6 +126,9 @@ module kz_ingest_class
   logic            [STREAM_W-1:0] ctx_addr;
   kz_ingest_ctx_t                 ctx_wdata;
   kz_ingest_ctx_t                 ctx_rdata;
+  kz_ingest_ctx_t                 ctx_q;
+  logic                           ctx_en;
+  kz_ingest_ctx_t                 close_ctx;
 
   kz_ram_1p #(
       .DEPTH(STREAMS),
@@ -136,6 +142,20 @@ module kz_ingest_class
       .wmask_i('1),
       .rdata_o(ctx_rdata)
   );
+
+  // A record's context is registered in ST_LOAD before it is evaluated,
+  // because the macro's late read data cannot reach the dispatch in time. A
+  // close only feeds the work queue and takes the read data directly.
+  assign ctx_en    = state_q == ST_LOAD;
+  assign close_ctx = (state_q == ST_CLOSE) ? ctx_rdata : ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q <= '0;
+    end else if (ctx_en) begin
+      ctx_q <= ctx_rdata;
+    end
+  end
 
   // ==========================================================================
   // RECORD IN HAND
@@ -170,17 +190,31 @@ module kz_ingest_class
   logic           [FRAME_PAGES_W-1:0] eval_resv;
   logic           [FRAME_PAGES_W-1:0] eval_need;
   logic                               eval_mode_bad;
+  logic           [         WC_W-1:0] rec_worst_q;
+  logic                               rec_mode_bad_q;
   kz_stream_cfg_t                     new_cfg;
   logic           [         WC_W-1:0] open_wc;
   logic           [FRAME_PAGES_W-1:0] open_resv;
   logic                               open_mode_bad;
 
-  assign eval_raw      = {1'b0, ctx_rdata.raw_len} + (RAW_LEN_W + 1)'(rec_q.len);
+  // The record's size and checks in the mode of its stream's frame are
+  // registered with the context, so the stream lookup is not in the dispatch.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_worst_q    <= '0;
+      rec_mode_bad_q <= 1'b0;
+    end else if (ctx_en) begin
+      rec_worst_q    <= WC_W'(record_worst_bytes(eval_mode, rec_q.len));
+      rec_mode_bad_q <= !length_ok(eval_mode, rec_q.len) || !MODES_BUILT[eval_mode];
+    end
+  end
+
+  assign eval_raw      = {1'b0, ctx_q.raw_len} + (RAW_LEN_W + 1)'(rec_q.len);
   assign eval_fits     = stream_open && (eval_raw <= (RAW_LEN_W + 1)'(cfg_i.frame_limit));
-  assign eval_wc       = ctx_rdata.wc + WC_W'(record_worst_bytes(eval_mode, rec_q.len));
+  assign eval_wc       = ctx_q.wc + rec_worst_q;
   assign eval_resv     = pages_of(eval_wc);
-  assign eval_need     = eval_resv - ctx_rdata.resv;
-  assign eval_mode_bad = !length_ok(eval_mode, rec_q.len) || !MODES_BUILT[eval_mode];
+  assign eval_need     = eval_resv - ctx_q.resv;
+  assign eval_mode_bad = rec_mode_bad_q;
 
   assign new_cfg       = stream_cfg_i[stream];
   assign open_wc       = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(new_cfg.mode, rec_q.len));
@@ -296,7 +330,7 @@ module kz_ingest_class
           rec_en = 1'b1;
           ctx_cs = 1'b1;
           ctx_addr = buf_class_head_i.stream;
-          state_next = ST_EVAL;
+          state_next = ST_LOAD;
         end
       end
 
@@ -304,7 +338,11 @@ module kz_ingest_class
         state_next = ST_SELECT;
       end
 
-      // Context of the record's stream is in ctx_rdata
+      ST_LOAD: begin
+        state_next = ST_EVAL;
+      end
+
+      // Context of the record's stream is in ctx_q
       ST_EVAL: begin
         plan_en = 1'b1;
         state_next = ST_SELECT;
@@ -319,7 +357,7 @@ module kz_ingest_class
             commit_wc   = eval_wc;
             commit_resv = eval_resv;
             commit_need = eval_need;
-            commit_ts   = ctx_rdata.first_ts;
+            commit_ts   = ctx_q.first_ts;
           end else begin
             state_next = ST_RESERVE;
           end
@@ -474,10 +512,18 @@ module kz_ingest_class
   assign migrate_drain_idx_o = drain_idx_q;
   assign migrate_urgent_o = urgent_q;
 
-  // The head may not be dropped for room while it is being evaluated, while a
-  // tier check is outstanding, or in the cycle it is dispatched.
-  assign class_buf_lock_o = select_record || (state_q == ST_EVAL) || (state_q == ST_CHECK_REQ)
-                          || (state_q == ST_CHECK_RSP) || commit;
+  // The head may not be dropped for room while it is being loaded or
+  // evaluated, while a tier check is outstanding, or in the cycle it is
+  // dispatched. A dispatch in ST_EVAL only appends and is covered by the
+  // state, so the lock and the frame open take only that of ST_RESERVE. This
+  // keeps the evaluation out of the chunk links and the sequence numbers.
+  assign reserve_commit = (state_q == ST_RESERVE) && !open_pend_any && space_ok
+                        && out_class_ready_i;
+  assign open_commit = reserve_commit && plan_open_q;
+
+  assign class_buf_lock_o = select_record || (state_q == ST_LOAD) || (state_q == ST_EVAL)
+                          || (state_q == ST_CHECK_REQ) || (state_q == ST_CHECK_RSP)
+                          || reserve_commit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -536,7 +582,7 @@ module kz_ingest_class
     if (!rst_ni) begin
       plan_ts_q <= '0;
     end else if (plan_ts_en) begin
-      plan_ts_q <= ts_capture_q ? ram_class_rdata_i : ctx_rdata.first_ts;
+      plan_ts_q <= ts_capture_q ? ram_class_rdata_i : ctx_q.first_ts;
     end
   end
 
@@ -581,7 +627,7 @@ module kz_ingest_class
       .cfg_timeout_i               (cfg_i.timeout),
       .cmd_i                       (cmd_i),
       .power_flush_i               (power_flush_i),
-      .class_streams_open_i        (commit && commit_open),
+      .class_streams_open_i        (open_commit),
       .class_streams_close_i       (close_now),
       .class_streams_block_i       (block_set),
       .class_streams_unblock_i     (block_clear),
@@ -613,9 +659,9 @@ module kz_ingest_class
     close_info.mode       = close_mode;
     close_info.window     = close_window;
     close_info.seq        = close_seq;
-    close_info.first_ts   = ctx_rdata.first_ts;
-    close_info.raw_len    = ctx_rdata.raw_len;
-    close_info.resv_pages = ctx_rdata.resv;
+    close_info.first_ts   = close_ctx.first_ts;
+    close_info.raw_len    = close_ctx.raw_len;
+    close_info.resv_pages = close_ctx.resv;
   end
 
   always_comb begin
@@ -704,7 +750,7 @@ module kz_ingest_class
   assign class_idle_o = (state_q == ST_SELECT) && !open_pend_any;
 
   logic unused_rsp;
-  assign unused_rsp = ^{announce_ready, announce_count, ctx_rdata.spare, rec_q.last, tier_check_rsp_i.spare, tier_check_rsp_i.loc, tier_check_rsp_i.pages,
+  assign unused_rsp = ^{announce_ready, announce_count, close_ctx.spare, close_ctx.wc, rec_q.last, tier_check_rsp_i.spare, tier_check_rsp_i.loc, tier_check_rsp_i.pages,
                         tier_check_rsp_i.raw_len, tier_check_rsp_i.seq,                         cfg_i.ovf_drop, cfg_i.q_policy, cfg_i.hot_high, cfg_i.hot_low,
                         cfg_i.cold_base, cfg_i.cold_blocks, cfg_i.retry_limit, cfg_i.q_timeout};
 

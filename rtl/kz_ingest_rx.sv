@@ -64,7 +64,9 @@ module kz_ingest_rx
   logic      [CHUNK_WORD_W-1:0] word_index;
   logic                         keep_full;
   logic                         keep_last_ok;
-  logic                         fail_now;
+  logic                         fail_keep;
+  logic                         fail_start;
+  logic                         fail_cont;
   logic      [             2:0] beat_bytes;
   logic      [REC_CHUNKS_W-1:0] held_chunks;
   logic                         need_chunk;
@@ -97,9 +99,12 @@ module kz_ingest_rx
   end
 
   // Over 256 bytes shows as a 65th beat. Under 4 bytes is a single short beat.
-  assign fail_now = (s_axis_tlast_i ? !keep_last_ok : !keep_full)
-                  || (beat_index >= REC_BEATS_W'(RECORD_MAX / 4))
-                  || (s_axis_tlast_i && (beat_index == '0) && !keep_full);
+  // A start and a continuation are checked apart, so that the late TID
+  // compare only chooses between the two.
+  assign fail_keep = s_axis_tlast_i ? !keep_last_ok : !keep_full;
+  assign fail_start = fail_keep || (s_axis_tlast_i && !keep_full);
+  assign fail_cont  = fail_keep || (beats_q >= REC_BEATS_W'(RECORD_MAX / 4))
+                    || (s_axis_tlast_i && (beats_q == '0) && !keep_full);
 
   assign held_chunks = bad_q ? REC_CHUNKS_W'(1)
                      : REC_CHUNKS_W'(((beats_q - 1'b1) >> CHUNK_WORD_W) + 1'b1);
@@ -142,27 +147,28 @@ module kz_ingest_rx
     rx_accepted_o        = 1'b0;
 
     if (beat) begin
-      // new record, fresh or after a TID change
+      // new record, fresh or after a TID change. A start while a record is in
+      // progress is a TID change, so busy_q stands for tid_change here.
       if (starts) begin
-        rx_drop_tid_o = tid_change;
-        if (s_axis_tlast_i && fail_now) begin
+        rx_drop_tid_o = busy_q;
+        if (s_axis_tlast_i && fail_start) begin
           rx_drop_format_o = 1'b1;
-          splice_all       = tid_change;
+          splice_all       = busy_q;
           busy_d           = 1'b0;
         end else begin
-          beat_chunk           = tid_change ? first_q : buf_rx_alloc_chunk_i;
-          rx_buf_alloc_valid_o = !tid_change;
-          splice_tail          = tid_change && (held_chunks > REC_CHUNKS_W'(1));
+          beat_chunk           = busy_q ? first_q : buf_rx_alloc_chunk_i;
+          rx_buf_alloc_valid_o = !busy_q;
+          splice_tail          = busy_q && (held_chunks > REC_CHUNKS_W'(1));
           first_d              = beat_chunk;
           last_d               = beat_chunk;
-          write_beat           = !fail_now;
+          write_beat           = !fail_start;
           if (s_axis_tlast_i) begin
             push_record   = 1'b1;
             rx_accepted_o = 1'b1;
             busy_d        = 1'b0;
           end else begin
             busy_d  = 1'b1;
-            bad_d   = fail_now;
+            bad_d   = fail_start;
             beats_d = REC_BEATS_W'(1);
           end
         end
@@ -176,7 +182,7 @@ module kz_ingest_rx
         end
 
         // failure on this beat
-      end else if (fail_now) begin
+      end else if (fail_cont) begin
         if (s_axis_tlast_i) begin
           rx_drop_format_o = 1'b1;
           splice_all       = 1'b1;
@@ -189,7 +195,7 @@ module kz_ingest_rx
 
         // good continuation
       end else begin
-        if (word_index == '0) begin
+        if (beats_q[CHUNK_WORD_W-1:0] == '0) begin
           beat_chunk           = buf_rx_alloc_chunk_i;
           rx_buf_alloc_valid_o = 1'b1;
           rx_buf_link_valid_o  = 1'b1;

@@ -77,31 +77,55 @@ module kz_ingest_streams
   // The epoch counter runs only while a frame is open. At each epoch end the
   // frames already marked old are closed and every open frame is marked, so
   // a frame closes between one and two timeouts after it opened.
-  logic [31:0] epoch_q;
-  logic [31:0] epoch_d;
+  logic [31:0] epoch_left_q;  // cycles left in the epoch, this one included
+  logic [31:0] epoch_left_d;
   logic        epoch_en;
+  logic        epoch_restart;
+  logic        epoch_end_q;
+  logic        epoch_end_d;
   logic        epoch_end;
 
-  assign epoch_end = any_open && (cfg_timeout_i != '0) && ((epoch_q + 1'b1) >= cfg_timeout_i);
+  // The epoch also restarts when the timeout was just enabled or lowered
+  // below the cycles left.
+  assign epoch_restart = !any_open || epoch_end || (epoch_left_q == '0)
+                       || (epoch_left_q > cfg_timeout_i);
 
+  // The counter runs down, so that the epoch end is known a cycle ahead from
+  // compares with constants and comes from a register, not from a 32-bit
+  // compare in front of every bitmap update. A flag raised while no frame is
+  // open has no effect, since only open frames are marked.
   always_comb begin
-    epoch_en = 1'b0;
-    epoch_d  = epoch_q + 1'b1;
-    if (!any_open || epoch_end) begin
-      epoch_en = epoch_q != '0;
-      epoch_d  = '0;
-    end else if (cfg_timeout_i != '0) begin
-      epoch_en = 1'b1;
+    epoch_en     = 1'b1;
+    epoch_left_d = epoch_left_q - 1'b1;
+    epoch_end_d  = epoch_left_q == 32'd2;
+    if (cfg_timeout_i == '0) begin
+      epoch_en     = epoch_left_q != '0;
+      epoch_left_d = '0;
+      epoch_end_d  = 1'b0;
+    end else if (epoch_restart) begin
+      epoch_en     = epoch_left_q != cfg_timeout_i;
+      epoch_left_d = cfg_timeout_i;
+      epoch_end_d  = cfg_timeout_i == 32'd1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q <= '0;
+      epoch_left_q <= '0;
     end else if (epoch_en) begin
-      epoch_q <= epoch_d;
+      epoch_left_q <= epoch_left_d;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_end_q <= 1'b0;
+    end else if (epoch_end_d != epoch_end_q) begin
+      epoch_end_q <= epoch_end_d;
+    end
+  end
+
+  assign epoch_end = epoch_end_q;
 
   // ==========================================================================
   // UPDATE

@@ -147,6 +147,13 @@ module kz_ingest_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_class_overflow |-> !class_buf_lock)
   else $error("kz_ingest: record dropped for room while the classifier held it");
 
+  // The buffer leaves the pop and the classifier's drop out of its drop for
+  // room and relies on the lock alone.
+  a_take_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_buf_pop || class_buf_drop |-> class_buf_lock)
+  else $error("kz_ingest: head record taken by the classifier without the lock");
+
   // The record dispatched is the head of the queue, so a record dropped for
   // room is never dispatched.
   a_dispatch_is_head :

@@ -1269,6 +1269,18 @@ module tb;
     if (closes_timeout == 0) begin
       fail("no timeout close seen");
     end
+
+    // a timeout enabled and then lowered while frames are open applies at once
+    cfg.timeout = 0;
+    send(1, 16);
+    send(2, 16);
+    wait_idle();
+    cfg.timeout = 100_000;
+    wait_cycles(500);
+    expect_equal("frames open under a long timeout", open_count(), 2);
+    cfg.timeout = 200;
+    wait_cycles(2 * 200 + TIMEOUT_LATE);
+    expect_equal("frames open after the timeout was lowered", open_count(), 0);
     cfg.timeout = 0;
     finish_test();
   endtask
