@@ -121,7 +121,7 @@ else \
   timeout -k 30 $(TEST_TIMEOUT) $(call SIM_RUN,$(2),$(3),$(4),$(5)) >> $$log 2>&1; status=$$?; \
   [ $$status -ne 124 ] || echo "time-out after $(TEST_TIMEOUT) s" >> $$log; \
 fi; \
-if [ $$status -eq 0 ] && ! tail -n +2 $$log | grep -Eq '$(FAIL_PATTERN)'; then \
+if [ $$status -eq 0 ] && ! tail -n +2 $$log | grep -E '$(FAIL_PATTERN)' > /dev/null; then \
   echo PASS > $(TEST_DIR)/$(1)/result; \
 else \
   echo FAIL > $(TEST_DIR)/$(1)/result; \
@@ -276,22 +276,28 @@ model:
 # its own copy of rtl/ under MUTANT_DIR by util/mutants.py, which runs
 # mutant-run for it. A unit's rows join CI here once its own tests pass.
 MUTANT_DIR := $(BUILD_DIR)/mutants
-MUTANT_UNITS := kz_regs kz_power kz_tier kz_read_port kz_decomp
+MUTANT_UNITS := kz_regs kz_power kz_ingest kz_frame_build kz_hot kz_tier kz_read_port kz_decomp
 MUTANT_JOBS ?= $(JOBS)
 
-MUTANT_PROOFS := $(sort $(wildcard dv/mutants/*.sby))
+MUTANT_PROOFS := $(sort $(wildcard dv/mutants/*.sby dv/mutants/*.eqy))
 
 .PHONY: mutants mutant-run mutant-proofs
 mutants: mutant-proofs
 	@python3 util/mutants.py run --check --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
 
-# The proofs behind waived rows must still pass on the design as it is.
+# The proofs behind equivalent and waived rows must still pass on the design as
+# it is. An equivalence proof is named after its row and compares the design
+# with that row's mutated copy.
 mutant-proofs:
 	@mkdir -p $(MUTANT_DIR)/proofs
 	@status=0; \
 	for proof in $(MUTANT_PROOFS); do \
-	  name=$$(basename $$proof .sby); \
-	  sby -f -d $(MUTANT_DIR)/proofs/$$name $$proof > $(MUTANT_DIR)/proofs/$$name.log 2>&1 \
+	  name=$$(basename $$proof); name=$${name%.*}; \
+	  case $$proof in \
+	    *.sby) sby -f -d $(MUTANT_DIR)/proofs/$$name $$proof ;; \
+	    *.eqy) python3 util/mutants.py prepare $$name \
+	             && eqy -f -j $(MUTANT_JOBS) -d $(MUTANT_DIR)/proofs/$$name $$proof ;; \
+	  esac > $(MUTANT_DIR)/proofs/$$name.log 2>&1 \
 	    && echo "proof $$name passed" \
 	    || { status=1; echo "proof $$name failed, see $(MUTANT_DIR)/proofs/$$name.log"; }; \
 	done; \

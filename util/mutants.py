@@ -222,7 +222,50 @@ def draw(units):
 
 # RUN
 
+def git(*arguments):
+    result = subprocess.run(["git", *arguments], cwd=REPO, capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else ""
+
+
+def drawn_at(row):
+    # The first commit of the table that holds the row, whose RTL it was drawn on
+    key = f"{row['id']}\t{row['unit']}\t{row['file']}\t{row['line']}\t"
+    for commit in git("log", "--reverse", "--format=%H", "--", "dv/mutants.tsv").split():
+        if key in git("show", f"{commit}:dv/mutants.tsv"):
+            return commit
+    return None
+
+
+def moved_line(row, lines, commit):
+    # Follow the line through the changes to its file since the draw
+    number, offset = int(row["line"]), 0
+    diff = git("diff", "-U0", commit, "--", row["file"]).splitlines()
+    for index, text in enumerate(diff):
+        hunk = re.match(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", text)
+        if not hunk:
+            continue
+        old_start, old_count = int(hunk[1]), int(hunk[2] or 1)
+        new_start, new_count = int(hunk[3]), int(hunk[4] or 1)
+        if old_count == 0:
+            old_start += 1
+        if number < old_start:
+            break
+        if number < old_start + old_count:
+            added = [line[1:].strip() for line in diff[index + 1:] if line.startswith("+")][:new_count]
+            if added.count(row["old"]) != 1:
+                return None
+            return new_start + added.index(row["old"])
+        offset += new_count - old_count
+    number += offset
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    return None
+
+
 def locate(lines, row):
+    commit = drawn_at(row)
+    if commit is not None:
+        return moved_line(row, lines, commit)
     number = int(row["line"])
     if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return number
@@ -321,6 +364,8 @@ def main():
     run_parser.add_argument("--check", action="store_true",
                             help="fail unless every row is killed, equivalent or waived")
     run_parser.add_argument("--jobs", type=int, default=4)
+    prepare_parser = commands.add_parser("prepare", help="only make the mutated copies, for a proof")
+    prepare_parser.add_argument("ids", nargs="+")
     arguments = parser.parse_args()
     if arguments.table:
         global TABLE
@@ -329,6 +374,18 @@ def main():
     if arguments.command == "draw":
         draw(arguments.units)
         return 0
+    if arguments.command == "prepare":
+        _, rows = read_table()
+        status = 0
+        for row in rows:
+            if row["id"] in arguments.ids and not prepare(row):
+                print(f"mutants: the line of {row['id']} is gone")
+                status = 1
+        missing = set(arguments.ids) - {row["id"] for row in rows}
+        if missing:
+            print(f"mutants: no rows {' '.join(sorted(missing))}")
+            status = 1
+        return status
     return run(set(arguments.ids), arguments.units, arguments.record, arguments.check,
                arguments.jobs)
 
