@@ -76,7 +76,7 @@ module kz_read_port
 
   typedef enum logic [2:0] {
     SLOT_FREE    = 3'd0,
-    SLOT_LOOKUP  = 3'd1,  // lookup granted, entry not back yet
+    SLOT_LOOKUP  = 3'd1,  // lookup granted, entry not checked yet
     SLOT_PLANNED = 3'd2,  // decode request still to be sent
     SLOT_READY   = 3'd3,
     SLOT_DONE    = 3'd4   // every beat queued, last beat not yet taken
@@ -196,13 +196,14 @@ module kz_read_port
   end
 
   // Lookup answer
-  kz_tier_entry_t                 rsp_entry;
+  logic                           rsp_check_q;  // entry written into its slot last cycle
   logic                           rsp_hit;
   logic                           rsp_served;
   logic                           rsp_in_range;
   logic           [RAW_LEN_W-1:0] rsp_end;
   /* verilator lint_off UNUSEDSIGNAL */  // some fields only
   slot_t                          rsp_slot;
+  kz_tier_entry_t                 rsp_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -213,9 +214,19 @@ module kz_read_port
     end
   end
 
+  // The table RAM answers late in the cycle, so its entry is only written into
+  // the slot, and the hit check and byte count run from there one cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_check_q <= 1'b0;
+    end else if (lookup_rsp_valid_i || rsp_check_q) begin
+      rsp_check_q <= lookup_rsp_valid_i;
+    end
+  end
+
   // Cold frames are refused until the cold fetch path exists.
-  assign rsp_entry = lookup_rsp_i;
   assign rsp_slot = slot_q[lookup_slot_q];
+  assign rsp_entry = rsp_slot.entry;
   assign rsp_hit = (rsp_entry.state != TIER_EMPTY) && (rsp_entry.seq == rsp_slot.seq);
   assign rsp_served   = rsp_hit && ((rsp_entry.state == TIER_HOT)
                      || (rsp_entry.state == TIER_MIGRATING) || (rsp_entry.state == TIER_FAULTED));
@@ -400,6 +411,7 @@ module kz_read_port
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic slot_fill;
     logic slot_answer;
+    logic slot_checked;
     logic slot_sent;
     logic slot_emitted;
     logic slot_freed;
@@ -408,12 +420,15 @@ module kz_read_port
     logic pin_en;
     kz_pin_t pin_d;
 
-    assign slot_fill    = ar_pop && (lookup_ptr_q == 1'(s));
-    assign slot_answer  = lookup_rsp_valid_i && (lookup_slot_q == 1'(s));
-    assign slot_sent    = dec_fire && (dec_slot == 1'(s));
+    assign slot_fill = ar_pop && (lookup_ptr_q == 1'(s));
+    assign slot_answer = lookup_rsp_valid_i && (lookup_slot_q == 1'(s));
+    assign slot_checked = rsp_check_q && (lookup_slot_q == 1'(s));
+    assign slot_sent = dec_fire && (dec_slot == 1'(s));
     assign slot_emitted = burst_end && (serve_ptr_q == 1'(s));
-    assign slot_freed   = r_pop && r_out.last && (r_out.slot == 1'(s));
-    assign slot_en      = slot_fill || slot_answer || slot_sent || slot_emitted || slot_freed;
+    assign slot_freed = r_pop && r_out.last && (r_out.slot == 1'(s));
+
+    assign slot_en = slot_fill || slot_answer || slot_checked || slot_sent || slot_emitted
+                  || slot_freed;
 
     always_comb begin
       slot_d = slot_q[s];
@@ -430,7 +445,8 @@ module kz_read_port
         slot_d.count  = '0;
         slot_d.state  = head_refused ? SLOT_READY : SLOT_LOOKUP;
       end else if (slot_answer) begin
-        slot_d.entry = rsp_entry;
+        slot_d.entry = lookup_rsp_i;
+      end else if (slot_checked) begin
         slot_d.limit = rsp_served ? rsp_entry.raw_len : '0;
         slot_d.count = rsp_in_range ? rsp_end - RAW_LEN_W'(slot_q[s].offset) : '0;
         slot_d.state = (rsp_served && rsp_in_range) ? SLOT_PLANNED : SLOT_READY;
@@ -452,8 +468,8 @@ module kz_read_port
     end
 
     // Pins are set in the grant cycle and dropped after the last beat, or
-    // straight away when the entry does not hold the sequence.
-    assign pin_en = (lookup_grant && lookup_ptr_q == 1'(s)) || (slot_answer && !rsp_hit)
+    // once the entry is checked and does not hold the sequence.
+    assign pin_en = (lookup_grant && lookup_ptr_q == 1'(s)) || (slot_checked && !rsp_hit)
                  || slot_freed;
 
     always_comb begin

@@ -33,6 +33,8 @@ module kz_read_port_chk
     input logic                       count_read_error,
     input logic                       irq_read_error,
     input logic                       lookup_busy,
+    input logic                       lookup_slot,
+    input logic                       rsp_check,
     input logic        [         2:0] slot0_state,
     input logic        [         2:0] slot1_state
 );
@@ -105,6 +107,17 @@ module kz_read_port_chk
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_rsp_valid_i |-> lookup_busy)
   else $error("kz_read_port: lookup answer without a lookup");
+
+  a_check_in_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_check |-> (lookup_slot ? slot1_state : slot0_state) == 3'd1)
+  else $error("kz_read_port: entry checked for a slot not in lookup");
+
+  a_lookup_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_check |=> ($past(
+      lookup_slot
+  ) ? slot1_state : slot0_state) != 3'd1)
+  else $error("kz_read_port: slot still in lookup after its entry was checked");
 
   a_pin_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -187,6 +200,8 @@ bind kz_read_port kz_read_port_chk u_read_port_chk (
     .count_read_error  (count_o.read_error),
     .irq_read_error    (irq_o.read_error),
     .lookup_busy       (lookup_busy),
+    .lookup_slot       (lookup_slot_q),
+    .rsp_check         (rsp_check_q),
     .slot0_state       (slot_q[0].state),
     .slot1_state       (slot_q[1].state)
 );
