@@ -278,10 +278,27 @@ module kz_ingest_class
   assign select_record = (state_q == ST_SELECT) && !open_pend_any && out_class_ready_i
                        && buf_class_head_valid_i;
   assign check_grant = tier_check_valid_o && tier_check_ready_i;
-  assign entry_free    = (tier_check_rsp_i.state == TIER_EMPTY)
-                       || (tier_check_rsp_i.state == TIER_COLD);
-  assign entry_busy    = (tier_check_rsp_i.state == TIER_HOT)
-                       || (tier_check_rsp_i.state == TIER_MIGRATING);
+
+  // The tier answer comes straight from the table macro late in the cycle, so
+  // it is registered before it steers the buffer and the stream bitmaps.
+  logic           check_answer_q;
+  kz_tier_state_e check_state_q;
+  logic           check_answer_en;
+
+  assign check_answer_en = tier_check_rsp_valid_i || check_answer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) check_answer_q <= 1'b0;
+    else if (check_answer_en) check_answer_q <= tier_check_rsp_valid_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) check_state_q <= TIER_EMPTY;
+    else if (tier_check_rsp_valid_i) check_state_q <= tier_check_rsp_i.state;
+  end
+
+  assign entry_free = (check_state_q == TIER_EMPTY) || (check_state_q == TIER_COLD);
+  assign entry_busy = (check_state_q == TIER_HOT) || (check_state_q == TIER_MIGRATING);
 
   kz_frame_info_t close_info;
   logic           close_now;
@@ -381,7 +398,7 @@ module kz_ingest_class
       end
 
       ST_CHECK_RSP: begin
-        if (tier_check_rsp_valid_i) begin
+        if (check_answer_q) begin
           if (entry_free) begin
             block_clear = 1'b1;
             state_next  = ST_RESERVE;
