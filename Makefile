@@ -332,7 +332,7 @@ mutant-run:
 # ==============================================================================
 # CI AND HOUSEKEEPING
 # ==============================================================================
-OPEN_TOOLS := verilator slang verible-verilog-format verible-verilog-lint
+OPEN_TOOLS := verilator slang verible-verilog-format verible-verilog-lint yosys sby eqy python3
 
 .PHONY: ci check-tools clean
 # The test summary comes last, so that its closing line ends the CI log.
