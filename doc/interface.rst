@@ -137,7 +137,9 @@ dispatch, and dispatched in arrival order. A record holds
 ``ceil(bytes / 32)`` chunks. The overflow policy is ``CTRL.OVF_DROP``:
 
 - 0, backpressure: ``s_axis_tready_o`` falls while the buffer cannot take
-  the next beat.
+  the next beat. The port registers every beat before the buffer, so up to
+  two beats more than the buffer holds can be taken before it falls. They
+  wait in that register and are never lost.
 - 1, drop oldest: when the next beat does not fit, the oldest whole record
   that has not been dispatched is discarded (``DROP_OVERFLOW``) until it
   fits. A dispatched record, and the record still arriving, are never

@@ -55,6 +55,14 @@ module kz_ingest
   // ==========================================================================
   // WIRES
   // ==========================================================================
+  // Beat of the AXI4-Stream port as held in the input slice
+  typedef struct packed {
+    logic [AXIS_DATA_W-1:0] data;
+    logic [AXIS_KEEP_W-1:0] keep;
+    logic                   last;
+    logic [STREAM_W-1:0]    tid;
+  } kz_ingest_axis_t;
+
   logic                                         rx_buf_alloc_valid;
   logic                                         buf_rx_alloc_ready;
   kz_chunk_t                                    buf_rx_alloc_chunk;
@@ -74,6 +82,14 @@ module kz_ingest
   logic                                         rx_drop_format;
   logic                                         rx_drop_tid;
   logic                                         rx_idle;
+
+  logic                                         port_open;
+  logic                                         slice_in_valid;
+  logic                                         slice_in_ready;
+  kz_ingest_axis_t                              slice_in_data;
+  logic                                         slice_out_valid;
+  logic                                         slice_out_ready;
+  kz_ingest_axis_t                              slice_out_data;
 
   logic                                         buf_class_head_valid;
   kz_ingest_desc_t                              buf_class_head;
@@ -106,6 +122,38 @@ module kz_ingest
   logic                                         out_idle;
 
   // ==========================================================================
+  // INPUT SLICE
+  // ==========================================================================
+  // Every AXI4-Stream input goes straight into the slice flops, because the
+  // input delay leaves too little of the cycle for the receiver. The port is
+  // closed in reset, in the init sweep and under a port block. A beat held in
+  // the slice then waits there until the receiver opens again.
+  assign port_open       = init_done_i && !port_block_i;
+  assign slice_in_valid  = s_axis_tvalid_i && port_open;
+
+  assign s_axis_tready_o = slice_in_ready && port_open;
+
+  always_comb begin
+    slice_in_data.data = s_axis_tdata_i;
+    slice_in_data.keep = s_axis_tkeep_i;
+    slice_in_data.last = s_axis_tlast_i;
+    slice_in_data.tid  = s_axis_tid_i;
+  end
+
+  kz_axis_slice #(
+      .DATA_W($bits(kz_ingest_axis_t))
+  ) u_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (slice_in_valid),
+      .in_ready_o (slice_in_ready),
+      .in_data_i  (slice_in_data),
+      .out_valid_o(slice_out_valid),
+      .out_ready_i(slice_out_ready),
+      .out_data_o (slice_out_data)
+  );
+
+  // ==========================================================================
   // UNITS
   // ==========================================================================
   kz_ingest_rx u_rx (
@@ -113,12 +161,12 @@ module kz_ingest
       .rst_ni              (rst_ni),
       .init_done_i         (init_done_i),
       .port_block_i        (port_block_i),
-      .s_axis_tdata_i      (s_axis_tdata_i),
-      .s_axis_tkeep_i      (s_axis_tkeep_i),
-      .s_axis_tlast_i      (s_axis_tlast_i),
-      .s_axis_tid_i        (s_axis_tid_i),
-      .s_axis_tvalid_i     (s_axis_tvalid_i),
-      .s_axis_tready_o     (s_axis_tready_o),
+      .s_axis_tdata_i      (slice_out_data.data),
+      .s_axis_tkeep_i      (slice_out_data.keep),
+      .s_axis_tlast_i      (slice_out_data.last),
+      .s_axis_tid_i        (slice_out_data.tid),
+      .s_axis_tvalid_i     (slice_out_valid),
+      .s_axis_tready_o     (slice_out_ready),
       .buf_rx_alloc_ready_i(buf_rx_alloc_ready),
       .buf_rx_alloc_chunk_i(buf_rx_alloc_chunk),
       .rx_buf_alloc_valid_o(rx_buf_alloc_valid),
@@ -295,7 +343,7 @@ module kz_ingest
 
   assign power_open_o = class_open;
   assign power_idle_o = (buf_free_count == CHUNK_COUNT_W'(CHUNKS)) && rx_idle && class_idle
-                      && out_idle;
+                      && out_idle && !slice_out_valid;
 
   logic unused_count;
   assign unused_count = ^buf_desc_count;

@@ -2233,7 +2233,12 @@ package kz_tb_pkg;
         tb_check(accepted_in_hold < burst_items.size(),
                  "backpressure: the port kept taking records with dispatch stalled");
         tb_check(env.source.max_stall_run >= 4000, "backpressure: TREADY did not stay low");
-        tb_check_equal(chunks, BUFFER_CHUNKS, "backpressure: chunks held when TREADY fell");
+        // Up to two beats wait in the port's input register, which can start one more chunk.
+        tb_check(chunks == BUFFER_CHUNKS || chunks == BUFFER_CHUNKS + 1, $sformatf(
+                 "backpressure: %0d chunks held when TREADY fell, expected %0d or one more",
+                 chunks,
+                 BUFFER_CHUNKS
+                 ));
         tb_check_equal(overflow, 0, "backpressure: DROP_OVERFLOW");
         env.stream_status(stalled, status);
         tb_check(!status[0], "backpressure: the waiting record opened a frame");
