@@ -113,5 +113,5 @@ Weaknesses found by tests, helpers' probes and reading:
   values of the decompressor that are never read; a formal proof backs them.
 - The testbench reads a few internal signals of the decompressor in the
   `tier_cases` unit test and of the register block in the `regs` unit test.
-- 2,746 register bits of the hot-frame queue are never read until migration
+- About 2,600 register bits of the hot-frame queue are never read until migration
   exists, so synthesis removes them and the flop count will grow.
