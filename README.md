@@ -61,7 +61,7 @@ and slang on the shipped file list, with and without the checkers),
 `make crc-tables` (the generated CRC tables are current), `make ts-bits`
 (the timestamp study), `make mutants` (the mutation table) and `make test`
 (every unit test and top-level test on fixed seeds, assertions on). It
-takes about ten minutes on eight cores. `.ci/run`
+takes about eight minutes on eight cores. `.ci/run`
 installs what it needs and runs it. `make model` runs the Murphi model
 (Debian package rumur) outside CI. The tools and the step each one runs are
 listed in `tools/README.rst`.
