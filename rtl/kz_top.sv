@@ -131,9 +131,15 @@ module kz_top
 
   // encode pipeline
   kz_announce_t                          ingest_announce;
-  kz_beat_t                              ingest_build_beat;
-  logic                                  ingest_build_valid;
-  logic                                  build_ingest_ready;
+  kz_beat_t                              ingest_ts_beat;
+  logic                                  ingest_ts_valid;
+  logic                                  ts_ingest_ready;
+  kz_beat_t                              ts_cam_beat;
+  logic                                  ts_cam_valid;
+  logic                                  cam_ts_ready;
+  kz_beat_t                              cam_build_beat;
+  logic                                  cam_build_valid;
+  logic                                  build_cam_ready;
 
   // reservations
   logic              [ PAGE_COUNT_W-1:0] hot_ingest_avail_pages;
@@ -272,6 +278,14 @@ module kz_top
   assign migrate_tier_upd_idx = '0;
   assign migrate_tier_upd_entry = '0;
 
+  // Time-series encoder and CAM: the encode path passes straight through.
+  assign ts_cam_beat = ingest_ts_beat;
+  assign ts_cam_valid = ingest_ts_valid;
+  assign ts_ingest_ready = cam_ts_ready;
+  assign cam_build_beat = ts_cam_beat;
+  assign cam_build_valid = ts_cam_valid;
+  assign cam_ts_ready = build_cam_ready;
+
   // ==========================================================================
   // UNITS
   // ==========================================================================
@@ -322,9 +336,9 @@ module kz_top
       .stream_cfg_i          (regs_stream_cfg),
       .cmd_i                 (regs_cmd),
       .announce_o            (ingest_announce),
-      .beat_o                (ingest_build_beat),
-      .beat_valid_o          (ingest_build_valid),
-      .beat_ready_i          (build_ingest_ready),
+      .beat_o                (ingest_ts_beat),
+      .beat_valid_o          (ingest_ts_valid),
+      .beat_ready_i          (ts_ingest_ready),
       .hot_avail_pages_i     (hot_ingest_avail_pages),
       .hot_resv_valid_o      (ingest_hot_resv_valid),
       .hot_resv_pages_o      (ingest_hot_resv_pages),
@@ -352,9 +366,9 @@ module kz_top
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .announce_i          (ingest_announce),
-      .beat_i              (ingest_build_beat),
-      .beat_valid_i        (ingest_build_valid),
-      .beat_ready_o        (build_ingest_ready),
+      .beat_i              (cam_build_beat),
+      .beat_valid_i        (cam_build_valid),
+      .beat_ready_o        (build_cam_ready),
       .hot_alloc_valid_o   (build_hot_alloc_valid),
       .hot_alloc_has_prev_o(build_hot_alloc_has_prev),
       .hot_alloc_prev_o    (build_hot_alloc_prev),
