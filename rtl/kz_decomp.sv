@@ -1,6 +1,7 @@
-// Frame decompressor: header check and RAW payload bytes from the hot tier.
+// Frame decompressor: header check, resume state and RAW, LZSS, TS and TS+LZSS decode from the hot tier.
 module kz_decomp
   import kz_pkg::*;
+  import kz_decomp_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -27,21 +28,13 @@ module kz_decomp
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int unsigned BUF_DEPTH = 4;
-  localparam int unsigned BUF_PTR_W = 2;
-  localparam int unsigned BUF_COUNT_W = 3;
-  localparam int unsigned BYTE_W = 3;  // byte in a word
-  localparam int unsigned WORDNUM_W = RAW_LEN_W - BYTE_W;  // word in a frame
-  localparam int unsigned PAGE_IDX_W = RAW_LEN_W - PAGE_WORD_W - BYTE_W;  // page in a frame
-  localparam logic [BUF_COUNT_W-1:0] BUF_FULL = BUF_COUNT_W'(BUF_DEPTH);
-  localparam logic [PAGE_WORD_W-1:0] PAGE_WORD_LAST = PAGE_WORD_W'(PAGE_WORDS - 1);
-  localparam logic [PAGE_WORD_W-1:0] HDR_WORD_CHECK = PAGE_WORD_W'(0);  // magic to raw length
-  localparam logic [PAGE_WORD_W-1:0] HDR_WORD_LENGTH = PAGE_WORD_W'(2);  // payload length
+  localparam int unsigned EVT_HISTORY = 2;  // cycles from a lookup's answer to its request
+  localparam logic [POS_W-1:0] PAYLOAD_POS = POS_W'(HDR_BYTES);
 
   // ==========================================================================
   // PENDING REQUEST
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */  // state, page count and spare bits of the entry
+  /* verilator lint_off UNUSEDSIGNAL */  // state and spare bits of the entry
   kz_dec_req_t pend_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        pend_valid_q;
@@ -68,50 +61,100 @@ module kz_decomp
   end
 
   // ==========================================================================
+  // EVENTS OF WAITING REQUESTS
+  // ==========================================================================
+  // A request left the tier table a few cycles ahead_of_offset it reaches us, so the
+  // events of those cycles are kept. An event for a request that waits marks
+  // it, and its decode then leaves no resume state behind.
+  logic [EVT_HISTORY-1:0] evt_seen_q;
+  kz_frame_idx_t [EVT_HISTORY-1:0] evt_idx_q;
+  logic evt_seen_en;
+  logic req_evt;
+  logic pend_evt_q;
+  logic evt_pend;
+
+  assign evt_seen_en = tier_evt_i.valid || (evt_seen_q != '0);
+  assign evt_pend = tier_evt_i.valid && (tier_evt_i.idx == pend_q.idx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_seen_q <= '0;
+      evt_idx_q  <= '0;
+    end else if (evt_seen_en) begin
+      evt_seen_q <= {evt_seen_q[EVT_HISTORY-2:0], tier_evt_i.valid};
+      evt_idx_q  <= {evt_idx_q[EVT_HISTORY-2:0], tier_evt_i.idx};
+    end
+  end
+
+  always_comb begin
+    req_evt = tier_evt_i.valid && (tier_evt_i.idx == req_i.idx);
+    for (int k = 0; k < EVT_HISTORY; k++) begin
+      if (evt_seen_q[k] && (evt_idx_q[k] == req_i.idx)) begin
+        req_evt = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_evt_q <= 1'b0;
+    end else if (req_fire || (pend_valid_q && evt_pend)) begin
+      pend_evt_q <= req_fire ? req_evt : 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // JOB START
   // ==========================================================================
-  // A request at the offset where the last one stopped takes the buffered
-  // words as they are. A request elsewhere in the tagged frame seeks by page
-  // without a new header check, and any other request restarts.
-  logic                          job_valid_q;
-  logic          [RAW_LEN_W-1:0] job_left_q;
-  logic                          job_error_q;
-  logic                          out_fire;
-  logic                          job_end;
+  // A request of the tagged frame at or after the point where the last one
+  // stopped continues the decode. RAW frames seek by page instead whenever the
+  // request does not start exactly there. Any other request of the tagged
+  // frame decodes it again from its first payload byte without a new header
+  // check, and a request of another frame restarts.
+  logic                            job_valid_q;
+  logic            [RAW_LEN_W-1:0] job_left_q;
+  logic            [ OFFSET_W-1:0] job_offset_q;
+  logic                            job_error_q;
+  logic                            job_end;
 
-  kz_frame_idx_t                 tag_idx_q;
-  logic          [    SEQ_W-1:0] tag_seq_q;
-  logic          [   PAGE_W-1:0] tag_first_q;
-  logic          [RAW_LEN_W-1:0] tag_raw_len_q;
-  logic          [RAW_LEN_W-1:0] tag_next_q;
-  logic                          tag_valid_q;
-  logic                          tag_armed_q;
+  kz_frame_idx_t                   tag_idx_q;
+  logic            [    SEQ_W-1:0] tag_seq_q;
+  logic            [   PAGE_W-1:0] tag_first_q;
+  logic            [RAW_LEN_W-1:0] tag_raw_len_q;
+  logic            [FRAME_PAGES_W-1:0] tag_pages_q;
+  logic            [RAW_LEN_W-1:0] tag_next_q;
+  logic                            tag_valid_q;
+  logic                            tag_armed_q;
+
+  kz_mode_e                        hdr_mode_q;
+  kz_window_e                      hdr_window_q;
+  logic            [         31:0] hdr_first_ts_q;
+  logic            [         31:0] hdr_start_delta_q;
+  logic            [PAYLOAD_LEN_W-1:0] hdr_payload_len_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the walk starts from the first page
-  kz_hot_loc_t                   pend_loc;
+  kz_hot_loc_t                     pend_loc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          evt_tag;
-  logic                          evt_pend;
-  logic                          tag_match;
-  logic                          job_seek;
-  logic                          job_restart;
-  logic                          flush;
-  logic          [RAW_LEN_W-1:0] pend_pos;
+  logic                            evt_tag;
+  logic                            tag_match;
+  logic                            tag_raw;
+  logic                            job_seek;
+  logic                            job_rewind;
+  logic                            job_restart;
+  logic            [RAW_LEN_W-1:0] pend_offset;
 
-  assign out_fire = out_valid_o && out_ready_i;
-  assign job_end = out_fire && (job_left_q == RAW_LEN_W'(1));
   assign job_start = pend_valid_q && (!job_valid_q || job_end);
 
   assign pend_loc = kz_hot_loc_t'(pend_q.entry.loc);
+  assign pend_offset = RAW_LEN_W'(pend_q.offset);
   assign evt_tag = tier_evt_i.valid && (tier_evt_i.idx == tag_idx_q);
-  assign evt_pend = tier_evt_i.valid && (tier_evt_i.idx == pend_q.idx);
-  assign tag_match = tag_valid_q && !evt_tag && (pend_q.idx == tag_idx_q)
+  assign tag_match = tag_valid_q && !evt_tag && !pend_evt_q && (pend_q.idx == tag_idx_q)
                   && (pend_q.seq == tag_seq_q) && (pend_loc.first_page == tag_first_q);
+  assign tag_raw = hdr_mode_q == MODE_RAW;
 
-  assign job_seek = job_start && tag_match && (RAW_LEN_W'(pend_q.offset) != tag_next_q);
+  assign job_seek    = job_start && tag_match && tag_raw && (pend_offset != tag_next_q);
+  assign job_rewind  = job_start && tag_match && !tag_raw && (pend_offset < tag_next_q);
   assign job_restart = job_start && !tag_match;
-  assign flush = job_seek || job_restart;
-  assign pend_pos = RAW_LEN_W'(HDR_BYTES) + RAW_LEN_W'(pend_q.offset);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,11 +166,11 @@ module kz_decomp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_left_q <= '0;
+      job_offset_q <= '0;
+      tag_next_q   <= '0;
     end else if (job_start) begin
-      job_left_q <= pend_q.count;
-    end else if (out_fire) begin
-      job_left_q <= job_left_q - 1'b1;
+      job_offset_q <= pend_q.offset;
+      tag_next_q   <= pend_offset + pend_q.count;
     end
   end
 
@@ -137,80 +180,107 @@ module kz_decomp
       tag_seq_q     <= '0;
       tag_first_q   <= '0;
       tag_raw_len_q <= '0;
+      tag_pages_q   <= '0;
     end else if (job_restart) begin
       tag_idx_q     <= pend_q.idx;
       tag_seq_q     <= pend_q.seq;
       tag_first_q   <= pend_loc.first_page;
       tag_raw_len_q <= pend_q.entry.raw_len;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_next_q <= '0;
-    end else if (job_start) begin
-      tag_next_q <= RAW_LEN_W'(pend_q.offset) + pend_q.count;
+      tag_pages_q   <= pend_q.entry.pages;
     end
   end
 
   // ==========================================================================
   // HEADER CHECK
   // ==========================================================================
-  logic          hdr_wait_q;
-  logic    [1:0] hdr_left_q;  // header reads still to issue
-  logic          hdr_word0_ok_q;
-  logic          infl_valid_q;
-  logic          infl_header_q;
-  logic          infl_length_q;
-  logic          infl_stale_q;
-  logic          hdr_arrive;
-  logic          hdr_done;
-  logic          hdr_ok;
-  logic          hdr_word0_ok;
-  logic          load_header;
+  // Word 0 holds magic, stream, mode, window, sequence and raw length, word 1
+  // the time-series start and word 2 the payload length. The header must agree
+  // with the entry, and the payload length with the entry's page count.
+  logic                 hdr_wait_q;
+  logic                 hdr_word0_ok_q;
+  logic                 hdr_go_q;
+  logic                 hdr_valid;
+  logic [          1:0] hdr_word;
+  logic [   WORD_W-1:0] hdr_data;
+  logic                 hdr_done;
+  logic                 hdr_ok;
+  logic                 hdr_word0_ok;
+  logic                 hdr_lzss;
+  logic                 hdr_ts;
+  /* verilator lint_off UNUSEDSIGNAL */  // bytes within the last page
+  logic [PAYLOAD_LEN_W:0] hdr_image_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PAYLOAD_LEN_W-PAGE_WORD_W-3:0] hdr_pages;
   /* verilator lint_off UNUSEDSIGNAL */  // only the checked fields are read
-  kz_hdr_t       hdr_low;
-  kz_hdr_t       hdr_high;
+  kz_hdr_t              hdr_low;
+  kz_hdr_t              hdr_mid;
+  kz_hdr_t              hdr_high;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign hdr_arrive = hot_rdata_valid_i && infl_header_q && !infl_stale_q && !flush;
-  assign hdr_done = hdr_arrive && infl_length_q;
+  assign hdr_low  = kz_hdr_t'({128'b0, hdr_data});
+  assign hdr_mid  = kz_hdr_t'({64'b0, hdr_data, 64'b0});
+  assign hdr_high = kz_hdr_t'({hdr_data, 128'b0});
+  assign hdr_done = hdr_valid && (hdr_word == 2'd2);
 
-  // Word 0 holds magic, stream, mode, sequence and raw length, word 2 the
-  // payload length, which equals the raw length in RAW mode.
-  assign hdr_low = kz_hdr_t'({128'b0, hot_rdata_i});
-  assign hdr_high = kz_hdr_t'({hot_rdata_i, 128'b0});
-
+  assign hdr_lzss = (hdr_low.mode == MODE_LZSS) || (hdr_low.mode == MODE_TS_LZSS);
+  assign hdr_ts = (hdr_low.mode == MODE_TS) || (hdr_low.mode == MODE_TS_LZSS);
   assign hdr_word0_ok = (hdr_low.magic == HDR_MAGIC)
                      && (hdr_low.stream == tag_idx_q[FRAME_IDX_W-1-:STREAM_W])
-                     && (hdr_low.mode == MODE_RAW)
                      && (hdr_low.seq == tag_seq_q)
-                     && (hdr_low.raw_len == 16'(tag_raw_len_q));
-  assign hdr_ok = hdr_word0_ok_q && (hdr_high.payload_len == 16'(tag_raw_len_q));
+                     && (hdr_low.raw_len == 16'(tag_raw_len_q))
+                     && !(hdr_lzss && (hdr_low.window == kz_window_e'(2'd3)))
+                     && !(hdr_ts && (hdr_low.raw_len[2:0] != 3'd0));
+
+  assign hdr_image_bytes = (PAYLOAD_LEN_W + 1)'(HDR_BYTES + PAGE_BYTES - 1)
+                        + (PAYLOAD_LEN_W + 1)'(hdr_high.payload_len);
+  assign hdr_pages = hdr_image_bytes[PAYLOAD_LEN_W:PAGE_WORD_W+3];
+  assign hdr_ok = hdr_word0_ok_q && (hdr_pages == $bits(hdr_pages)'(tag_pages_q))
+               && ((hdr_mode_q != MODE_RAW) || (hdr_high.payload_len == 16'(tag_raw_len_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_word0_ok_q <= 1'b0;
-    end else if (hdr_arrive && !infl_length_q) begin
+      hdr_mode_q     <= MODE_RAW;
+      hdr_window_q   <= WINDOW_128;
+    end else if (hdr_valid && hdr_word == 2'd0) begin
       hdr_word0_ok_q <= hdr_word0_ok;
+      hdr_mode_q     <= hdr_low.mode;
+      hdr_window_q   <= hdr_low.window;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_first_ts_q    <= '0;
+      hdr_start_delta_q <= '0;
+    end else if (hdr_valid && hdr_word == 2'd1) begin
+      hdr_first_ts_q    <= hdr_mid.first_ts;
+      hdr_start_delta_q <= hdr_mid.start_delta;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_payload_len_q <= '0;
+    end else if (hdr_done) begin
+      hdr_payload_len_q <= hdr_high.payload_len;
+    end
+  end
+
+  // The decode starts in the cycle after the check, from the registered fields.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_go_q <= 1'b0;
+    end else if (hdr_done || hdr_go_q) begin
+      hdr_go_q <= hdr_done && hdr_ok;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_wait_q <= 1'b0;
-    end else if (flush || hdr_done) begin
+    end else if (job_restart || hdr_go_q || (hdr_done && !hdr_ok)) begin
       hdr_wait_q <= job_restart;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hdr_left_q <= '0;
-    end else if (flush) begin
-      hdr_left_q <= job_restart ? 2'd2 : 2'd0;
-    end else if (load_header) begin
-      hdr_left_q <= hdr_left_q - 1'b1;
     end
   end
 
@@ -235,7 +305,7 @@ module kz_decomp
     tag_armed_d = tag_armed_q;
     if (job_restart) begin
       tag_valid_d = 1'b0;
-      tag_armed_d = !evt_pend;
+      tag_armed_d = !evt_pend && !pend_evt_q;
     end else if (evt_tag) begin
       tag_valid_d = 1'b0;
       tag_armed_d = 1'b0;
@@ -257,220 +327,270 @@ module kz_decomp
   end
 
   // ==========================================================================
-  // FETCH
+  // DECODE CONTROL
   // ==========================================================================
-  logic                         fetch_on_q;
-  logic       [ PAGE_IDX_W-1:0] walk_left_q;
-  logic       [     PAGE_W-1:0] page_q;
-  logic       [PAGE_WORD_W-1:0] word_q;
-  logic       [  WORDNUM_W-1:0] wordnum_q;
-  logic       [  WORDNUM_W-1:0] last_word_q;
-  logic       [BUF_COUNT_W-1:0] credit_q;
-  logic                         rd_valid_q;
-  kz_hot_rd_t                   rd_q;
-  logic                         rd_header_q;
-  logic                         rd_length_q;
-  logic                         rd_stale_q;
-  logic                         rd_grant;
-  logic                         rd_free;
-  logic                         load_data;
-  logic                         walk_step;
-  logic                         buf_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // the byte bits of the last byte
-  logic       [  RAW_LEN_W-1:0] frame_end;
+  // A restart fetches from the requested byte as if the frame were RAW. Once
+  // the header shows another mode, a request past the first byte fetches
+  // again from the payload start.
+  logic                   dec_init;
+  logic                   dec_run_q;
+  logic                   reseek;
+  logic                   flush;
+  logic                   flush_header;
+  logic [      POS_W-1:0] flush_pos;
+  logic [     PAGE_W-1:0] flush_page;
+  logic [  WORDNUM_W-1:0] last_word_q;
+  logic [      POS_W-1:0] end_pos;
+  /* verilator lint_off UNUSEDSIGNAL */  // the header check bounds the length
+  logic [PAYLOAD_LEN_W:0] payload_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rd_grant = rd_valid_q && hot_rd_ready_i;
-  assign rd_free = !rd_valid_q || rd_grant;
-  assign load_header = rd_free && !flush && (hdr_left_q != 2'd0);
-  assign load_data   = rd_free && !flush && (hdr_left_q == 2'd0) && fetch_on_q
-                    && (walk_left_q == '0) && (wordnum_q <= last_word_q) && (credit_q != BUF_FULL);
-  assign walk_step = !flush && (walk_left_q != '0);
-  assign frame_end = RAW_LEN_W'(HDR_BYTES - 1) + pend_q.entry.raw_len;
-
-  assign hot_link_page_o = page_q;
-  assign hot_rd_valid_o = rd_valid_q;
-  assign hot_rd_o = rd_q;
+  assign reseek = hdr_go_q && !tag_raw && (job_offset_q != '0);
+  assign dec_init = hdr_go_q || job_rewind;
+  assign flush = job_restart || job_seek || job_rewind || reseek;
+  assign flush_header = job_restart;
+  assign flush_pos = (job_restart || job_seek) ? PAYLOAD_POS + POS_W'(pend_q.offset) : PAYLOAD_POS;
+  assign flush_page = job_restart ? pend_loc.first_page : tag_first_q;
+  assign end_pos = PAYLOAD_POS + POS_W'(hdr_payload_len_q);
+  assign payload_last = (PAYLOAD_LEN_W + 1)'(HDR_BYTES - 1) + (PAYLOAD_LEN_W + 1)'(hdr_payload_len_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_on_q <= 1'b0;
-    end else if (flush || (hdr_done && !hdr_ok)) begin
-      fetch_on_q <= flush;
+      dec_run_q <= 1'b0;
+    end else if (job_restart || dec_init) begin
+      dec_run_q <= dec_init;
     end
   end
 
+  // Reads stop at the end of the entry's pages until the header gives the
+  // payload length.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_word_q <= '0;
     end else if (job_restart) begin
-      last_word_q <= frame_end[RAW_LEN_W-1:BYTE_W];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_left_q <= '0;
-    end else if (flush) begin
-      walk_left_q <= pend_pos[RAW_LEN_W-1-:PAGE_IDX_W];
-    end else if (walk_step) begin
-      walk_left_q <= walk_left_q - 1'b1;
-    end
-  end
-
-  // Links are read one per cycle, by the walk while seeking and at the last
-  // word of a page while streaming. The two never overlap.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      page_q <= '0;
-    end else if (flush) begin
-      page_q <= pend_loc.first_page;
-    end else if (walk_step || (load_data && word_q == PAGE_WORD_LAST)) begin
-      page_q <= hot_link_next_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_q    <= '0;
-      wordnum_q <= '0;
-    end else if (flush) begin
-      word_q    <= pend_pos[BYTE_W+:PAGE_WORD_W];
-      wordnum_q <= pend_pos[RAW_LEN_W-1:BYTE_W];
-    end else if (load_data) begin
-      word_q    <= word_q + 1'b1;
-      wordnum_q <= wordnum_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= '0;
-    end else if (flush) begin
-      credit_q <= '0;
-    end else if (load_data != buf_pop) begin
-      credit_q <= load_data ? credit_q + 1'b1 : credit_q - 1'b1;
-    end
-  end
-
-  // Read request, held until granted. A request overtaken by a flush is still
-  // issued, because valid may not drop, and its word is dropped on return.
-  logic rd_en;
-
-  assign rd_en = load_header || load_data || rd_grant || flush;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q  <= 1'b0;
-      rd_q        <= '0;
-      rd_header_q <= 1'b0;
-      rd_length_q <= 1'b0;
-      rd_stale_q  <= 1'b0;
-    end else if (rd_en) begin
-      if (load_header) begin
-        rd_valid_q  <= 1'b1;
-        rd_q.page   <= tag_first_q;
-        rd_q.word   <= (hdr_left_q == 2'd2) ? HDR_WORD_CHECK : HDR_WORD_LENGTH;
-        rd_header_q <= 1'b1;
-        rd_length_q <= hdr_left_q == 2'd1;
-        rd_stale_q  <= 1'b0;
-      end else if (load_data) begin
-        rd_valid_q  <= 1'b1;
-        rd_q.page   <= page_q;
-        rd_q.word   <= word_q;
-        rd_header_q <= 1'b0;
-        rd_length_q <= 1'b0;
-        rd_stale_q  <= 1'b0;
-      end else if (rd_grant) begin
-        rd_valid_q <= 1'b0;
-      end else begin
-        rd_stale_q <= rd_valid_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      infl_valid_q  <= 1'b0;
-      infl_header_q <= 1'b0;
-      infl_length_q <= 1'b0;
-      infl_stale_q  <= 1'b0;
-    end else if (rd_grant || infl_valid_q) begin
-      infl_valid_q  <= rd_grant;
-      infl_header_q <= rd_header_q;
-      infl_length_q <= rd_length_q;
-      infl_stale_q  <= rd_stale_q || flush;
+      last_word_q <= {pend_q.entry.pages, 5'b00000} - 1'b1;
+    end else if (hdr_go_q) begin
+      last_word_q <= payload_last[POS_W-1:3];
     end
   end
 
   // ==========================================================================
-  // WORD BUFFER
+  // STAGES
   // ==========================================================================
-  logic [     WORD_W-1:0] buf_q       [BUF_DEPTH];
-  logic [  BUF_PTR_W-1:0] buf_wr_q;
-  logic [  BUF_PTR_W-1:0] buf_rd_q;
-  logic [BUF_COUNT_W-1:0] buf_count_q;
-  logic [     BYTE_W-1:0] out_ptr_q;
-  logic                   buf_push;
-  logic                   byte_fire;
-  logic [     WORD_W-1:0] buf_head;
+  logic         [TAKE_W-1:0]      src_take;
+  logic         [       2:0][7:0] src_peek;
+  logic         [TAKE_W-1:0]      src_avail;
+  logic         [TAKE_W-1:0]      src_left;
+  logic                           lz_run;
+  logic                           lz_ready;
+  logic                           lz_valid;
+  kz_dec_elem_t                   lz_elem;
+  logic         [TAKE_W-1:0]      lz_take;
+  logic                           ts_run;
+  logic                           ts_valid;
+  kz_dec_elem_t                   ts_elem;
+  logic                           ts_ready;
+  logic         [       1:0]      ts_in_avail;
+  logic         [       1:0][7:0] ts_in_data;
+  logic                           ts_in_end;
+  logic                           ts_in_fault;
+  logic         [       1:0]      ts_take;
+  logic                           ts_from_lz;
+  logic                           elem_pop;
 
-  assign buf_push  = hot_rdata_valid_i && !infl_header_q && !infl_stale_q && !flush;
-  assign byte_fire = out_fire && !job_error_q;
-  assign buf_pop   = byte_fire && (out_ptr_q == BYTE_W'(WORD_BYTES - 1));
-  assign buf_head  = buf_q[buf_rd_q];
+  kz_decomp_fetch u_fetch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .flush_header_i   (flush_header),
+      .flush_pos_i      (flush_pos),
+      .first_page_i     (flush_page),
+      .last_word_i      (last_word_q),
+      .end_pos_i        (end_pos),
+      .take_i           (src_take),
+      .peek_o           (src_peek),
+      .avail_o          (src_avail),
+      .left_o           (src_left),
+      .hdr_valid_o      (hdr_valid),
+      .hdr_word_o       (hdr_word),
+      .hdr_data_o       (hdr_data),
+      .hot_rd_valid_o   (hot_rd_valid_o),
+      .hot_rd_o         (hot_rd_o),
+      .hot_rd_ready_i   (hot_rd_ready_i),
+      .hot_rdata_valid_i(hot_rdata_valid_i),
+      .hot_rdata_i      (hot_rdata_i),
+      .hot_link_page_o  (hot_link_page_o),
+      .hot_link_next_i  (hot_link_next_i)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (buf_push) begin
-      buf_q[buf_wr_q] <= hot_rdata_i;
+  assign lz_run = dec_run_q && ((hdr_mode_q == MODE_LZSS) || (hdr_mode_q == MODE_TS_LZSS));
+  assign ts_run = dec_run_q && ((hdr_mode_q == MODE_TS) || (hdr_mode_q == MODE_TS_LZSS));
+  assign ts_from_lz = hdr_mode_q == MODE_TS_LZSS;
+
+  kz_decomp_lzss u_lzss (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_i     (dec_init),
+      .run_i      (lz_run),
+      .window_i   (hdr_window_q),
+      .limit_en_i (hdr_mode_q == MODE_LZSS),
+      .raw_len_i  (tag_raw_len_q),
+      .avail_i    (src_avail),
+      .left_i     (src_left),
+      .peek_i     (src_peek),
+      .take_o     (lz_take),
+      .out_valid_o(lz_valid),
+      .out_elem_o (lz_elem),
+      .out_ready_i(lz_ready)
+  );
+
+  // The time-series decoder reads up to two payload bytes a cycle in TS mode
+  // and the LZSS output in TS+LZSS mode.
+  always_comb begin
+    if (ts_from_lz) begin
+      ts_in_avail = (lz_valid && lz_elem.kind == ELEM_BYTE) ? 2'd1 : 2'd0;
+      ts_in_data  = {8'h00, lz_elem.data};
+      ts_in_end   = lz_valid && (lz_elem.kind == ELEM_END);
+      ts_in_fault = lz_valid && (lz_elem.kind == ELEM_FAULT);
+    end else begin
+      ts_in_avail = (src_avail > TAKE_W'(2)) ? 2'd2 : src_avail;
+      ts_in_data  = src_peek[1:0];
+      ts_in_end   = src_left == '0;
+      ts_in_fault = 1'b0;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_wr_q <= '0;
-    end else if (flush) begin
-      buf_wr_q <= '0;
-    end else if (buf_push) begin
-      buf_wr_q <= buf_wr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_rd_q <= '0;
-    end else if (flush) begin
-      buf_rd_q <= '0;
-    end else if (buf_pop) begin
-      buf_rd_q <= buf_rd_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_count_q <= '0;
-    end else if (flush) begin
-      buf_count_q <= '0;
-    end else if (buf_push != buf_pop) begin
-      buf_count_q <= buf_push ? buf_count_q + 1'b1 : buf_count_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_ptr_q <= '0;
-    end else if (flush) begin
-      out_ptr_q <= pend_pos[BYTE_W-1:0];
-    end else if (byte_fire) begin
-      out_ptr_q <= out_ptr_q + 1'b1;
-    end
-  end
+  kz_decomp_ts u_ts (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_i       (dec_init),
+      .run_i        (ts_run),
+      .first_ts_i   (hdr_first_ts_q),
+      .start_delta_i(hdr_start_delta_q),
+      .raw_len_i    (tag_raw_len_q),
+      .in_avail_i   (ts_in_avail),
+      .in_data_i    (ts_in_data),
+      .in_end_i     (ts_in_end),
+      .in_fault_i   (ts_in_fault),
+      .in_take_o    (ts_take),
+      .out_valid_o  (ts_valid),
+      .out_elem_o   (ts_elem),
+      .out_ready_i  (ts_ready)
+  );
 
   // ==========================================================================
   // OUTPUT
   // ==========================================================================
-  assign out_valid_o = job_valid_q && !hdr_wait_q && (job_error_q || (buf_count_q != '0));
-  assign out_data_o  = job_error_q ? 8'h00 : buf_head[8*out_ptr_q+:8];
-  assign out_error_o = job_error_q;
+  // Decoded bytes ahead_of_offset the requested offset are dropped. A fault makes the
+  // byte where it was found, and every later byte of the request, an error
+  // byte, and it stays until the decode starts again.
+  logic                   elem_valid;
+  kz_dec_elem_t           elem;
+  logic                   feeding;
+  logic                   fault_q;
+  logic [    POS_W-1:0]   pos_q;
+  logic                   ahead_of_offset;
+  logic                   load;
+  logic                   load_error;
+  logic                   discard;
+  logic                   fault_seen;
+  logic                   out_valid_q;
+  logic [          7:0]   out_data_q;
+  logic                   out_error_q;
+  logic                   out_room;
+
+  always_comb begin
+    case (hdr_mode_q)
+      MODE_RAW: begin
+        elem_valid = (src_avail != '0) || (src_left == '0);
+        elem.kind  = (src_left == '0) ? ELEM_FAULT : ELEM_BYTE;
+        elem.data  = src_peek[0];
+      end
+      MODE_LZSS: begin
+        elem_valid = lz_valid;
+        elem       = lz_elem;
+      end
+      default: begin
+        elem_valid = ts_valid;
+        elem       = ts_elem;
+      end
+    endcase
+  end
+
+  assign feeding = job_valid_q && !hdr_wait_q;
+  assign out_room = !out_valid_q || out_ready_i;
+  assign ahead_of_offset = pos_q < POS_W'(job_offset_q);
+  assign load_error = job_error_q || fault_q || (elem.kind != ELEM_BYTE);
+  assign fault_seen = feeding && !job_error_q && !fault_q && elem_valid && (elem.kind != ELEM_BYTE);
+  assign discard = feeding && !job_error_q && !fault_q && elem_valid && (elem.kind == ELEM_BYTE)
+                && ahead_of_offset;
+  assign load = feeding && out_room
+             && (job_error_q || fault_q || (elem_valid && ((elem.kind != ELEM_BYTE) || !ahead_of_offset)));
+  assign elem_pop = discard || (load && !load_error);
+  assign job_end = load && (job_left_q == RAW_LEN_W'(1));
+
+  always_comb begin
+    src_take = '0;
+    case (hdr_mode_q)
+      MODE_RAW:  src_take = TAKE_W'(elem_pop);
+      MODE_TS:   src_take = TAKE_W'(ts_take);
+      default:   src_take = lz_take;
+    endcase
+  end
+
+  assign lz_ready = (hdr_mode_q == MODE_LZSS) ? elem_pop : (ts_from_lz && ts_take != 2'd0);
+  assign ts_ready = elem_pop && ts_run;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_left_q <= '0;
+    end else if (job_start) begin
+      job_left_q <= pend_q.count;
+    end else if (load) begin
+      job_left_q <= job_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q <= '0;
+    end else if (job_restart || job_seek) begin
+      pos_q <= POS_W'(pend_q.offset);
+    end else if (reseek || job_rewind) begin
+      pos_q <= '0;
+    end else if (elem_pop) begin
+      pos_q <= pos_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= 1'b0;
+    end else if (flush || fault_seen) begin
+      fault_q <= !flush;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (load || out_ready_i) begin
+      out_valid_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_data_q  <= '0;
+      out_error_q <= 1'b0;
+    end else if (load) begin
+      out_data_q  <= load_error ? 8'h00 : elem.data;
+      out_error_q <= load_error;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_data_o  = out_data_q;
+  assign out_error_o = out_error_q;
 
 endmodule

@@ -23,5 +23,9 @@ rtl/kz_frame_build_pack.sv
 rtl/kz_hot.sv
 rtl/kz_tier.sv
 rtl/kz_read_port.sv
+rtl/kz_decomp_pkg.sv
 rtl/kz_decomp.sv
+rtl/kz_decomp_fetch.sv
+rtl/kz_decomp_lzss.sv
+rtl/kz_decomp_ts.sv
 rtl/kz_top.sv

@@ -1,28 +1,35 @@
-// Assertions of the decompressor handshakes, hot-tier reads and word buffer.
+// Assertions of the decompressor handshakes, resume rules and error bytes.
 module kz_decomp_chk
   import kz_pkg::*;
+  import kz_decomp_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              req_valid_i,
-    input kz_dec_req_t       req_i,
-    input logic              req_ready_o,
-    input logic              out_valid_o,
-    input logic        [7:0] out_data_o,
-    input logic              out_error_o,
-    input logic              out_ready_i,
-    input logic              hot_rd_valid_o,
-    input kz_hot_rd_t        hot_rd_o,
-    input logic              hot_rd_ready_i,
-    input logic              hot_rdata_valid_i,
-    input logic              job_valid_q,
-    input logic              job_error_q,
-    input logic        [2:0] buf_count_q,
-    input logic        [2:0] credit_q,
-    input logic              buf_push
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       req_valid_i,
+    input kz_dec_req_t                req_i,
+    input logic                       req_ready_o,
+    input logic                       out_valid_o,
+    input logic        [         7:0] out_data_o,
+    input logic                       out_error_o,
+    input logic                       out_ready_i,
+    input logic                       job_valid_q,
+    input logic                       job_error_q,
+    input logic                       job_start,
+    input logic                       job_seek,
+    input logic                       job_rewind,
+    input logic                       tag_match,
+    input logic                       tag_raw,
+    input logic        [ OFFSET_W-1:0] pend_offset,
+    input logic        [RAW_LEN_W-1:0] tag_next_q,
+    input logic        [RAW_LEN_W-1:0] tag_raw_len_q,
+    input logic                       flush,
+    input logic                       load,
+    input logic                       load_error,
+    input logic                       elem_pop,
+    input logic                       fault_q,
+    input logic        [    POS_W-1:0] pos_q,
+    input logic                       dec_run_q
 );
-
-  localparam int unsigned BUF_DEPTH = 4;
 
   // ==========================================================================
   // HANDSHAKES
@@ -45,8 +52,8 @@ module kz_decomp_chk
   ))
   else $error("kz_decomp: output byte changed before it was taken");
 
-  a_out_in_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> job_valid_q)
+  a_load_in_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> job_valid_q)
   else $error("kz_decomp: output outside a request");
 
   a_error_data_zero :
@@ -55,57 +62,73 @@ module kz_decomp_chk
   else $error("kz_decomp: error byte with data");
 
   // ==========================================================================
-  // HOT-TIER READS
+  // RESUME
   // ==========================================================================
-  a_rd_held :
+  a_rewind_only_backwards :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hot_rd_valid_o && !hot_rd_ready_i |=> hot_rd_valid_o && $stable(
-      hot_rd_o
-  ))
-  else $error("kz_decomp: hot read changed before grant");
+    job_rewind |-> !tag_raw && RAW_LEN_W'(pend_offset) < tag_next_q)
+  else $error("kz_decomp: decode started again for a request past the last one");
 
-  a_rdata_after_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hot_rdata_valid_i == $past(
-      hot_rd_valid_o && hot_rd_ready_i
-  ))
-  else $error("kz_decomp: read data not one cycle after the grant");
+  a_seek_only_raw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_seek |-> tag_raw && tag_match)
+  else $error("kz_decomp: page seek in a coded frame");
+
+  a_resume_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start && tag_match && !job_seek && !job_rewind |-> !flush)
+  else $error("kz_decomp: a resumed request flushed the decode");
+
+  a_position_in_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_pop |-> RAW_LEN_W'(pos_q) < tag_raw_len_q)
+  else $error("kz_decomp: decoded byte %0d past the raw length %0d", pos_q, tag_raw_len_q);
 
   // ==========================================================================
-  // WORD BUFFER
+  // ERROR BYTES
   // ==========================================================================
-  a_buffer_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    buf_count_q <= credit_q && credit_q <= 3'(BUF_DEPTH))
-  else $error("kz_decomp: buffer %0d words with %0d credits", buf_count_q, credit_q);
+  a_fault_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_q && !flush |=> fault_q)
+  else $error("kz_decomp: fault cleared without a new decode");
 
-  a_no_push_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_push |-> buf_count_q != 3'(BUF_DEPTH))
-  else $error("kz_decomp: buffer push while full");
+  a_fault_errors :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load && fault_q |-> load_error)
+  else $error("kz_decomp: data byte after a fault");
 
-  a_error_no_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && !out_error_o |-> !job_error_q && buf_count_q != '0)
-  else $error("kz_decomp: data byte without a buffered word");
+  a_header_fault_errors :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load && job_error_q |-> load_error)
+  else $error("kz_decomp: data byte of a frame whose header failed");
+
+  a_no_decode_after_header_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_q && job_error_q |-> !dec_run_q)
+  else $error("kz_decomp: decode runs for a frame whose header failed");
 
 endmodule
 
 bind kz_decomp kz_decomp_chk u_decomp_chk (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .req_valid_i      (req_valid_i),
-    .req_i            (req_i),
-    .req_ready_o      (req_ready_o),
-    .out_valid_o      (out_valid_o),
-    .out_data_o       (out_data_o),
-    .out_error_o      (out_error_o),
-    .out_ready_i      (out_ready_i),
-    .hot_rd_valid_o   (hot_rd_valid_o),
-    .hot_rd_o         (hot_rd_o),
-    .hot_rd_ready_i   (hot_rd_ready_i),
-    .hot_rdata_valid_i(hot_rdata_valid_i),
-    .job_valid_q      (job_valid_q),
-    .job_error_q      (job_error_q),
-    .buf_count_q      (buf_count_q),
-    .credit_q         (credit_q),
-    .buf_push         (buf_push)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_valid_i  (req_valid_i),
+    .req_i        (req_i),
+    .req_ready_o  (req_ready_o),
+    .out_valid_o  (out_valid_o),
+    .out_data_o   (out_data_o),
+    .out_error_o  (out_error_o),
+    .out_ready_i  (out_ready_i),
+    .job_valid_q  (job_valid_q),
+    .job_error_q  (job_error_q),
+    .job_start    (job_start),
+    .job_seek     (job_seek),
+    .job_rewind   (job_rewind),
+    .tag_match    (tag_match),
+    .tag_raw      (tag_raw),
+    .pend_offset  (pend_q.offset),
+    .tag_next_q   (tag_next_q),
+    .tag_raw_len_q(tag_raw_len_q),
+    .flush        (flush),
+    .load         (load),
+    .load_error   (load_error),
+    .elem_pop     (elem_pop),
+    .fault_q      (fault_q),
+    .pos_q        (pos_q),
+    .dec_run_q    (dec_run_q)
 );

@@ -161,6 +161,13 @@ module kz_read_port_chk
         && RAW_LEN_W'(dec_req_o.offset) + dec_req_o.count <= dec_req_o.entry.raw_len)
   else $error("kz_read_port: decode request outside the frame");
 
+  // The decompressor keeps the tier events of the last cycles for a request
+  // that is on its way, which holds only while a planned request is taken at
+  // once.
+  a_dec_req_taken_at_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_req_valid_o |-> dec_req_ready_i)
+  else $error("kz_read_port: decode request waited for the decompressor");
+
   a_dec_only_when_served :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dec_valid_i && dec_ready_o |-> !power_idle_o)

@@ -1,5 +1,8 @@
 rtl/sva/kz_axis_slice_chk.sv
 rtl/sva/kz_decomp_chk.sv
+rtl/sva/kz_decomp_fetch_chk.sv
+rtl/sva/kz_decomp_lzss_chk.sv
+rtl/sva/kz_decomp_ts_chk.sv
 rtl/sva/kz_fifo_chk.sv
 rtl/sva/kz_frame_build_chk.sv
 rtl/sva/kz_hot_chk.sv

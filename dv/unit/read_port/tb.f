@@ -3,6 +3,10 @@ rtl/kz_fifo.sv
 rtl/kz_ram_1p.sv
 rtl/kz_tier.sv
 rtl/kz_read_port.sv
+rtl/kz_decomp_pkg.sv
+rtl/kz_decomp_fetch.sv
+rtl/kz_decomp_lzss.sv
+rtl/kz_decomp_ts.sv
 rtl/kz_decomp.sv
 rtl/sva/kz_fifo_chk.sv
 rtl/sva/kz_tier_chk.sv

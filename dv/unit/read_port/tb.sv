@@ -742,7 +742,7 @@ module tb;
       if (u_decomp.job_seek) seeks++;
       if (u_decomp.job_start && !u_decomp.job_restart && !u_decomp.job_seek) resumes++;
       if (u_decomp.hdr_done && !u_decomp.hdr_ok) header_faults++;
-      if (u_decomp.flush && u_decomp.rd_valid_q && !u_decomp.hot_rd_ready_i) stale_reads++;
+      if (u_decomp.flush && u_decomp.u_fetch.rd_valid_q && !u_decomp.hot_rd_ready_i) stale_reads++;
       if (rvalid && !rready) r_stalls++;
     end
   end

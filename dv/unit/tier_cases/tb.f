@@ -4,6 +4,10 @@ rtl/kz_ram_1p.sv
 rtl/kz_hot.sv
 rtl/kz_tier.sv
 rtl/kz_read_port.sv
+rtl/kz_decomp_pkg.sv
+rtl/kz_decomp_fetch.sv
+rtl/kz_decomp_lzss.sv
+rtl/kz_decomp_ts.sv
 rtl/kz_decomp.sv
 rtl/sva/kz_fifo_chk.sv
 rtl/sva/kz_hot_chk.sv

@@ -1,0 +1,330 @@
+// Decompressor fetch: header and payload reads from the hot tier, chain walk and payload bytes.
+module kz_decomp_fetch
+  import kz_pkg::*;
+  import kz_decomp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                 flush_i,
+    input logic                 flush_header_i,  // read the three header words first
+    input logic [    POS_W-1:0] flush_pos_i,     // image byte of the first byte to hand on
+    input logic [   PAGE_W-1:0] first_page_i,
+    input logic [WORDNUM_W-1:0] last_word_i,
+    input logic [    POS_W-1:0] end_pos_i,       // image byte past the payload
+
+    input  logic [TAKE_W-1:0]      take_i,
+    output logic [       2:0][7:0] peek_o,
+    output logic [TAKE_W-1:0]      avail_o,  // bytes at hand, at most 3
+    output logic [TAKE_W-1:0]      left_o,   // payload bytes still to come, at most 3
+
+    output logic              hdr_valid_o,
+    output logic [       1:0] hdr_word_o,
+    output logic [WORD_W-1:0] hdr_data_o,
+
+    output logic                    hot_rd_valid_o,
+    output kz_hot_rd_t              hot_rd_o,
+    input  logic                    hot_rd_ready_i,
+    input  logic                    hot_rdata_valid_i,
+    input  logic       [WORD_W-1:0] hot_rdata_i,
+    output logic       [PAGE_W-1:0] hot_link_page_o,
+    input  logic       [PAGE_W-1:0] hot_link_next_i
+);
+
+  localparam int unsigned BUF_DEPTH = 4;
+  localparam int unsigned BUF_PTR_W = 2;
+  localparam int unsigned BUF_COUNT_W = 3;
+  localparam int unsigned BYTE_W = 3;  // byte in a word
+  localparam int unsigned PAGE_IDX_W = POS_W - PAGE_WORD_W - BYTE_W;  // page in a frame
+  localparam logic [BUF_COUNT_W-1:0] BUF_FULL = BUF_COUNT_W'(BUF_DEPTH);
+  localparam logic [PAGE_WORD_W-1:0] PAGE_WORD_LAST = PAGE_WORD_W'(PAGE_WORDS - 1);
+  localparam logic [1:0] KIND_DATA = 2'd3;  // read kinds 0 to 2 are header words
+
+  // ==========================================================================
+  // READ ISSUE
+  // ==========================================================================
+  logic [     1:0] hdr_left_q;  // header reads still to issue
+  logic [PAGE_W-1:0] first_q;
+  logic [PAGE_IDX_W-1:0] walk_left_q;
+  logic [PAGE_W-1:0] page_q;
+  logic [PAGE_WORD_W-1:0] word_q;
+  logic [WORDNUM_W-1:0] wordnum_q;
+  logic [BUF_COUNT_W-1:0] credit_q;
+  logic rd_valid_q;
+  kz_hot_rd_t rd_q;
+  logic [1:0] rd_kind_q;
+  logic rd_stale_q;
+  logic rd_grant;
+  logic rd_free;
+  logic load_header;
+  logic load_data;
+  logic walk_step;
+  logic buf_pop;
+
+  assign rd_grant = rd_valid_q && hot_rd_ready_i;
+  assign rd_free = !rd_valid_q || rd_grant;
+  assign load_header = rd_free && !flush_i && (hdr_left_q != 2'd0);
+  assign load_data   = rd_free && !flush_i && (hdr_left_q == 2'd0) && (walk_left_q == '0)
+                    && (wordnum_q <= last_word_i) && (credit_q != BUF_FULL);
+  assign walk_step = !flush_i && (walk_left_q != '0);
+
+  assign hot_link_page_o = page_q;
+  assign hot_rd_valid_o = rd_valid_q;
+  assign hot_rd_o = rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_left_q <= '0;
+    end else if (flush_i) begin
+      hdr_left_q <= flush_header_i ? 2'd3 : 2'd0;
+    end else if (load_header) begin
+      hdr_left_q <= hdr_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= '0;
+    end else if (flush_i) begin
+      first_q <= first_page_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_left_q <= '0;
+    end else if (flush_i) begin
+      walk_left_q <= flush_pos_i[POS_W-1-:PAGE_IDX_W];
+    end else if (walk_step) begin
+      walk_left_q <= walk_left_q - 1'b1;
+    end
+  end
+
+  // Links are read one per cycle, by the walk while seeking and at the last
+  // word of a page while streaming. The two never overlap.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_q <= '0;
+    end else if (flush_i) begin
+      page_q <= first_page_i;
+    end else if (walk_step || (load_data && word_q == PAGE_WORD_LAST)) begin
+      page_q <= hot_link_next_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q    <= '0;
+      wordnum_q <= '0;
+    end else if (flush_i) begin
+      word_q    <= flush_pos_i[BYTE_W+:PAGE_WORD_W];
+      wordnum_q <= flush_pos_i[POS_W-1:BYTE_W];
+    end else if (load_data) begin
+      word_q    <= word_q + 1'b1;
+      wordnum_q <= wordnum_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else if (flush_i) begin
+      credit_q <= '0;
+    end else if (load_data != buf_pop) begin
+      credit_q <= load_data ? credit_q + 1'b1 : credit_q - 1'b1;
+    end
+  end
+
+  // Read request, held until granted. A request overtaken by a flush is still
+  // issued, because valid may not drop, and its word is dropped on return.
+  logic rd_en;
+
+  assign rd_en = load_header || load_data || rd_grant || flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_q       <= '0;
+      rd_kind_q  <= '0;
+      rd_stale_q <= 1'b0;
+    end else if (rd_en) begin
+      if (load_header) begin
+        rd_valid_q <= 1'b1;
+        rd_q.page  <= first_q;
+        rd_q.word  <= PAGE_WORD_W'(2'd3 - hdr_left_q);
+        rd_kind_q  <= 2'd3 - hdr_left_q;
+        rd_stale_q <= 1'b0;
+      end else if (load_data) begin
+        rd_valid_q <= 1'b1;
+        rd_q.page  <= page_q;
+        rd_q.word  <= word_q;
+        rd_kind_q  <= KIND_DATA;
+        rd_stale_q <= 1'b0;
+      end else if (rd_grant) begin
+        rd_valid_q <= 1'b0;
+      end else begin
+        rd_stale_q <= rd_valid_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // READ RETURN
+  // ==========================================================================
+  // The SRAM data arrives late in the cycle, so it goes straight into the
+  // landing register, and everything that looks at it works from there.
+  logic              infl_valid_q;
+  logic [       1:0] infl_kind_q;
+  logic              infl_stale_q;
+  logic              land_valid_q;
+  logic [       1:0] land_kind_q;
+  logic              land_stale_q;
+  logic [WORD_W-1:0] land_q;
+  logic              land_take;
+  logic              buf_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      infl_valid_q <= 1'b0;
+      infl_kind_q  <= '0;
+      infl_stale_q <= 1'b0;
+    end else if (rd_grant || infl_valid_q) begin
+      infl_valid_q <= rd_grant;
+      infl_kind_q  <= rd_kind_q;
+      infl_stale_q <= rd_stale_q || flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_valid_q <= 1'b0;
+      land_kind_q  <= '0;
+      land_stale_q <= 1'b0;
+    end else if (hot_rdata_valid_i || land_valid_q) begin
+      land_valid_q <= hot_rdata_valid_i;
+      land_kind_q  <= infl_kind_q;
+      land_stale_q <= infl_stale_q || flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hot_rdata_valid_i) begin
+      land_q <= hot_rdata_i;
+    end
+  end
+
+  assign land_take   = land_valid_q && !land_stale_q && !flush_i;
+  assign buf_push    = land_take && (land_kind_q == KIND_DATA);
+  assign hdr_valid_o = land_take && (land_kind_q != KIND_DATA);
+  assign hdr_word_o  = land_kind_q;
+  assign hdr_data_o  = land_q;
+
+  // ==========================================================================
+  // WORD BUFFER
+  // ==========================================================================
+  logic [     WORD_W-1:0] buf_q      [BUF_DEPTH];
+  logic [  BUF_PTR_W-1:0] buf_wr_q;
+  logic [  BUF_PTR_W-1:0] buf_rd_q;
+  logic [BUF_COUNT_W-1:0] buf_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (buf_push) begin
+      buf_q[buf_wr_q] <= land_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_wr_q <= '0;
+    end else if (flush_i) begin
+      buf_wr_q <= '0;
+    end else if (buf_push) begin
+      buf_wr_q <= buf_wr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_rd_q <= '0;
+    end else if (flush_i) begin
+      buf_rd_q <= '0;
+    end else if (buf_pop) begin
+      buf_rd_q <= buf_rd_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_count_q <= '0;
+    end else if (flush_i) begin
+      buf_count_q <= '0;
+    end else if (buf_push != buf_pop) begin
+      buf_count_q <= buf_push ? buf_count_q + 1'b1 : buf_count_q - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // PAYLOAD BYTES
+  // ==========================================================================
+  logic [     BYTE_W-1:0] byte_q;  // next byte in the head word
+  logic [      POS_W-1:0] src_pos_q;  // image byte of the next byte
+  logic [ 2*WORD_W-1:0] pair;
+  /* verilator lint_off UNUSEDSIGNAL */  // three bytes are offered
+  logic [ 2*WORD_W-1:0] pair_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      POS_W:0] left_full;
+  logic [BUF_COUNT_W+BYTE_W-1:0] held;
+  logic [       BYTE_W:0] byte_next;
+  logic                   src_step;
+
+  assign pair         = {buf_q[buf_rd_q+1'b1], buf_q[buf_rd_q]};
+  assign pair_shifted = pair >> {byte_q, 3'b000};
+  assign peek_o       = pair_shifted[23:0];
+
+  assign held         = (buf_count_q == '0) ? '0
+                      : {buf_count_q, 3'b000} - (BUF_COUNT_W + BYTE_W)'(byte_q);
+  assign left_full    = {1'b0, end_pos_i} - {1'b0, src_pos_q};
+
+  always_comb begin
+    if (left_full[POS_W] || left_full == '0) begin
+      left_o = '0;
+    end else if (left_full < (POS_W + 1)'(3)) begin
+      left_o = TAKE_W'(left_full);
+    end else begin
+      left_o = TAKE_W'(3);
+    end
+  end
+
+  always_comb begin
+    if (held < (BUF_COUNT_W + BYTE_W)'(left_o)) begin
+      avail_o = TAKE_W'(held);
+    end else begin
+      avail_o = left_o;
+    end
+  end
+
+  assign byte_next = {1'b0, byte_q} + (BYTE_W + 1)'(take_i);
+  assign buf_pop   = byte_next[BYTE_W];
+  assign src_step  = take_i != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      byte_q <= '0;
+    end else if (flush_i) begin
+      byte_q <= flush_pos_i[BYTE_W-1:0];
+    end else if (src_step) begin
+      byte_q <= byte_next[BYTE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_pos_q <= '0;
+    end else if (flush_i) begin
+      src_pos_q <= flush_pos_i;
+    end else if (src_step) begin
+      src_pos_q <= src_pos_q + POS_W'(take_i);
+    end
+  end
+
+endmodule

@@ -1,0 +1,291 @@
+// LZSS decoder: group parse, token queue and match copy from its own 512-byte history.
+module kz_decomp_lzss
+  import kz_pkg::*;
+  import kz_decomp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                 init_i,      // a frame's decode starts
+    input logic                 run_i,
+    input kz_window_e           window_i,
+    input logic                 limit_en_i,  // stop at the raw length (LZSS mode)
+    input logic [RAW_LEN_W-1:0] raw_len_i,
+
+    input  logic [TAKE_W-1:0]      avail_i,
+    input  logic [TAKE_W-1:0]      left_i,
+    input  logic [       2:0][7:0] peek_i,
+    output logic [TAKE_W-1:0]      take_o,
+
+    output logic         out_valid_o,
+    output kz_dec_elem_t out_elem_o,
+    input  logic         out_ready_i
+);
+
+  localparam int unsigned HIST_BYTES = 1 << HIST_W;
+  localparam int unsigned FLAG_SLOT_W = 4;  // token slot in a group, 8 when a flag byte is due
+  localparam logic [FLAG_SLOT_W-1:0] SLOT_FLAG = FLAG_SLOT_W'(8);
+
+  typedef enum logic [1:0] {
+    TOKEN_LITERAL = 2'd0,
+    TOKEN_MATCH   = 2'd1,
+    TOKEN_END     = 2'd2,
+    TOKEN_FAULT   = 2'd3
+  } token_kind_e;
+
+  typedef struct packed {
+    token_kind_e            kind;
+    logic [7:0]             literal;
+    logic [MATCH_LEN_W-1:0] length;
+    logic [HIST_W-1:0]      source;  // history byte of the first copied byte
+  } token_t;
+
+  // ==========================================================================
+  // GROUP PARSE
+  // ==========================================================================
+  // A flag byte is taken in the same cycle as the first token of its group, so
+  // a group costs no cycle of its own.
+  logic   [FLAG_SLOT_W-1:0] slot_q;
+  logic   [            7:0] flags_q;
+  logic   [      POS_W-1:0] pos_q;  // output byte of the next token
+  logic                     done_q;
+  logic                     tok_room;
+
+  logic                     flag_due;
+  logic   [            7:0] flags;
+  logic   [            2:0] slot;
+  logic   [            7:0] token_low;
+  logic   [            7:0] token_high;
+  kz_match_t                code;
+  logic                     is_match;
+  logic   [     TAKE_W-1:0] need;
+  logic   [MATCH_LEN_W-1:0] length;
+  logic   [       HIST_W:0] distance;
+  logic   [       HIST_W:0] window_bytes;
+  logic   [      POS_W-1:0] pos_after;
+  logic                     at_end;
+  logic                     end_clean;
+  logic                     cut;
+  logic                     bad_match;
+  logic                     over_limit;
+  logic                     parse_try;
+  logic                     parse_stop;
+  logic                     parse_token;
+  token_t                   token;
+
+  assign flag_due = slot_q == SLOT_FLAG;
+  assign flags = flag_due ? peek_i[0] : flags_q;
+  assign slot = flag_due ? 3'd0 : slot_q[2:0];
+  assign token_low = flag_due ? peek_i[1] : peek_i[0];
+  assign token_high = flag_due ? peek_i[2] : peek_i[1];
+  assign code = kz_match_t'({token_high, token_low});
+  assign is_match = flags[slot];
+  assign need = TAKE_W'(flag_due) + (is_match ? TAKE_W'(2) : TAKE_W'(1));
+
+  assign length = MATCH_LEN_W'(code.len_m3) + MATCH_LEN_W'(MATCH_MIN);
+  assign distance = (HIST_W + 1)'(code.dist_m1) + 1'b1;
+  assign window_bytes = (HIST_W + 1)'(128) << window_i;
+  assign pos_after = pos_q + (is_match ? POS_W'(length) : POS_W'(1));
+
+  // The payload may end only at a group end or after the last token of a
+  // short group, whose unused flag bits are zero. In LZSS mode the raw length
+  // must be reached first.
+  assign at_end = left_i == '0;
+  assign end_clean = !limit_en_i && (flag_due || ((flags_q >> slot_q[2:0]) == 8'h00));
+  assign cut = !at_end && (left_i < need);
+  assign bad_match = is_match && ((code.pad != 2'b00) || (POS_W'(distance) > pos_q)
+                                  || (distance > window_bytes));
+  assign over_limit = limit_en_i && (pos_after > POS_W'(raw_len_i));
+
+  assign parse_try = run_i && !done_q && tok_room;
+  assign parse_stop = parse_try && (at_end || cut || ((avail_i >= need) && (bad_match || over_limit)));
+  assign parse_token = parse_try && !at_end && !cut && (avail_i >= need) && !bad_match
+                    && !over_limit;
+  assign take_o = parse_token ? need : '0;
+
+  always_comb begin
+    token         = '0;
+    token.literal = token_low;
+    token.length  = length;
+    token.source  = HIST_W'(pos_q - POS_W'(distance));
+    if (parse_stop) begin
+      token.kind = (at_end && end_clean) ? TOKEN_END : TOKEN_FAULT;
+    end else if (is_match) begin
+      token.kind = TOKEN_MATCH;
+    end else begin
+      token.kind = TOKEN_LITERAL;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q  <= SLOT_FLAG;
+      flags_q <= '0;
+      pos_q   <= '0;
+    end else if (init_i) begin
+      slot_q  <= SLOT_FLAG;
+      flags_q <= '0;
+      pos_q   <= '0;
+    end else if (parse_token) begin
+      slot_q  <= FLAG_SLOT_W'(slot) + 1'b1;
+      flags_q <= flags;
+      pos_q   <= pos_after;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else if (init_i) begin
+      done_q <= 1'b0;
+    end else if (parse_stop || (parse_token && limit_en_i && pos_after == POS_W'(raw_len_i))) begin
+      done_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // TOKEN QUEUE
+  // ==========================================================================
+  token_t       tok_q     [2];
+  logic         tok_wr_q;
+  logic         tok_rd_q;
+  logic   [1:0] tok_count_q;
+  logic         tok_push;
+  logic         tok_pop;
+  token_t       head;
+
+  assign tok_room = tok_count_q != 2'd2;
+  assign tok_push = parse_stop || parse_token;
+  assign head     = tok_q[tok_rd_q];
+
+  always_ff @(posedge clk_i) begin
+    if (tok_push) begin
+      tok_q[tok_wr_q] <= token;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tok_wr_q    <= 1'b0;
+      tok_rd_q    <= 1'b0;
+      tok_count_q <= '0;
+    end else if (init_i) begin
+      tok_wr_q    <= 1'b0;
+      tok_rd_q    <= 1'b0;
+      tok_count_q <= '0;
+    end else if (tok_push || tok_pop) begin
+      tok_wr_q    <= tok_wr_q ^ tok_push;
+      tok_rd_q    <= tok_rd_q ^ tok_pop;
+      tok_count_q <= tok_count_q + 2'(tok_push) - 2'(tok_pop);
+    end
+  end
+
+  // ==========================================================================
+  // COPY
+  // ==========================================================================
+  // A match reads one history byte per cycle. Its source is at least one byte
+  // behind the write pointer, and that byte was written at the last edge, so
+  // an overlapping copy repeats the bytes it has just produced.
+  logic   [            7:0] hist_q    [HIST_BYTES];
+  logic   [     HIST_W-1:0] wr_q;
+  logic                     copy_busy_q;
+  logic   [     HIST_W-1:0] copy_src_q;
+  logic   [MATCH_LEN_W-1:0] copy_left_q;
+  logic                     out_room;
+  logic                     copy_go;
+  logic   [     HIST_W-1:0] copy_src;
+  logic   [MATCH_LEN_W-1:0] copy_left;
+  logic                     copy_last;
+  logic                     emit_byte;
+  kz_dec_elem_t             emit;
+
+  assign copy_go   = (tok_count_q != '0) && out_room;
+  assign copy_src  = copy_busy_q ? copy_src_q : head.source;
+  assign copy_left = copy_busy_q ? copy_left_q : head.length;
+  assign copy_last = copy_left == MATCH_LEN_W'(1);
+  assign tok_pop   = copy_go && ((head.kind != TOKEN_MATCH) || copy_last);
+  assign emit_byte = copy_go && ((head.kind == TOKEN_LITERAL) || (head.kind == TOKEN_MATCH));
+
+  always_comb begin
+    emit.data = 8'h00;
+    case (head.kind)
+      TOKEN_LITERAL: begin
+        emit.kind = ELEM_BYTE;
+        emit.data = head.literal;
+      end
+      TOKEN_MATCH: begin
+        emit.kind = ELEM_BYTE;
+        emit.data = hist_q[copy_src];
+      end
+      TOKEN_END:   emit.kind = ELEM_END;
+      default:     emit.kind = ELEM_FAULT;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit_byte) begin
+      hist_q[wr_q] <= emit.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q <= '0;
+    end else if (init_i) begin
+      wr_q <= '0;
+    end else if (emit_byte) begin
+      wr_q <= wr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_busy_q <= 1'b0;
+      copy_src_q  <= '0;
+      copy_left_q <= '0;
+    end else if (init_i) begin
+      copy_busy_q <= 1'b0;
+    end else if (copy_go && head.kind == TOKEN_MATCH) begin
+      copy_busy_q <= !copy_last;
+      copy_src_q  <= copy_src + 1'b1;
+      copy_left_q <= copy_left - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUT QUEUE
+  // ==========================================================================
+  kz_dec_elem_t       outq_q     [2];
+  logic               outq_wr_q;
+  logic               outq_rd_q;
+  logic         [1:0] outq_count_q;
+  logic               outq_pop;
+
+  assign out_room    = outq_count_q != 2'd2;
+  assign outq_pop    = out_valid_o && out_ready_i;
+  assign out_valid_o = outq_count_q != '0;
+  assign out_elem_o  = outq_q[outq_rd_q];
+
+  always_ff @(posedge clk_i) begin
+    if (copy_go) begin
+      outq_q[outq_wr_q] <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outq_wr_q    <= 1'b0;
+      outq_rd_q    <= 1'b0;
+      outq_count_q <= '0;
+    end else if (init_i) begin
+      outq_wr_q    <= 1'b0;
+      outq_rd_q    <= 1'b0;
+      outq_count_q <= '0;
+    end else if (copy_go || outq_pop) begin
+      outq_wr_q    <= outq_wr_q ^ copy_go;
+      outq_rd_q    <= outq_rd_q ^ outq_pop;
+      outq_count_q <= outq_count_q + 2'(copy_go) - 2'(outq_pop);
+    end
+  end
+
+endmodule

@@ -1,0 +1,33 @@
+// Types shared by the decompressor's fetch, LZSS and time-series stages.
+package kz_decomp_pkg;
+
+  import kz_pkg::*;
+
+  // ==========================================================================
+  // SIZES
+  // ==========================================================================
+  localparam int unsigned POS_W = 13;  // byte of a frame image or of decoded output
+  localparam int unsigned WORDNUM_W = POS_W - 3;  // word of a frame image
+  localparam int unsigned TAKE_W = 2;  // payload bytes taken in a cycle, 0 to 3
+  localparam int unsigned HIST_W = 9;  // 512-byte history
+  localparam int unsigned MATCH_LEN_W = 6;  // 3 to 34
+  localparam int unsigned RECORDS_W = 10;  // TS records in a frame, up to 512
+
+  // ==========================================================================
+  // DECODED STREAM
+  // ==========================================================================
+  // A stage hands on bytes in order. END closes a stream that ended cleanly,
+  // FAULT one that broke its format at this position. Neither is followed by
+  // anything until the stage is started again.
+  typedef enum logic [1:0] {
+    ELEM_BYTE  = 2'd0,
+    ELEM_END   = 2'd1,
+    ELEM_FAULT = 2'd2
+  } kz_dec_elem_kind_e;
+
+  typedef struct packed {
+    kz_dec_elem_kind_e kind;
+    logic [7:0]        data;
+  } kz_dec_elem_t;
+
+endpackage

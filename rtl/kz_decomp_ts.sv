@@ -1,0 +1,392 @@
+// Time-series decoder: MSB-first code reader and record rebuild by the stream state rule.
+module kz_decomp_ts
+  import kz_pkg::*;
+  import kz_decomp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                 init_i,  // a frame's decode starts
+    input logic                 run_i,
+    input logic [         31:0] first_ts_i,
+    input logic [         31:0] start_delta_i,
+    input logic [RAW_LEN_W-1:0] raw_len_i,
+
+    input  logic [     1:0]      in_avail_i,  // coded bytes at hand, at most 2
+    input  logic [     1:0][7:0] in_data_i,
+    input  logic                 in_end_i,    // no byte follows, the input ended cleanly
+    input  logic                 in_fault_i,  // no byte follows, the input broke
+    output logic [     1:0]      in_take_o,
+
+    output logic         out_valid_o,
+    output kz_dec_elem_t out_elem_o,
+    input  logic         out_ready_i
+);
+
+  localparam int unsigned ACC_W = 64;
+  localparam int unsigned COUNT_W = 7;  // bits held, 0 to 64
+
+  typedef enum logic [1:0] {
+    STEP_TIME  = 2'd0,
+    STEP_VALUE = 2'd1,
+    STEP_PAD   = 2'd2,
+    STEP_DONE  = 2'd3
+  } step_e;
+
+  // Residual classes by field width
+  typedef enum logic [2:0] {
+    CLASS_ZERO = 3'd0,
+    CLASS_7    = 3'd1,
+    CLASS_9    = 3'd2,
+    CLASS_12   = 3'd3,
+    CLASS_32   = 3'd4
+  } class_e;
+
+  typedef struct packed {
+    logic        fault;
+    logic [31:0] value;
+    logic [31:0] time_stamp;
+  } record_t;
+
+  // ==========================================================================
+  // BIT READER
+  // ==========================================================================
+  // Held bits sit at the top of the accumulator with zeros below them. Bytes
+  // are placed below the held bits first, and a step then shifts out the bits
+  // of its code, so the shift amount is the only late signal.
+  logic    [  ACC_W-1:0] acc_q;
+  logic    [COUNT_W-1:0] count_q;
+  step_e                 step_q;
+  logic    [  ACC_W-1:0] placed;
+  logic    [  ACC_W-1:0] incoming;
+  logic    [COUNT_W-1:0] used;
+  logic    [        1:0] take;
+  logic                  starved;
+  logic                  step_en;
+
+  assign starved = (in_avail_i == 2'd0) && (in_end_i || in_fault_i);
+
+  always_comb begin
+    take = 2'd0;
+    if (run_i && (step_q == STEP_TIME || step_q == STEP_VALUE)) begin
+      if (count_q <= COUNT_W'(ACC_W - 16)) begin
+        take = in_avail_i;
+      end else if (count_q <= COUNT_W'(ACC_W - 8) && in_avail_i != 2'd0) begin
+        take = 2'd1;
+      end
+    end
+  end
+
+  assign in_take_o = take;
+  assign incoming = (take == 2'd2) ? {in_data_i[0], in_data_i[1], 48'b0} :
+                    (take == 2'd1) ? {in_data_i[0], 56'b0} : '0;
+  assign placed = acc_q | (incoming >> count_q);
+
+  // ==========================================================================
+  // TIMESTAMP CODE
+  // ==========================================================================
+  logic   [31:0] ref_q;
+  logic   [31:0] delta_q;
+  logic   [31:0] prev_t_q;
+  logic   [31:0] prev_r_q;
+  logic   [31:0] prev_v_q;
+  logic   [31:0] t_q;
+  logic   [31:0] r_q;
+  class_e        class_q;
+
+  class_e        time_class;
+  logic   [ 5:0] time_bits;
+  logic   [31:0] residual;
+  logic          time_minimal;
+
+  always_comb begin
+    time_class   = CLASS_32;
+    time_bits    = 6'd36;
+    residual     = acc_q[59:28];
+    time_minimal = !((acc_q[59:39] == '0) || (acc_q[59:39] == '1));
+    if (!acc_q[63]) begin
+      time_class   = CLASS_ZERO;
+      time_bits    = 6'd1;
+      residual     = '0;
+      time_minimal = 1'b1;
+    end else if (!acc_q[62]) begin
+      time_class   = CLASS_7;
+      time_bits    = 6'd9;
+      residual     = {{25{acc_q[61]}}, acc_q[61:55]};
+      time_minimal = acc_q[61:55] != '0;
+    end else if (!acc_q[61]) begin
+      time_class   = CLASS_9;
+      time_bits    = 6'd12;
+      residual     = {{23{acc_q[60]}}, acc_q[60:52]};
+      time_minimal = !((acc_q[60:58] == '0) || (acc_q[60:58] == '1));
+    end else if (!acc_q[60]) begin
+      time_class   = CLASS_12;
+      time_bits    = 6'd16;
+      residual     = {{20{acc_q[59]}}, acc_q[59:48]};
+      time_minimal = !((acc_q[59:56] == '0) || (acc_q[59:56] == '1));
+    end
+  end
+
+  // ==========================================================================
+  // VALUE CODE
+  // ==========================================================================
+  logic [ 5:0] value_bits;
+  logic [31:0] zigzag;
+  logic        value_minimal;
+  logic [31:0] difference;
+
+  always_comb begin
+    case (acc_q[63:62])
+      2'b00: begin
+        value_bits    = 6'd2;
+        zigzag        = '0;
+        value_minimal = 1'b1;
+      end
+      2'b01: begin
+        value_bits    = 6'd10;
+        zigzag        = {24'b0, acc_q[61:54]};
+        value_minimal = acc_q[61:54] != '0;
+      end
+      2'b10: begin
+        value_bits    = 6'd18;
+        zigzag        = {16'b0, acc_q[61:46]};
+        value_minimal = acc_q[61:54] != '0;
+      end
+      default: begin
+        value_bits    = 6'd34;
+        zigzag        = acc_q[61:30];
+        value_minimal = acc_q[61:46] != '0;
+      end
+    endcase
+  end
+
+  assign difference = (zigzag >> 1) ^ {32{zigzag[0]}};
+
+  // ==========================================================================
+  // STEPS
+  // ==========================================================================
+  // One record takes a timestamp step and a value step, and the frame's last
+  // record also a pad step that checks the zero fill and the input end.
+  logic [RECORDS_W-1:0] records_left_q;
+  logic                 rec_valid_q;
+  record_t              rec_q;
+  logic                 rec_room;
+  logic [        2:0] pad_bits;
+  logic                 pad_zero;
+  logic                 time_ready;
+  logic                 value_ready;
+  logic                 time_go;
+  logic                 value_go;
+  logic                 pad_go;
+  logic                 fail;
+  logic                 pad_ok;
+  logic                 last_record;
+  logic                 rec_write;
+  record_t              rec_d;
+
+  assign pad_bits    = count_q[2:0];
+  assign pad_zero    = (acc_q >> (ACC_W - 32'(pad_bits))) == '0;
+  assign last_record = records_left_q == RECORDS_W'(1);
+  assign time_ready  = count_q >= COUNT_W'(time_bits);
+  assign value_ready = count_q >= COUNT_W'(value_bits);
+
+  always_comb begin
+    time_go  = 1'b0;
+    value_go = 1'b0;
+    pad_go   = 1'b0;
+    fail     = 1'b0;
+    pad_ok   = 1'b0;
+    if (run_i && rec_room) begin
+      case (step_q)
+        STEP_TIME: begin
+          time_go = time_ready && time_minimal;
+          fail    = (time_ready && !time_minimal) || (!time_ready && starved);
+        end
+        STEP_VALUE: begin
+          value_go = value_ready && value_minimal;
+          fail     = (value_ready && !value_minimal) || (!value_ready && starved);
+        end
+        STEP_PAD: begin
+          pad_go = (in_avail_i != 2'd0) || in_end_i || in_fault_i || (count_q >= 7'd8) || !pad_zero;
+          pad_ok = pad_go && (in_avail_i == 2'd0) && in_end_i && (count_q < 7'd8) && pad_zero;
+          fail   = pad_go && !pad_ok;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    used = '0;
+    if (time_go) begin
+      used = COUNT_W'(time_bits);
+    end else if (value_go) begin
+      used = COUNT_W'(value_bits);
+    end
+  end
+
+  assign step_en = init_i || time_go || value_go || pad_go || fail || (take != 2'd0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q   <= '0;
+      count_q <= '0;
+    end else if (init_i) begin
+      acc_q   <= '0;
+      count_q <= '0;
+    end else if (step_en) begin
+      acc_q   <= placed << used;
+      count_q <= count_q + COUNT_W'({take, 3'b000}) - used;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= STEP_DONE;
+    end else if (init_i) begin
+      step_q <= (raw_len_i[RAW_LEN_W-1:3] == '0) ? STEP_DONE : STEP_TIME;
+    end else if (fail || pad_go) begin
+      step_q <= STEP_DONE;
+    end else if (time_go) begin
+      step_q <= STEP_VALUE;
+    end else if (value_go) begin
+      step_q <= last_record ? STEP_PAD : STEP_TIME;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      records_left_q <= '0;
+    end else if (init_i) begin
+      records_left_q <= RECORDS_W'(raw_len_i >> 3);
+    end else if (value_go) begin
+      records_left_q <= records_left_q - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // STREAM STATE
+  // ==========================================================================
+  logic        reanchor;
+  logic [31:0] t_now;
+  logic [31:0] v_now;
+
+  assign t_now    = ref_q + delta_q + residual;
+  assign v_now    = prev_v_q + difference;
+  assign reanchor = (class_q == CLASS_9) || (class_q == CLASS_12) || (class_q == CLASS_32)
+                 || (delta_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_q     <= '0;
+      r_q     <= '0;
+      class_q <= CLASS_ZERO;
+    end else if (time_go) begin
+      t_q     <= t_now;
+      r_q     <= residual;
+      class_q <= time_class;
+    end
+  end
+
+  // The value step also moves the timestamp state by the record it ends.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_q    <= '0;
+      delta_q  <= '0;
+      prev_t_q <= '0;
+      prev_r_q <= '0;
+      prev_v_q <= '0;
+    end else if (init_i) begin
+      ref_q    <= first_ts_i - start_delta_i;
+      delta_q  <= start_delta_i;
+      prev_t_q <= first_ts_i - start_delta_i;
+      prev_r_q <= '0;
+      prev_v_q <= '0;
+    end else if (value_go) begin
+      if (class_q == CLASS_ZERO) begin
+        ref_q <= t_q;
+      end else if (reanchor) begin
+        delta_q <= t_q - prev_t_q;
+        ref_q   <= t_q;
+      end else if (r_q != prev_r_q) begin
+        ref_q <= ref_q + delta_q;
+      end else begin
+        ref_q <= t_q;
+      end
+      prev_t_q <= t_q;
+      prev_r_q <= r_q;
+      prev_v_q <= v_now;
+    end
+  end
+
+  // ==========================================================================
+  // RECORD OUTPUT
+  // ==========================================================================
+  // A record waits in rec_q until the output register takes it. The frame's
+  // last record is written only by the pad step, with its verdict.
+  logic          out_valid_q;
+  record_t       out_q;
+  logic    [2:0] out_byte_q;
+  logic          out_pop;
+  logic          out_load;
+
+  assign rec_write = (value_go && !last_record) || pad_go || fail;
+  assign rec_room = !rec_valid_q;
+
+  always_comb begin
+    rec_d            = '0;
+    rec_d.time_stamp = t_q;
+    rec_d.value      = value_go ? v_now : prev_v_q;
+    rec_d.fault      = fail || (pad_go && !pad_ok);
+  end
+
+  assign out_pop  = out_valid_o && out_ready_i;
+  assign out_load = rec_valid_q && (!out_valid_q || (out_pop && !out_q.fault && out_byte_q == 3'd7));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+    end else if (init_i) begin
+      rec_valid_q <= 1'b0;
+    end else if (rec_write || out_load) begin
+      rec_valid_q <= rec_write;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_q <= '0;
+    end else if (rec_write) begin
+      rec_q <= rec_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_byte_q  <= '0;
+    end else if (init_i) begin
+      out_valid_q <= 1'b0;
+      out_byte_q  <= '0;
+    end else if (out_load) begin
+      out_valid_q <= 1'b1;
+      out_byte_q  <= '0;
+    end else if (out_pop && !out_q.fault) begin
+      out_valid_q <= out_byte_q != 3'd7;
+      out_byte_q  <= out_byte_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else if (out_load) begin
+      out_q <= rec_q;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_elem_o.kind = out_q.fault ? ELEM_FAULT : ELEM_BYTE;
+  assign out_elem_o.data = out_q[8*out_byte_q+:8];
+
+endmodule
