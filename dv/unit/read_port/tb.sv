@@ -238,6 +238,9 @@ module tb;
     int unsigned    pages[$];
     byte unsigned   data[];
     int unsigned    bad;  // zero for a good header, else the field written wrong
+    int unsigned    mode;
+    int unsigned    fault_pos;  // first error byte of a broken payload, else the raw length
+    string          fault;
   endclass
 
   frame_c      frames      [ FRAMES];
@@ -289,8 +292,10 @@ module tb;
     int unsigned seq;
     int unsigned raw_len;
     int unsigned payload_len;
+    int unsigned window;
 
     image       = new[HDR_BYTES + f.raw_len];
+    window      = $urandom_range(0, 2);
     magic       = 16'h5A4B;
     stream      = f.stream;
     mode        = 0;
@@ -302,14 +307,17 @@ module tb;
       2: stream = (f.stream + 1) % STREAMS;
       3: seq = (f.seq + 1) % (1 << SEQ_W);
       4: raw_len = f.raw_len + 1;
-      5: mode = 1;
+      5: begin
+        mode = 1;
+        window = 3;
+      end
       6: payload_len = f.raw_len - 1;
       default: ;
     endcase
     image[0] = magic[7:0];
     image[1] = magic[15:8];
     image[2] = 8'(stream | (mode << 6));
-    image[3] = 8'($urandom_range(0, 2));
+    image[3] = 8'(window);
     image[4] = seq[7:0];
     image[5] = 8'(seq >> 8);
     image[6] = raw_len[7:0];
@@ -322,7 +330,10 @@ module tb;
     image[19] = 8'h00;
     for (int k = 20; k < 24; k++) image[k] = 8'($urandom);
     for (int k = 0; k < f.raw_len; k++) image[HDR_BYTES+k] = f.data[k];
+    write_image(f, image);
+  endfunction
 
+  function automatic void write_image(input frame_c f, input byte unsigned image[]);
     for (int k = 0; k < image.size(); k++) begin
       u_hot.write_byte(f.pages[k/PAGE_BYTES], k % PAGE_BYTES, image[k]);
     end
@@ -411,6 +422,8 @@ module tb;
     f.raw_len = raw_len;
     f.bad     = bad;
     f.state   = TIER_HOT;
+    f.mode    = MODE_RAW;
+    f.fault_pos = raw_len;
     f.data    = new[raw_len];
     foreach (f.data[k]) f.data[k] = 8'($urandom);
     next_seq[stream] = (next_seq[stream] + 1) % (1 << SEQ_W);
@@ -428,6 +441,394 @@ module tb;
     write_frame_bytes(f);
     commit_entry(idx, entry_of(f));
     frames[idx] = f;
+  endtask
+
+
+  // ==========================================================================
+  // CODED FRAMES
+  // ==========================================================================
+  // Frames of every mode are coded by the reference model. The expected bytes
+  // and the first error byte of a broken payload come from the model's
+  // decoders, read by the rule of Host reads: a fault found after the last
+  // record's codes fails the last record.
+  typedef enum int unsigned {
+    CONTENT_TEXT,
+    CONTENT_RUNS,
+    CONTENT_PERIOD,
+    CONTENT_RANDOM,
+    CONTENT_TOKENS,  // LZSS tokens drawn at random, overlapping copies and far distances
+    CONTENT_SENSOR,
+    CONTENT_WRAP,    // timestamps that cross 2^32
+    CONTENT_WILD     // random timestamps and values, the longest codes
+  } content_e;
+
+  typedef enum int unsigned {
+    BREAK_NONE,
+    BREAK_SHORT,     // payload cut short
+    BREAK_DISTANCE,  // a match reaching before the frame start
+    BREAK_PAD        // nonzero padding
+  } break_e;
+
+  kz_model_pkg::kz_ts_state ts_states[STREAMS];
+  int unsigned              coded_frames[4];
+  int unsigned              broken_frames[4];
+
+  function automatic int unsigned window_bytes(input int unsigned window);
+    return 128 << window;
+  endfunction
+
+  function automatic kz_model_pkg::kz_ts_state stream_state(input int unsigned stream);
+    if (ts_states[stream] == null) ts_states[stream] = new();
+    return ts_states[stream];
+  endfunction
+
+  function automatic void add_bytes(input kz_model_pkg::kz_frame frame, input int unsigned stream,
+                                    input byte unsigned bytes[$]);
+    kz_model_pkg::kz_record record;
+    record = kz_model_pkg::kz_record::make(stream, bytes);
+    frame.add_record(record);
+  endfunction
+
+  // Records of a byte mode up to about raw_target bytes
+  function automatic void byte_records(input kz_model_pkg::kz_frame frame,
+                                       input int unsigned stream, input content_e content,
+                                       input int unsigned raw_target);
+    kz_model_pkg::kz_text_gen text;
+    kz_model_pkg::kz_record   record;
+    byte unsigned             bytes[$];
+    byte unsigned             pattern[$];
+    int unsigned              length;
+    int unsigned              period;
+
+    text   = new($urandom, stream, $urandom);
+    period = $urandom_range(2, 40);
+    for (int k = 0; k < period; k++) pattern.push_back(8'($urandom));
+    while (frame.raw_length() < raw_target) begin
+      bytes.delete();
+      case (content)
+        CONTENT_TEXT: begin
+          record = text.next();
+          bytes  = record.data;
+        end
+        CONTENT_RUNS: begin
+          length = $urandom_range(4, 256);
+          repeat (length) bytes.push_back(($urandom_range(0, 3) == 0) ? 8'($urandom) : 8'h20);
+          for (int k = 1; k < bytes.size(); k++) if ($urandom_range(0, 9) != 0) bytes[k] = bytes[k-1];
+        end
+        CONTENT_PERIOD: begin
+          length = $urandom_range(4, 256);
+          for (int k = 0; k < length; k++) begin
+            bytes.push_back(pattern[(frame.raw_length() + k) % period]);
+          end
+        end
+        default: begin
+          length = $urandom_range(4, 256);
+          repeat (length) bytes.push_back(8'($urandom));
+        end
+      endcase
+      if (frame.raw_length() + bytes.size() > FRAME_BYTES_MAX) break;
+      add_bytes(frame, stream, bytes);
+    end
+    if (frame.raw_length() < RECORD_MIN) begin
+      bytes = '{8'h01, 8'h02, 8'h03, 8'h04};
+      add_bytes(frame, stream, bytes);
+    end
+  endfunction
+
+  function automatic void ts_records(input kz_model_pkg::kz_frame frame, input int unsigned stream,
+                                     input content_e content, input int unsigned count);
+    kz_model_pkg::kz_sensor_gen sensor;
+    kz_model_pkg::kz_record     record;
+    int unsigned                period;
+    int unsigned                start;
+
+    period = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 20) : $urandom_range(1, 1_000_000);
+    start  = $urandom;
+    if (content == CONTENT_WRAP) start = 32'hFFFF_FFFF - period * ($urandom_range(0, count - 1));
+    sensor = new($urandom, stream, period, start, $urandom_range(0, 200), $urandom_range(1, 300));
+    repeat (count) begin
+      if (content == CONTENT_WILD && $urandom_range(0, 3) != 0) begin
+        record = kz_model_pkg::kz_record::make_ts(stream, $urandom, $urandom);
+      end else begin
+        record = sensor.next();
+      end
+      frame.add_record(record);
+    end
+  endfunction
+
+  // LZSS tokens drawn at random up to raw_target output bytes. A broken frame
+  // gets one match that reaches before the frame start.
+  function automatic void token_payload(input int unsigned window, input int unsigned raw_target,
+                                        input bit broken, output byte unsigned payload[$]);
+    byte unsigned group[$];
+    logic  [7:0]  flags;
+    logic  [15:0] code;
+    int unsigned  tokens;
+    int unsigned  pos;
+    int unsigned  length;
+    int unsigned  distance;
+    int unsigned  reach;
+    int unsigned  break_at;
+    int unsigned  pick;
+
+    payload.delete();
+    flags    = '0;
+    tokens   = 0;
+    pos      = 0;
+    break_at = broken ? $urandom_range(0, 40) : FRAME_BYTES_MAX;
+    while (pos < raw_target) begin
+      reach = (pos < window) ? pos : window;
+      pick  = $urandom_range(0, 99);
+      if (pos >= break_at && pos < window) begin
+        length   = 3;
+        distance = $urandom_range(pos + 1, window);
+        break_at = FRAME_BYTES_MAX;
+      end else if (reach == 0 || raw_target - pos < 3 || pick < 35) begin
+        length = 0;
+      end else begin
+        length = $urandom_range(3, (raw_target - pos > 34) ? 34 : raw_target - pos);
+        if (pick < 50) distance = 1;
+        else if (pick < 70) distance = $urandom_range(1, (reach > 8) ? 8 : reach);
+        else if (pick < 80) distance = reach;
+        else distance = $urandom_range(1, reach);
+      end
+      if (length == 0) begin
+        group.push_back(($urandom_range(0, 1) == 0) ? 8'($urandom_range(65, 70)) : 8'($urandom));
+        pos++;
+      end else begin
+        code = {2'b00, 5'(length - 3), 9'(distance - 1)};
+        flags[tokens] = 1'b1;
+        group.push_back(code[7:0]);
+        group.push_back(code[15:8]);
+        pos += length;
+      end
+      tokens++;
+      if (tokens == 8 || pos >= raw_target) begin
+        payload.push_back(flags);
+        foreach (group[k]) payload.push_back(group[k]);
+        group.delete();
+        flags  = '0;
+        tokens = 0;
+      end
+    end
+  endfunction
+
+  // A literal of an LZSS payload at random within the first window becomes a
+  // match whose distance reaches before the frame start.
+  function automatic void break_distance(input int unsigned window, ref byte unsigned payload[$]);
+    int unsigned index;
+    int unsigned pos;
+    int unsigned flag_at;
+    int unsigned literal_at[$];
+    int unsigned literal_pos[$];
+    int unsigned literal_flag[$];
+    int unsigned literal_slot[$];
+    int unsigned pick;
+    logic [7:0]  flags;
+    logic [15:0] code;
+
+    index = 0;
+    pos   = 0;
+    while (index < payload.size() && pos < window) begin
+      flag_at = index;
+      flags   = payload[index];
+      index++;
+      for (int t = 0; t < 8 && index < payload.size(); t++) begin
+        if (flags[t]) begin
+          if (index + 1 >= payload.size()) break;
+          code = {payload[index+1], payload[index]};
+          pos += 32'(code[13:9]) + 3;
+          index += 2;
+        end else begin
+          if (pos < window) begin
+            literal_at.push_back(index);
+            literal_pos.push_back(pos);
+            literal_flag.push_back(flag_at);
+            literal_slot.push_back(t);
+          end
+          pos++;
+          index++;
+        end
+      end
+    end
+    if (literal_at.size() == 0) return;
+    pick = $urandom_range(0, literal_at.size() - 1);
+    code = {2'b00, 5'd0, 9'($urandom_range(literal_pos[pick] + 1, window) - 1)};
+    payload[literal_flag[pick]][literal_slot[pick]] = 1'b1;
+    payload[literal_at[pick]] = code[7:0];
+    payload.insert(literal_at[pick] + 1, code[15:8]);
+  endfunction
+
+  // Expected bytes and first error byte from the model's decoders
+  function automatic void expect_decode(input frame_c f, input kz_model_pkg::kz_frame frame);
+    kz_model_pkg::kz_bytes_t  decoded;
+    kz_model_pkg::kz_bytes_t  coded;
+    kz_model_pkg::kz_record   records[$];
+    string                    error;
+    string                    ts_error;
+    int unsigned              count;
+
+    count    = frame.raw_len / 8;
+    error    = "";
+    ts_error = "";
+    decoded.delete();
+    case (frame.mode)
+      kz_model_pkg::MODEL_LZSS: begin
+        error = kz_model_pkg::kz_lzss::decode(frame.payload, window_bytes(frame.window),
+                                              frame.raw_len, decoded);
+        f.fault_pos = (error != "" || decoded.size() < frame.raw_len) ? decoded.size() : frame.raw_len;
+      end
+      default: begin
+        if (frame.mode == kz_model_pkg::MODEL_TS) begin
+          coded = frame.payload;
+        end else begin
+          error = kz_model_pkg::kz_lzss::decode(frame.payload, window_bytes(frame.window),
+                                                (count * 70 + 7) / 8, coded);
+        end
+        ts_error = kz_model_pkg::kz_ts_codec::decode(coded, count, frame.first_ts,
+                                                     frame.start_delta, frame.stream, records);
+        foreach (records[r]) foreach (records[r].data[k]) decoded.push_back(records[r].data[k]);
+        if (records.size() < count) f.fault_pos = 8 * records.size();
+        else if (error != "" || ts_error != "") f.fault_pos = 8 * (count - 1);
+        else f.fault_pos = frame.raw_len;
+        if (error == "") error = ts_error;
+      end
+    endcase
+    f.fault = error;
+    f.data  = new[frame.raw_len];
+    foreach (f.data[k]) f.data[k] = (k < decoded.size()) ? decoded[k] : 8'h00;
+  endfunction
+
+  task automatic make_coded_frame(input int unsigned stream, input int unsigned mode,
+                                  input int unsigned window, input content_e content,
+                                  input break_e broken, input int unsigned size,
+                                  output kz_frame_idx_t idx);
+    kz_model_pkg::kz_frame    frame;
+    kz_model_pkg::kz_ts_state state;
+    kz_model_pkg::kz_ts_state opened;
+    kz_model_pkg::kz_uints_t  ends;
+    kz_model_pkg::kz_bytes_t  coded;
+    kz_model_pkg::kz_bytes_t  image;
+    kz_model_pkg::kz_bytes_t  decoded;
+    frame_c                   f;
+    int unsigned              pages;
+    int unsigned              pick;
+    int unsigned              ts_bits;
+    int unsigned              value_bits;
+    int unsigned              pad;
+    string                    error;
+
+    f        = new();
+    f.stream = stream;
+    f.seq    = next_seq[stream];
+    f.state  = TIER_HOT;
+    f.mode   = mode;
+    f.bad    = 0;
+    next_seq[stream] = (next_seq[stream] + 1) % (1 << SEQ_W);
+    idx = idx_of(stream, f.seq);
+
+    frame = new(stream, kz_model_pkg::kz_model_mode_e'(mode), 2'(window), 14'(f.seq));
+    state = stream_state(stream);
+    opened = state.copy();
+    if (mode == MODE_TS || mode == MODE_TS_LZSS) begin
+      ts_records(frame, stream, content, size / 8);
+      void'(frame.encode(state));
+      pad = (8 - (frame.ts_bits + frame.value_bits) % 8) % 8;
+      if (broken == BREAK_PAD && pad != 0) begin
+        coded = kz_model_pkg::kz_ts_codec::encode(frame.records, opened, ends, ts_bits, value_bits);
+        coded[coded.size()-1] |= 8'h01;
+        if (mode == MODE_TS) frame.payload = coded;
+        else frame.payload = kz_model_pkg::kz_lzss::encode(coded, ends, window_bytes(window));
+      end
+    end else if (content == CONTENT_TOKENS) begin
+      token_payload(window_bytes(window), size, broken == BREAK_DISTANCE, frame.payload);
+      error = kz_model_pkg::kz_lzss::decode(frame.payload, window_bytes(window), FRAME_BYTES_MAX,
+                                            decoded);
+      frame.raw_len  = size;
+      if (decoded.size() >= 4) frame.first_ts = {decoded[3], decoded[2], decoded[1], decoded[0]};
+    end else begin
+      byte_records(frame, stream, content, size);
+      void'(frame.encode(state));
+    end
+
+    if (broken == BREAK_DISTANCE && content != CONTENT_TOKENS) begin
+      break_distance(window_bytes(window), frame.payload);
+    end
+    if (broken == BREAK_SHORT && frame.payload.size() > 1) begin
+      pick = $urandom_range(1, (frame.payload.size() > 9) ? 8 : frame.payload.size() - 1);
+      repeat (pick) void'(frame.payload.pop_back());
+    end
+    frame.payload_len = frame.payload.size();
+    frame.crc         = kz_model_pkg::kz_crc::zlib(frame.payload);
+    image             = {frame.header_bytes(), frame.payload};
+
+    f.raw_len = frame.raw_len;
+    expect_decode(f, frame);
+    if (broken == BREAK_NONE && content != CONTENT_TOKENS) begin
+      checks++;
+      if (f.fault_pos != f.raw_len) fail($sformatf("model round trip failed: %s", f.fault));
+      foreach (f.data[k]) if (f.data[k] != frame.data[k]) fail("model round trip differs");
+    end
+    if (broken != BREAK_NONE && f.fault_pos < f.raw_len) broken_frames[mode]++;
+    if (broken != BREAK_NONE) begin
+      $display("tb: frame of mode %0d broken by kind %0d: raw %0d, payload %0d, first error byte %0d (%s)",
+               mode, broken, frame.raw_len, frame.payload.size(), f.fault_pos, f.fault);
+    end
+    coded_frames[mode]++;
+
+    if (frames[idx] != null && is_hot_state(frames[idx].state)) swap_out(idx, 1'b0);
+    pages = (image.size() + PAGE_BYTES - 1) / PAGE_BYTES;
+    make_room(pages, idx);
+    repeat (pages) begin
+      pick = $urandom_range(0, free_pages.size() - 1);
+      f.pages.push_back(free_pages[pick]);
+      free_pages.delete(pick);
+    end
+    begin
+      byte unsigned bytes[];
+      bytes = new[image.size()];
+      foreach (image[k]) bytes[k] = image[k];
+      write_image(f, bytes);
+    end
+    commit_entry(idx, entry_of(f));
+    frames[idx] = f;
+  endtask
+
+  // A coded frame of a random mode, window, content and fault
+  task automatic make_random_coded(input int unsigned stream, output kz_frame_idx_t idx);
+    int unsigned mode;
+    int unsigned window;
+    int unsigned size;
+    int unsigned pick;
+    content_e    content;
+    break_e      broken;
+
+    mode   = $urandom_range(1, 3);
+    window = $urandom_range(0, 2);
+    pick   = $urandom_range(0, 99);
+    if (pick < 15) size = FRAME_BYTES_MAX;
+    else if (pick < 30) size = $urandom_range(8, 64);
+    else size = $urandom_range(8, 3000);
+    if (mode == MODE_LZSS) begin
+      pick = $urandom_range(0, 99);
+      if (pick < 30) content = CONTENT_TEXT;
+      else if (pick < 45) content = CONTENT_RUNS;
+      else if (pick < 60) content = CONTENT_PERIOD;
+      else if (pick < 70) content = CONTENT_RANDOM;
+      else content = CONTENT_TOKENS;
+    end else begin
+      pick = $urandom_range(0, 99);
+      if (pick < 60) content = CONTENT_SENSOR;
+      else if (pick < 80) content = CONTENT_WRAP;
+      else content = CONTENT_WILD;
+    end
+    pick = $urandom_range(0, 99);
+    if (pick < 80) broken = BREAK_NONE;
+    else if (pick < 87) broken = BREAK_SHORT;
+    else if (pick < 94 && mode != MODE_TS) broken = BREAK_DISTANCE;
+    else if (mode != MODE_LZSS) broken = BREAK_PAD;
+    else broken = BREAK_SHORT;
+    make_coded_frame(stream, mode, window, content, broken, size, idx);
   endtask
 
   // ==========================================================================
@@ -472,6 +873,12 @@ module tb;
   int unsigned                  b_seen;
   int unsigned                  restarts;
   int unsigned                  seeks;
+  int unsigned                  rewinds;
+  int unsigned                  faults_seen;
+  int unsigned                  overlaps;
+  int unsigned                  flag_tokens;
+  int unsigned                  ts_records_seen;
+  int unsigned                  coded_skips;
   int unsigned                  resumes;
   int unsigned                  header_faults;
   int unsigned                  stale_reads;
@@ -515,7 +922,7 @@ module tb;
         start = (i == 0) ? offset : aligned + i * bytes;
         stop  = start - (start % bytes) + bytes;
         for (int o = start; o < stop; o++) begin
-          if (o >= f.raw_len) ok = 0;
+          if (o >= f.raw_len || o >= f.fault_pos) ok = 0;
         end
         if (ok) begin
           for (int o = start; o < stop; o++) beat.data[8*(o%4)+:8] = f.data[o];
@@ -740,7 +1147,19 @@ module tb;
       if (read_irq.read_error) error_irqs_counted++;
       if (u_decomp.job_restart) restarts++;
       if (u_decomp.job_seek) seeks++;
-      if (u_decomp.job_start && !u_decomp.job_restart && !u_decomp.job_seek) resumes++;
+      if (u_decomp.job_rewind) rewinds++;
+      if (u_decomp.fault_seen) faults_seen++;
+      if (u_decomp.u_lzss.parse_token && u_decomp.u_lzss.is_match
+          && 32'(u_decomp.u_lzss.distance) < 32'(u_decomp.u_lzss.length)) begin
+        overlaps++;
+      end
+      if (u_decomp.u_lzss.parse_token && u_decomp.u_lzss.slot_q == 4'd8) flag_tokens++;
+      if (u_decomp.u_ts.value_go) ts_records_seen++;
+      if (u_decomp.job_start && u_decomp.tag_match && !u_decomp.tag_raw && !u_decomp.job_rewind
+          && u_decomp.pend_q.offset != u_decomp.tag_next_q) begin
+        coded_skips++;
+      end
+      if (u_decomp.job_start && !u_decomp.job_restart && !u_decomp.job_seek && !u_decomp.job_rewind) resumes++;
       if (u_decomp.hdr_done && !u_decomp.hdr_ok) header_faults++;
       if (u_decomp.flush && u_decomp.u_fetch.rd_valid_q && !u_decomp.hot_rd_ready_i) stale_reads++;
       if (rvalid && !rready) r_stalls++;
@@ -943,8 +1362,12 @@ module tb;
       else if (pick < 20) len = $urandom_range(4, 40);
       else if (pick < 30) len = PAGE_BYTES * $urandom_range(1, 15) - HDR_BYTES;
       else len = $urandom_range(4, 2000);
-      make_frame($urandom_range(0, 11), len, ($urandom_range(0, 9) == 0) ? $urandom_range(
-                 1, BAD_KINDS) : 0, idx);
+      if ($urandom_range(0, 99) < 65) begin
+        make_random_coded($urandom_range(0, 11), idx);
+      end else begin
+        make_frame($urandom_range(0, 11), len, ($urandom_range(0, 9) == 0) ? $urandom_range(
+                   1, BAD_KINDS) : 0, idx);
+      end
       pick = $urandom_range(0, 99);
       if (pick < 10) set_state(idx, TIER_MIGRATING);
       else if (pick < 15) set_state(idx, TIER_FAULTED);
@@ -1057,6 +1480,137 @@ module tb;
     if (check && rate < THROUGHPUT_TARGET)
       fail($sformatf("read rate %0.3f below %0.2f", rate, THROUGHPUT_TARGET));
     if (restarts - restarts_before != 1) fail("a sequential read decoded its frame more than once");
+  endtask
+
+  task automatic clear_hot();
+    for (int i = 0; i < FRAMES; i++) begin
+      if (frames[i] != null && is_hot_state(frames[i].state)) swap_out(i, 1'b0);
+    end
+  endtask
+
+  // Every fault kind in every coded mode, read whole and in sequential and
+  // random bursts
+  task automatic directed_breaks();
+    kz_frame_idx_t idx;
+    frame_c        f;
+    int unsigned   offset;
+    int unsigned   size;
+    break_e        broken;
+
+    r_stall_percent = 20;
+    for (int mode = MODE_LZSS; mode <= MODE_TS_LZSS; mode++) begin
+      for (int kind = BREAK_SHORT; kind <= BREAK_PAD; kind++) begin
+        broken = break_e'(kind);
+        if (broken == BREAK_DISTANCE && mode == MODE_TS) continue;
+        if (broken == BREAK_PAD && mode == MODE_LZSS) continue;
+        for (int n = 0; n < 3; n++) begin
+          size = (n == 0) ? FRAME_BYTES_MAX : 8 * $urandom_range(1, 300);
+          make_coded_frame(45 + n, mode, $urandom_range(0, 2),
+                           (mode == MODE_LZSS) ? ((n == 1) ? CONTENT_TOKENS : CONTENT_TEXT)
+                           : ((n == 2) ? CONTENT_WRAP : CONTENT_SENSOR), broken, size, idx);
+          f = frames[idx];
+          for (offset = 0; offset + 64 <= f.raw_len; offset += 64) begin
+            ar_pending.push_back(make_burst(f.stream, f.seq, offset, 15, 2, AXI_BURST_INCR));
+          end
+          offset = $urandom_range(0, f.raw_len - 1);
+          ar_pending.push_back(make_burst(f.stream, f.seq, offset, fit_len(offset, 7, 0), 0,
+                                          AXI_BURST_INCR));
+          wait_idle();
+        end
+      end
+    end
+  endtask
+
+  // Sequential bursts over frames of one coded mode, read one frame after
+  // another from a quiet start.
+  task automatic measure_mode(input int unsigned mode, input int unsigned count,
+                              input int unsigned beats);
+    kz_frame_idx_t idx;
+    kz_frame_idx_t picked[$];
+    frame_c        f;
+    int unsigned   total;
+    int unsigned   restarts_before;
+    int unsigned   stop;
+    real           rate;
+
+    clear_hot();
+    for (int n = 0; n < count; n++) begin
+      make_coded_frame(52 + n, mode, 2, (mode == MODE_LZSS) ? CONTENT_TEXT : CONTENT_SENSOR,
+                       BREAK_NONE, FRAME_BYTES_MAX, idx);
+      picked.push_back(idx);
+    end
+    wait_idle();
+    r_stall_percent = 0;
+    ar_gap_percent = 0;
+    check_percent = 0;
+    u_hot.stall_percent = 0;
+    repeat (4) @(posedge clk);
+
+    total = 0;
+    restarts_before = restarts;
+    measure_armed = 1;
+    foreach (picked[n]) begin
+      f = frames[picked[n]];
+      stop = f.raw_len - f.raw_len % 4;
+      total += stop;
+      for (int offset = 0; offset < stop; offset += 4 * beats) begin
+        ar_pending.push_back(make_burst(
+                             f.stream,
+                             f.seq,
+                             offset,
+                             ((stop - offset) / 4 < beats) ? (stop - offset) / 4 - 1 : beats - 1,
+                             2,
+                             AXI_BURST_INCR
+                             ));
+      end
+    end
+    wait_idle();
+    rate = real'(total) / real'(last_r_cycle - measure_start);
+    $display(
+        "tb: sequential %0d-beat bursts over %0d frames of mode %0d, %0d bytes: %0.3f bytes per cycle (%0d cycles), %0d frame starts",
+        beats, count, mode, total, rate, last_r_cycle - measure_start, restarts - restarts_before);
+    checks++;
+    if (rate < THROUGHPUT_TARGET) begin
+      fail($sformatf("decode rate of mode %0d is %0.3f, below %0.2f", mode, rate,
+                     THROUGHPUT_TARGET));
+    end
+    if (restarts - restarts_before != count) fail("a sequential read decoded a frame more than once");
+  endtask
+
+  // A tier event for a frame whose request waits, in the table's answer, on
+  // its way to the decompressor or in the decompressor's pending slot, must
+  // leave no resume state on that frame. The burst ahead is long, so the
+  // request waits.
+  task automatic event_wait_test();
+    kz_frame_idx_t ahead;
+    kz_frame_idx_t waiting;
+    frame_c        f;
+    frame_c        w;
+
+    for (int delay = 0; delay < 8; delay++) begin
+      make_coded_frame(60, MODE_LZSS, 2, CONTENT_TEXT, BREAK_NONE, 1500, ahead);
+      if (delay % 2 == 0) begin
+        make_coded_frame(61, MODE_TS, 1, CONTENT_SENSOR, BREAK_NONE, 800, waiting);
+      end else begin
+        make_frame(61, 600, 0, waiting);
+      end
+      f = frames[ahead];
+      w = frames[waiting];
+      wait_idle();
+      r_stall_percent = 0;
+      ar_pending.push_back(make_burst(f.stream, f.seq, 0, 255, 2, AXI_BURST_INCR));
+      ar_pending.push_back(make_burst(w.stream, w.seq, 0, 15, 2, AXI_BURST_INCR));
+      do @(posedge clk); while (!(lookup_valid && lookup_ready && lookup.idx == waiting));
+      repeat (delay) @(posedge clk);
+      swap_out(waiting, 1'b1);
+      wait_idle();
+      checks++;
+      if (u_decomp.tag_valid_q && u_decomp.tag_idx_q == waiting) begin
+        fail($sformatf("resume state kept for a frame whose SWAP came %0d cycles after its lookup",
+                       delay));
+      end
+      while (parked_pages.size() > 0) free_pages.push_back(parked_pages.pop_front());
+    end
   endtask
 
   // A commit over the entry being read waits for the pin, and an update to
@@ -1181,6 +1735,12 @@ module tb;
     restarts = 0;
     ar_queue_full = 0;
     seeks = 0;
+    rewinds = 0;
+    faults_seen = 0;
+    overlaps = 0;
+    flag_tokens = 0;
+    ts_records_seen = 0;
+    coded_skips = 0;
     resumes = 0;
     header_faults = 0;
     stale_reads = 0;
@@ -1210,6 +1770,11 @@ module tb;
     measure(16, 0, 1'b1);
     measure(256, 0, 1'b1);
     measure(16, 10, 1'b0);
+    measure_mode(MODE_LZSS, 6, 16);
+    measure_mode(MODE_TS, 6, 16);
+    measure_mode(MODE_TS_LZSS, 6, 16);
+    event_wait_test();
+    directed_breaks();
     run_random(600, 40);
     port_block_test();
     pin_test();
@@ -1224,6 +1789,18 @@ module tb;
         "tb: decode starts %0d, seeks %0d, resumes %0d, header faults %0d, stale reads %0d, R stalls %0d",
         restarts, seeks, resumes, header_faults, stale_reads, r_stalls);
     $display("tb: %0d cycles with four ARs queued", ar_queue_full);
+    $display(
+        "tb: coded frames LZSS %0d, TS %0d, TS+LZSS %0d, broken %0d %0d %0d, rewinds %0d, forward skips %0d",
+        coded_frames[MODE_LZSS], coded_frames[MODE_TS], coded_frames[MODE_TS_LZSS],
+        broken_frames[MODE_LZSS], broken_frames[MODE_TS], broken_frames[MODE_TS_LZSS], rewinds,
+        coded_skips);
+    $display("tb: faults met %0d, overlapping matches %0d, tokens with their flag byte %0d, TS records %0d",
+             faults_seen, overlaps, flag_tokens, ts_records_seen);
+    if (rewinds == 0 || coded_skips == 0 || faults_seen == 0 || overlaps == 0 || flag_tokens == 0
+        || broken_frames[MODE_LZSS] == 0 || broken_frames[MODE_TS] == 0
+        || broken_frames[MODE_TS_LZSS] == 0) begin
+      fail("a coded decode path was not reached");
+    end
     if (seeks == 0 || resumes == 0 || header_faults == 0 || stale_reads == 0 || r_stalls == 0
         || ar_queue_full == 0) begin
       fail("a decode path was not reached");
