@@ -111,37 +111,37 @@ module kz_decomp
   // request does not start exactly there. Any other request of the tagged
   // frame decodes it again from its first payload byte without a new header
   // check, and a request of another frame restarts.
-  logic                            job_valid_q;
-  logic            [RAW_LEN_W-1:0] job_left_q;
-  logic            [ OFFSET_W-1:0] job_offset_q;
-  logic                            job_error_q;
-  logic                            job_end;
+  logic                              job_valid_q;
+  logic          [    RAW_LEN_W-1:0] job_left_q;
+  logic          [     OFFSET_W-1:0] job_offset_q;
+  logic                              job_error_q;
+  logic                              job_end;
 
-  kz_frame_idx_t                   tag_idx_q;
-  logic            [    SEQ_W-1:0] tag_seq_q;
-  logic            [   PAGE_W-1:0] tag_first_q;
-  logic            [RAW_LEN_W-1:0] tag_raw_len_q;
-  logic            [FRAME_PAGES_W-1:0] tag_pages_q;
-  logic            [RAW_LEN_W-1:0] tag_next_q;
-  logic                            tag_valid_q;
-  logic                            tag_armed_q;
+  kz_frame_idx_t                     tag_idx_q;
+  logic          [        SEQ_W-1:0] tag_seq_q;
+  logic          [       PAGE_W-1:0] tag_first_q;
+  logic          [    RAW_LEN_W-1:0] tag_raw_len_q;
+  logic          [FRAME_PAGES_W-1:0] tag_pages_q;
+  logic          [    RAW_LEN_W-1:0] tag_next_q;
+  logic                              tag_valid_q;
+  logic                              tag_armed_q;
 
-  kz_mode_e                        hdr_mode_q;
-  kz_window_e                      hdr_window_q;
-  logic            [         31:0] hdr_first_ts_q;
-  logic            [         31:0] hdr_start_delta_q;
-  logic            [PAYLOAD_LEN_W-1:0] hdr_payload_len_q;
+  kz_mode_e                          hdr_mode_q;
+  kz_window_e                        hdr_window_q;
+  logic          [             31:0] hdr_first_ts_q;
+  logic          [             31:0] hdr_start_delta_q;
+  logic          [PAYLOAD_LEN_W-1:0] hdr_payload_len_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the walk starts from the first page
-  kz_hot_loc_t                     pend_loc;
+  kz_hot_loc_t                       pend_loc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            evt_tag;
-  logic                            tag_match;
-  logic                            tag_raw;
-  logic                            job_seek;
-  logic                            job_rewind;
-  logic                            job_restart;
-  logic            [RAW_LEN_W-1:0] pend_offset;
+  logic                              evt_tag;
+  logic                              tag_match;
+  logic                              tag_raw;
+  logic                              job_seek;
+  logic                              job_rewind;
+  logic                              job_restart;
+  logic          [    RAW_LEN_W-1:0] pend_offset;
 
   assign job_start = pend_valid_q && (!job_valid_q || job_end);
 
@@ -152,8 +152,8 @@ module kz_decomp
                   && (pend_q.seq == tag_seq_q) && (pend_loc.first_page == tag_first_q);
   assign tag_raw = hdr_mode_q == MODE_RAW;
 
-  assign job_seek    = job_start && tag_match && tag_raw && (pend_offset != tag_next_q);
-  assign job_rewind  = job_start && tag_match && !tag_raw && (pend_offset < tag_next_q);
+  assign job_seek = job_start && tag_match && tag_raw && (pend_offset != tag_next_q);
+  assign job_rewind = job_start && tag_match && !tag_raw && (pend_offset < tag_next_q);
   assign job_restart = job_start && !tag_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,29 +196,29 @@ module kz_decomp
   // Word 0 holds magic, stream, mode, window, sequence and raw length, word 1
   // the time-series start and word 2 the payload length. The header must agree
   // with the entry, and the payload length with the entry's page count.
-  logic                 hdr_wait_q;
-  logic                 hdr_word0_ok_q;
-  logic                 hdr_go_q;
-  logic                 hdr_valid;
-  logic [          1:0] hdr_word;
-  logic [   WORD_W-1:0] hdr_data;
-  logic                 hdr_done;
-  logic                 hdr_ok;
-  logic                 hdr_word0_ok;
-  logic                 hdr_lzss;
-  logic                 hdr_ts;
+  logic                                    hdr_wait_q;
+  logic                                    hdr_word0_ok_q;
+  logic                                    hdr_go_q;
+  logic                                    hdr_valid;
+  logic    [                          1:0] hdr_word;
+  logic    [                   WORD_W-1:0] hdr_data;
+  logic                                    hdr_done;
+  logic                                    hdr_ok;
+  logic                                    hdr_word0_ok;
+  logic                                    hdr_lzss;
+  logic                                    hdr_ts;
   /* verilator lint_off UNUSEDSIGNAL */  // bytes within the last page
-  logic [PAYLOAD_LEN_W:0] hdr_image_bytes;
+  logic    [              PAYLOAD_LEN_W:0] hdr_image_bytes;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [PAYLOAD_LEN_W-PAGE_WORD_W-3:0] hdr_pages;
+  logic    [PAYLOAD_LEN_W-PAGE_WORD_W-3:0] hdr_pages;
   /* verilator lint_off UNUSEDSIGNAL */  // only the checked fields are read
-  kz_hdr_t              hdr_low;
-  kz_hdr_t              hdr_mid;
-  kz_hdr_t              hdr_high;
+  kz_hdr_t                                 hdr_low;
+  kz_hdr_t                                 hdr_mid;
+  kz_hdr_t                                 hdr_high;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign hdr_low  = kz_hdr_t'({128'b0, hdr_data});
-  assign hdr_mid  = kz_hdr_t'({64'b0, hdr_data, 64'b0});
+  assign hdr_low = kz_hdr_t'({128'b0, hdr_data});
+  assign hdr_mid = kz_hdr_t'({64'b0, hdr_data, 64'b0});
   assign hdr_high = kz_hdr_t'({hdr_data, 128'b0});
   assign hdr_done = hdr_valid && (hdr_word == 2'd2);
 
@@ -234,8 +234,9 @@ module kz_decomp
   assign hdr_image_bytes = (PAYLOAD_LEN_W + 1)'(HDR_BYTES + PAGE_BYTES - 1)
                         + (PAYLOAD_LEN_W + 1)'(hdr_high.payload_len);
   assign hdr_pages = hdr_image_bytes[PAYLOAD_LEN_W:PAGE_WORD_W+3];
-  assign hdr_ok = hdr_word0_ok_q && (hdr_pages == $bits(hdr_pages)'(tag_pages_q))
-               && ((hdr_mode_q != MODE_RAW) || (hdr_high.payload_len == 16'(tag_raw_len_q)));
+  assign hdr_ok = hdr_word0_ok_q && (hdr_pages == $bits(
+      hdr_pages
+  )'(tag_pages_q)) && ((hdr_mode_q != MODE_RAW) || (hdr_high.payload_len == 16'(tag_raw_len_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,20 +485,20 @@ module kz_decomp
   // Decoded bytes ahead_of_offset the requested offset are dropped. A fault makes the
   // byte where it was found, and every later byte of the request, an error
   // byte, and it stays until the decode starts again.
-  logic                   elem_valid;
-  kz_dec_elem_t           elem;
-  logic                   feeding;
-  logic                   fault_q;
-  logic [    POS_W-1:0]   pos_q;
-  logic                   ahead_of_offset;
-  logic                   load;
-  logic                   load_error;
-  logic                   discard;
-  logic                   fault_seen;
-  logic                   out_valid_q;
-  logic [          7:0]   out_data_q;
-  logic                   out_error_q;
-  logic                   out_room;
+  logic                     elem_valid;
+  kz_dec_elem_t             elem;
+  logic                     feeding;
+  logic                     fault_q;
+  logic         [POS_W-1:0] pos_q;
+  logic                     ahead_of_offset;
+  logic                     load;
+  logic                     load_error;
+  logic                     discard;
+  logic                     fault_seen;
+  logic                     out_valid_q;
+  logic         [      7:0] out_data_q;
+  logic                     out_error_q;
+  logic                     out_room;
 
   always_comb begin
     case (hdr_mode_q)
@@ -532,9 +533,9 @@ module kz_decomp
   always_comb begin
     src_take = '0;
     case (hdr_mode_q)
-      MODE_RAW:  src_take = TAKE_W'(elem_pop);
-      MODE_TS:   src_take = TAKE_W'(ts_take);
-      default:   src_take = lz_take;
+      MODE_RAW: src_take = TAKE_W'(elem_pop);
+      MODE_TS:  src_take = TAKE_W'(ts_take);
+      default:  src_take = lz_take;
     endcase
   end
 

@@ -43,23 +43,23 @@ module kz_decomp_fetch
   // ==========================================================================
   // READ ISSUE
   // ==========================================================================
-  logic [     1:0] hdr_left_q;  // header reads still to issue
-  logic [PAGE_W-1:0] first_q;
-  logic [PAGE_IDX_W-1:0] walk_left_q;
-  logic [PAGE_W-1:0] page_q;
-  logic [PAGE_WORD_W-1:0] word_q;
-  logic [WORDNUM_W-1:0] wordnum_q;
-  logic [BUF_COUNT_W-1:0] credit_q;
-  logic rd_valid_q;
-  kz_hot_rd_t rd_q;
-  logic [1:0] rd_kind_q;
-  logic rd_stale_q;
-  logic rd_grant;
-  logic rd_free;
-  logic load_header;
-  logic load_data;
-  logic walk_step;
-  logic buf_pop;
+  logic       [            1:0] hdr_left_q;  // header reads still to issue
+  logic       [     PAGE_W-1:0] first_q;
+  logic       [ PAGE_IDX_W-1:0] walk_left_q;
+  logic       [     PAGE_W-1:0] page_q;
+  logic       [PAGE_WORD_W-1:0] word_q;
+  logic       [  WORDNUM_W-1:0] wordnum_q;
+  logic       [BUF_COUNT_W-1:0] credit_q;
+  logic                         rd_valid_q;
+  kz_hot_rd_t                   rd_q;
+  logic       [            1:0] rd_kind_q;
+  logic                         rd_stale_q;
+  logic                         rd_grant;
+  logic                         rd_free;
+  logic                         load_header;
+  logic                         load_data;
+  logic                         walk_step;
+  logic                         buf_pop;
 
   assign rd_grant = rd_valid_q && hot_rd_ready_i;
   assign rd_free = !rd_valid_q || rd_grant;
@@ -222,7 +222,7 @@ module kz_decomp_fetch
   // ==========================================================================
   // WORD BUFFER
   // ==========================================================================
-  logic [     WORD_W-1:0] buf_q      [BUF_DEPTH];
+  logic [     WORD_W-1:0] buf_q       [BUF_DEPTH];
   logic [  BUF_PTR_W-1:0] buf_wr_q;
   logic [  BUF_PTR_W-1:0] buf_rd_q;
   logic [BUF_COUNT_W-1:0] buf_count_q;
@@ -266,24 +266,23 @@ module kz_decomp_fetch
   // ==========================================================================
   // PAYLOAD BYTES
   // ==========================================================================
-  logic [     BYTE_W-1:0] byte_q;  // next byte in the head word
-  logic [      POS_W-1:0] src_pos_q;  // image byte of the next byte
-  logic [ 2*WORD_W-1:0] pair;
+  logic [            BYTE_W-1:0] byte_q;  // next byte in the head word
+  logic [             POS_W-1:0] src_pos_q;  // image byte of the next byte
+  logic [          2*WORD_W-1:0] pair;
   /* verilator lint_off UNUSEDSIGNAL */  // three bytes are offered
-  logic [ 2*WORD_W-1:0] pair_shifted;
+  logic [          2*WORD_W-1:0] pair_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [      POS_W:0] left_full;
+  logic [               POS_W:0] left_full;
   logic [BUF_COUNT_W+BYTE_W-1:0] held;
-  logic [       BYTE_W:0] byte_next;
-  logic                   src_step;
+  logic [              BYTE_W:0] byte_next;
+  logic                          src_step;
 
-  assign pair         = {buf_q[buf_rd_q+1'b1], buf_q[buf_rd_q]};
+  assign pair = {buf_q[buf_rd_q+1'b1], buf_q[buf_rd_q]};
   assign pair_shifted = pair >> {byte_q, 3'b000};
-  assign peek_o       = pair_shifted[23:0];
+  assign peek_o = pair_shifted[23:0];
 
-  assign held         = (buf_count_q == '0) ? '0
-                      : {buf_count_q, 3'b000} - (BUF_COUNT_W + BYTE_W)'(byte_q);
-  assign left_full    = {1'b0, end_pos_i} - {1'b0, src_pos_q};
+  assign held = (buf_count_q == '0) ? '0 : {buf_count_q, 3'b000} - (BUF_COUNT_W + BYTE_W)'(byte_q);
+  assign left_full = {1'b0, end_pos_i} - {1'b0, src_pos_q};
 
   always_comb begin
     if (left_full[POS_W] || left_full == '0) begin

@@ -6,11 +6,11 @@ module kz_decomp_lzss
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                 init_i,      // a frame's decode starts
-    input logic                 run_i,
-    input kz_window_e           window_i,
-    input logic                 limit_en_i,  // stop at the raw length (LZSS mode)
-    input logic [RAW_LEN_W-1:0] raw_len_i,
+    input logic                       init_i,      // a frame's decode starts
+    input logic                       run_i,
+    input kz_window_e                 window_i,
+    input logic                       limit_en_i,  // stop at the raw length (LZSS mode)
+    input logic       [RAW_LEN_W-1:0] raw_len_i,
 
     input  logic [TAKE_W-1:0]      avail_i,
     input  logic [TAKE_W-1:0]      left_i,
@@ -37,7 +37,7 @@ module kz_decomp_lzss
     token_kind_e            kind;
     logic [7:0]             literal;
     logic [MATCH_LEN_W-1:0] length;
-    logic [HIST_W-1:0]      source;  // history byte of the first copied byte
+    logic [HIST_W-1:0]      source;   // history byte of the first copied byte
   } token_t;
 
   // ==========================================================================
@@ -45,33 +45,33 @@ module kz_decomp_lzss
   // ==========================================================================
   // A flag byte is taken in the same cycle as the first token of its group, so
   // a group costs no cycle of its own.
-  logic   [FLAG_SLOT_W-1:0] slot_q;
-  logic   [            7:0] flags_q;
-  logic   [      POS_W-1:0] pos_q;  // output byte of the next token
-  logic                     done_q;
-  logic                     tok_room;
+  logic      [FLAG_SLOT_W-1:0] slot_q;
+  logic      [            7:0] flags_q;
+  logic      [      POS_W-1:0] pos_q;  // output byte of the next token
+  logic                        done_q;
+  logic                        tok_room;
 
-  logic                     flag_due;
-  logic   [            7:0] flags;
-  logic   [            2:0] slot;
-  logic   [            7:0] token_low;
-  logic   [            7:0] token_high;
-  kz_match_t                code;
-  logic                     is_match;
-  logic   [     TAKE_W-1:0] need;
-  logic   [MATCH_LEN_W-1:0] length;
-  logic   [       HIST_W:0] distance;
-  logic   [       HIST_W:0] window_bytes;
-  logic   [      POS_W-1:0] pos_after;
-  logic                     at_end;
-  logic                     end_clean;
-  logic                     cut;
-  logic                     bad_match;
-  logic                     over_limit;
-  logic                     parse_try;
-  logic                     parse_stop;
-  logic                     parse_token;
-  token_t                   token;
+  logic                        flag_due;
+  logic      [            7:0] flags;
+  logic      [            2:0] slot;
+  logic      [            7:0] token_low;
+  logic      [            7:0] token_high;
+  kz_match_t                   code;
+  logic                        is_match;
+  logic      [     TAKE_W-1:0] need;
+  logic      [MATCH_LEN_W-1:0] length;
+  logic      [       HIST_W:0] distance;
+  logic      [       HIST_W:0] window_bytes;
+  logic      [      POS_W-1:0] pos_after;
+  logic                        at_end;
+  logic                        end_clean;
+  logic                        cut;
+  logic                        bad_match;
+  logic                        over_limit;
+  logic                        parse_try;
+  logic                        parse_stop;
+  logic                        parse_token;
+  token_t                      token;
 
   assign flag_due = slot_q == SLOT_FLAG;
   assign flags = flag_due ? peek_i[0] : flags_q;
@@ -146,7 +146,7 @@ module kz_decomp_lzss
   // ==========================================================================
   // TOKEN QUEUE
   // ==========================================================================
-  token_t       tok_q     [2];
+  token_t       tok_q       [2];
   logic         tok_wr_q;
   logic         tok_rd_q;
   logic   [1:0] tok_count_q;
@@ -186,18 +186,18 @@ module kz_decomp_lzss
   // A match reads one history byte per cycle. Its source is at least one byte
   // behind the write pointer, and that byte was written at the last edge, so
   // an overlapping copy repeats the bytes it has just produced.
-  logic   [            7:0] hist_q    [HIST_BYTES];
-  logic   [     HIST_W-1:0] wr_q;
-  logic                     copy_busy_q;
-  logic   [     HIST_W-1:0] copy_src_q;
-  logic   [MATCH_LEN_W-1:0] copy_left_q;
-  logic                     out_room;
-  logic                     copy_go;
-  logic   [     HIST_W-1:0] copy_src;
-  logic   [MATCH_LEN_W-1:0] copy_left;
-  logic                     copy_last;
-  logic                     emit_byte;
-  kz_dec_elem_t             emit;
+  logic         [            7:0] hist_q      [HIST_BYTES];
+  logic         [     HIST_W-1:0] wr_q;
+  logic                           copy_busy_q;
+  logic         [     HIST_W-1:0] copy_src_q;
+  logic         [MATCH_LEN_W-1:0] copy_left_q;
+  logic                           out_room;
+  logic                           copy_go;
+  logic         [     HIST_W-1:0] copy_src;
+  logic         [MATCH_LEN_W-1:0] copy_left;
+  logic                           copy_last;
+  logic                           emit_byte;
+  kz_dec_elem_t                   emit;
 
   assign copy_go   = (tok_count_q != '0) && out_room;
   assign copy_src  = copy_busy_q ? copy_src_q : head.source;
@@ -217,8 +217,8 @@ module kz_decomp_lzss
         emit.kind = ELEM_BYTE;
         emit.data = hist_q[copy_src];
       end
-      TOKEN_END:   emit.kind = ELEM_END;
-      default:     emit.kind = ELEM_FAULT;
+      TOKEN_END: emit.kind = ELEM_END;
+      default:   emit.kind = ELEM_FAULT;
     endcase
   end
 
@@ -255,7 +255,7 @@ module kz_decomp_lzss
   // ==========================================================================
   // OUTPUT QUEUE
   // ==========================================================================
-  kz_dec_elem_t       outq_q     [2];
+  kz_dec_elem_t       outq_q       [2];
   logic               outq_wr_q;
   logic               outq_rd_q;
   logic         [1:0] outq_count_q;

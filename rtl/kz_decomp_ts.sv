@@ -6,17 +6,17 @@ module kz_decomp_ts
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                 init_i,  // a frame's decode starts
+    input logic                 init_i,         // a frame's decode starts
     input logic                 run_i,
     input logic [         31:0] first_ts_i,
     input logic [         31:0] start_delta_i,
     input logic [RAW_LEN_W-1:0] raw_len_i,
 
-    input  logic [     1:0]      in_avail_i,  // coded bytes at hand, at most 2
-    input  logic [     1:0][7:0] in_data_i,
-    input  logic                 in_end_i,    // no byte follows, the input ended cleanly
-    input  logic                 in_fault_i,  // no byte follows, the input broke
-    output logic [     1:0]      in_take_o,
+    input  logic [1:0]      in_avail_i,  // coded bytes at hand, at most 2
+    input  logic [1:0][7:0] in_data_i,
+    input  logic            in_end_i,    // no byte follows, the input ended cleanly
+    input  logic            in_fault_i,  // no byte follows, the input broke
+    output logic [1:0]      in_take_o,
 
     output logic         out_valid_o,
     output kz_dec_elem_t out_elem_o,
@@ -54,15 +54,15 @@ module kz_decomp_ts
   // Held bits sit at the top of the accumulator with zeros below them. Bytes
   // are placed below the held bits first, and a step then shifts out the bits
   // of its code, so the shift amount is the only late signal.
-  logic    [  ACC_W-1:0] acc_q;
-  logic    [COUNT_W-1:0] count_q;
-  step_e                 step_q;
-  logic    [  ACC_W-1:0] placed;
-  logic    [  ACC_W-1:0] incoming;
-  logic    [COUNT_W-1:0] used;
-  logic    [        1:0] take;
-  logic                  starved;
-  logic                  step_en;
+  logic  [  ACC_W-1:0] acc_q;
+  logic  [COUNT_W-1:0] count_q;
+  step_e               step_q;
+  logic  [  ACC_W-1:0] placed;
+  logic  [  ACC_W-1:0] incoming;
+  logic  [COUNT_W-1:0] used;
+  logic  [        1:0] take;
+  logic                starved;
+  logic                step_en;
 
   assign starved = (in_avail_i == 2'd0) && (in_end_i || in_fault_i);
 
@@ -167,22 +167,22 @@ module kz_decomp_ts
   // ==========================================================================
   // One record takes a timestamp step and a value step, and the frame's last
   // record also a pad step that checks the zero fill and the input end.
-  logic [RECORDS_W-1:0] records_left_q;
-  logic                 rec_valid_q;
-  record_t              rec_q;
-  logic                 rec_room;
-  logic [        2:0] pad_bits;
-  logic                 pad_zero;
-  logic                 time_ready;
-  logic                 value_ready;
-  logic                 time_go;
-  logic                 value_go;
-  logic                 pad_go;
-  logic                 fail;
-  logic                 pad_ok;
-  logic                 last_record;
-  logic                 rec_write;
-  record_t              rec_d;
+  logic    [RECORDS_W-1:0] records_left_q;
+  logic                    rec_valid_q;
+  record_t                 rec_q;
+  logic                    rec_room;
+  logic    [          2:0] pad_bits;
+  logic                    pad_zero;
+  logic                    time_ready;
+  logic                    value_ready;
+  logic                    time_go;
+  logic                    value_go;
+  logic                    pad_go;
+  logic                    fail;
+  logic                    pad_ok;
+  logic                    last_record;
+  logic                    rec_write;
+  record_t                 rec_d;
 
   assign pad_bits    = count_q[2:0];
   assign pad_zero    = (acc_q >> (ACC_W - 32'(pad_bits))) == '0;
@@ -209,7 +209,7 @@ module kz_decomp_ts
         STEP_PAD: begin
           pad_go = (in_avail_i != 2'd0) || in_end_i || in_fault_i || (count_q >= 7'd8) || !pad_zero;
           pad_ok = pad_go && (in_avail_i == 2'd0) && in_end_i && (count_q < 7'd8) && pad_zero;
-          fail   = pad_go && !pad_ok;
+          fail = pad_go && !pad_ok;
         end
         default: ;
       endcase
@@ -271,8 +271,8 @@ module kz_decomp_ts
   logic [31:0] t_now;
   logic [31:0] v_now;
 
-  assign t_now    = ref_q + delta_q + residual;
-  assign v_now    = prev_v_q + difference;
+  assign t_now = ref_q + delta_q + residual;
+  assign v_now = prev_v_q + difference;
   assign reanchor = (class_q == CLASS_9) || (class_q == CLASS_12) || (class_q == CLASS_32)
                  || (delta_q == '0);
 
@@ -331,7 +331,7 @@ module kz_decomp_ts
   logic          out_load;
 
   assign rec_write = (value_go && !last_record) || pad_go || fail;
-  assign rec_room = !rec_valid_q;
+  assign rec_room  = !rec_valid_q;
 
   always_comb begin
     rec_d            = '0;
@@ -340,7 +340,7 @@ module kz_decomp_ts
     rec_d.fault      = fail || (pad_go && !pad_ok);
   end
 
-  assign out_pop  = out_valid_o && out_ready_i;
+  assign out_pop = out_valid_o && out_ready_i;
   assign out_load = rec_valid_q && (!out_valid_q || (out_pop && !out_q.fault && out_byte_q == 3'd7));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -3,20 +3,20 @@ module kz_decomp_lzss_chk
   import kz_pkg::*;
   import kz_decomp_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    init_i,
-    input logic       [TAKE_W-1:0] avail_i,
-    input logic       [TAKE_W-1:0] take_o,
-    input logic                    parse_token,
-    input logic                    parse_stop,
-    input logic                    is_match,
-    input logic       [ HIST_W:0] distance,
-    input logic       [ POS_W-1:0] pos_q,
-    input logic                    done_q,
-    input logic       [       1:0] tok_count_q,
-    input logic       [       1:0] outq_count_q,
-    input logic       [HIST_W-1:0] wr_q
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              init_i,
+    input logic [TAKE_W-1:0] avail_i,
+    input logic [TAKE_W-1:0] take_o,
+    input logic              parse_token,
+    input logic              parse_stop,
+    input logic              is_match,
+    input logic [  HIST_W:0] distance,
+    input logic [ POS_W-1:0] pos_q,
+    input logic              done_q,
+    input logic [       1:0] tok_count_q,
+    input logic [       1:0] outq_count_q,
+    input logic [HIST_W-1:0] wr_q
 );
 
   a_take_held :

@@ -3,15 +3,15 @@ module kz_decomp_ts_chk
   import kz_pkg::*;
   import kz_decomp_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic       [ 1:0] in_avail_i,
-    input logic       [ 1:0] in_take_o,
-    input logic       [63:0] acc_q,
-    input logic       [ 6:0] count_q,
-    input logic              out_valid_o,
-    input kz_dec_elem_t      out_elem_o,
-    input logic              out_ready_i
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic         [ 1:0] in_avail_i,
+    input logic         [ 1:0] in_take_o,
+    input logic         [63:0] acc_q,
+    input logic         [ 6:0] count_q,
+    input logic                out_valid_o,
+    input kz_dec_elem_t        out_elem_o,
+    input logic                out_ready_i
 );
 
   a_take_held :
