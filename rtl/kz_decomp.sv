@@ -341,7 +341,9 @@ module kz_decomp
   logic [      POS_W-1:0] flush_pos;
   logic [     PAGE_W-1:0] flush_page;
   logic [  WORDNUM_W-1:0] last_word_q;
-  logic [      POS_W-1:0] end_pos;
+  logic                   left_set;
+  logic [      POS_W-1:0] left_value;
+  logic [      POS_W-1:0] payload_bytes;
   /* verilator lint_off UNUSEDSIGNAL */  // the header check bounds the length
   logic [PAYLOAD_LEN_W:0] payload_last;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -352,7 +354,13 @@ module kz_decomp
   assign flush_header = job_restart;
   assign flush_pos = (job_restart || job_seek) ? PAYLOAD_POS + POS_W'(pend_q.offset) : PAYLOAD_POS;
   assign flush_page = job_restart ? pend_loc.first_page : tag_first_q;
-  assign end_pos = PAYLOAD_POS + POS_W'(hdr_payload_len_q);
+  // Payload bytes from the first fetched one on, set by every flush and again
+  // once the header is known. A restart's own value is never used.
+  assign payload_bytes = POS_W'(hdr_payload_len_q);
+  assign left_set = flush || hdr_go_q;
+  assign left_value = job_seek ? payload_bytes - POS_W'(pend_q.offset)
+                    : (job_rewind || reseek) ? payload_bytes
+                    : payload_bytes - POS_W'(job_offset_q);
   assign payload_last = (PAYLOAD_LEN_W + 1)'(HDR_BYTES - 1) + (PAYLOAD_LEN_W + 1)'(hdr_payload_len_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -407,7 +415,8 @@ module kz_decomp
       .flush_pos_i      (flush_pos),
       .first_page_i     (flush_page),
       .last_word_i      (last_word_q),
-      .end_pos_i        (end_pos),
+      .left_set_i       (left_set),
+      .left_value_i     (left_value),
       .take_i           (src_take),
       .peek_o           (src_peek),
       .avail_o          (src_avail),

@@ -11,7 +11,8 @@ module kz_decomp_fetch
     input logic [    POS_W-1:0] flush_pos_i,     // image byte of the first byte to hand on
     input logic [   PAGE_W-1:0] first_page_i,
     input logic [WORDNUM_W-1:0] last_word_i,
-    input logic [    POS_W-1:0] end_pos_i,       // image byte past the payload
+    input logic                 left_set_i,
+    input logic [    POS_W-1:0] left_value_i,    // payload bytes from the next one on
 
     input  logic [TAKE_W-1:0]      take_i,
     output logic [       2:0][7:0] peek_o,
@@ -213,7 +214,9 @@ module kz_decomp_fetch
     end
   end
 
-  assign land_take   = land_valid_q && !land_stale_q && !flush_i;
+  // A flush resets the buffer pointers ahead of a push in the same cycle, so
+  // the push is not gated by it, which keeps the flush off this path.
+  assign land_take   = land_valid_q && !land_stale_q;
   assign buf_push    = land_take && (land_kind_q == KIND_DATA);
   assign hdr_valid_o = land_take && (land_kind_q != KIND_DATA);
   assign hdr_word_o  = land_kind_q;
@@ -267,30 +270,33 @@ module kz_decomp_fetch
   // PAYLOAD BYTES
   // ==========================================================================
   logic [            BYTE_W-1:0] byte_q;  // next byte in the head word
-  logic [             POS_W-1:0] src_pos_q;  // image byte of the next byte
+  logic [             POS_W-1:0] left_q;  // payload bytes from the next one on
   logic [          2*WORD_W-1:0] pair;
   /* verilator lint_off UNUSEDSIGNAL */  // three bytes are offered
   logic [          2*WORD_W-1:0] pair_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [               POS_W:0] left_full;
   logic [BUF_COUNT_W+BYTE_W-1:0] held;
   logic [              BYTE_W:0] byte_next;
   logic                          src_step;
+  logic [            TAKE_W-1:0] taken_q;
+  logic [             POS_W-1:0] left_now;
+  logic [                   2:0] left_few;
 
   assign pair = {buf_q[buf_rd_q+1'b1], buf_q[buf_rd_q]};
   assign pair_shifted = pair >> {byte_q, 3'b000};
   assign peek_o = pair_shifted[23:0];
 
   assign held = (buf_count_q == '0) ? '0 : {buf_count_q, 3'b000} - (BUF_COUNT_W + BYTE_W)'(byte_q);
-  assign left_full = {1'b0, end_pos_i} - {1'b0, src_pos_q};
+  // The count lags the takes by a cycle, so the take does not reach a
+  // subtractor in its own cycle.
+  assign left_now = left_q - POS_W'(taken_q);
 
   always_comb begin
-    if (left_full[POS_W] || left_full == '0) begin
-      left_o = '0;
-    end else if (left_full < (POS_W + 1)'(3)) begin
-      left_o = TAKE_W'(left_full);
-    end else begin
+    left_few = left_q[2:0] - 3'(taken_q);
+    if (left_q >= POS_W'(6) || left_few >= 3'd3) begin
       left_o = TAKE_W'(3);
+    end else begin
+      left_o = TAKE_W'(left_few);
     end
   end
 
@@ -306,6 +312,7 @@ module kz_decomp_fetch
   assign buf_pop   = byte_next[BYTE_W];
   assign src_step  = take_i != '0;
 
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       byte_q <= '0;
@@ -318,11 +325,21 @@ module kz_decomp_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      src_pos_q <= '0;
-    end else if (flush_i) begin
-      src_pos_q <= flush_pos_i;
-    end else if (src_step) begin
-      src_pos_q <= src_pos_q + POS_W'(take_i);
+      left_q <= '0;
+    end else if (left_set_i) begin
+      left_q <= left_value_i;
+    end else if (taken_q != '0) begin
+      left_q <= left_now;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else if (left_set_i) begin
+      taken_q <= '0;
+    end else if (src_step || taken_q != '0) begin
+      taken_q <= take_i;
     end
   end
 

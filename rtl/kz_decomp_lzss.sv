@@ -48,6 +48,7 @@ module kz_decomp_lzss
   logic      [FLAG_SLOT_W-1:0] slot_q;
   logic      [            7:0] flags_q;
   logic      [      POS_W-1:0] pos_q;  // output byte of the next token
+  logic      [      POS_W-1:0] room_q;  // bytes up to the raw length
   logic                        done_q;
   logic                        tok_room;
 
@@ -63,6 +64,10 @@ module kz_decomp_lzss
   logic      [       HIST_W:0] distance;
   logic      [       HIST_W:0] window_bytes;
   logic      [      POS_W-1:0] pos_after;
+  logic      [      POS_W-1:0] produced;
+  logic      [      POS_W-1:0] room_less_min;
+  logic                        room_short;
+  logic                        limit_reached;
   logic                        at_end;
   logic                        end_clean;
   logic                        cut;
@@ -85,7 +90,8 @@ module kz_decomp_lzss
   assign length = MATCH_LEN_W'(code.len_m3) + MATCH_LEN_W'(MATCH_MIN);
   assign distance = (HIST_W + 1)'(code.dist_m1) + 1'b1;
   assign window_bytes = (HIST_W + 1)'(128) << window_i;
-  assign pos_after = pos_q + (is_match ? POS_W'(length) : POS_W'(1));
+  assign produced = is_match ? POS_W'(length) : POS_W'(1);
+  assign pos_after = pos_q + produced;
 
   // The payload may end only at a group end or after the last token of a
   // short group, whose unused flag bits are zero. In LZSS mode the raw length
@@ -93,9 +99,16 @@ module kz_decomp_lzss
   assign at_end = left_i == '0;
   assign end_clean = !limit_en_i && (flag_due || ((flags_q >> slot_q[2:0]) == 8'h00));
   assign cut = !at_end && (left_i < need);
-  assign bad_match = is_match && ((code.pad != 2'b00) || (POS_W'(distance) > pos_q)
-                                  || (distance > window_bytes));
-  assign over_limit = limit_en_i && (pos_after > POS_W'(raw_len_i));
+  // The checks compare the coded fields against values taken from registers,
+  // so no adder sits between the payload bytes and the take.
+  assign room_less_min = room_q - POS_W'(MATCH_MIN);
+  assign room_short = room_q < POS_W'(MATCH_MIN);
+  assign bad_match = is_match && ((code.pad != 2'b00) || (POS_W'(code.dist_m1) >= pos_q)
+                                  || ((HIST_W + 1)'(code.dist_m1) >= window_bytes));
+  assign over_limit = limit_en_i && is_match
+                   && (room_short || (POS_W'(code.len_m3) > room_less_min));
+  assign limit_reached = limit_en_i && (is_match ? (!room_short && POS_W'(code.len_m3) == room_less_min)
+                                                 : (room_q == POS_W'(1)));
 
   assign parse_try = run_i && !done_q && tok_room;
   assign parse_stop = parse_try && (at_end || cut || ((avail_i >= need) && (bad_match || over_limit)));
@@ -122,14 +135,17 @@ module kz_decomp_lzss
       slot_q  <= SLOT_FLAG;
       flags_q <= '0;
       pos_q   <= '0;
+      room_q  <= '0;
     end else if (init_i) begin
       slot_q  <= SLOT_FLAG;
       flags_q <= '0;
       pos_q   <= '0;
+      room_q  <= POS_W'(raw_len_i);
     end else if (parse_token) begin
       slot_q  <= FLAG_SLOT_W'(slot) + 1'b1;
       flags_q <= flags;
       pos_q   <= pos_after;
+      room_q  <= room_q - produced;
     end
   end
 
@@ -138,7 +154,7 @@ module kz_decomp_lzss
       done_q <= 1'b0;
     end else if (init_i) begin
       done_q <= 1'b0;
-    end else if (parse_stop || (parse_token && limit_en_i && pos_after == POS_W'(raw_len_i))) begin
+    end else if (parse_stop || (parse_token && limit_reached)) begin
       done_q <= 1'b1;
     end
   end

@@ -26,11 +26,13 @@ module kz_decomp_ts
   localparam int unsigned ACC_W = 64;
   localparam int unsigned COUNT_W = 7;  // bits held, 0 to 64
 
-  typedef enum logic [1:0] {
-    STEP_TIME  = 2'd0,
-    STEP_VALUE = 2'd1,
-    STEP_PAD   = 2'd2,
-    STEP_DONE  = 2'd3
+  typedef enum logic [2:0] {
+    STEP_TIME  = 3'd0,
+    STEP_VALUE = 3'd1,
+    STEP_SUM   = 3'd2,
+    STEP_EMIT  = 3'd3,
+    STEP_PAD   = 3'd4,
+    STEP_DONE  = 3'd5
   } step_e;
 
   // Residual classes by field width
@@ -134,6 +136,7 @@ module kz_decomp_ts
   logic [31:0] zigzag;
   logic        value_minimal;
   logic [31:0] difference;
+  logic [31:0] difference_q;
 
   always_comb begin
     case (acc_q[63:62])
@@ -165,8 +168,10 @@ module kz_decomp_ts
   // ==========================================================================
   // STEPS
   // ==========================================================================
-  // One record takes a timestamp step and a value step, and the frame's last
-  // record also a pad step that checks the zero fill and the input end.
+  // One record takes a timestamp step and a value step, which only read their
+  // fields, a sum step that rebuilds the record and moves the stream state,
+  // and an emit step that hands it on. The frame's last record takes a pad
+  // step instead, which also checks the zero fill and the input end.
   logic    [RECORDS_W-1:0] records_left_q;
   logic                    rec_valid_q;
   record_t                 rec_q;
@@ -177,6 +182,8 @@ module kz_decomp_ts
   logic                    value_ready;
   logic                    time_go;
   logic                    value_go;
+  logic                    sum_go;
+  logic                    emit_go;
   logic                    pad_go;
   logic                    fail;
   logic                    pad_ok;
@@ -193,21 +200,30 @@ module kz_decomp_ts
   always_comb begin
     time_go  = 1'b0;
     value_go = 1'b0;
+    sum_go   = 1'b0;
+    emit_go  = 1'b0;
     pad_go   = 1'b0;
     fail     = 1'b0;
     pad_ok   = 1'b0;
-    if (run_i && rec_room) begin
+    if (run_i) begin
       case (step_q)
         STEP_TIME: begin
           time_go = time_ready && time_minimal;
-          fail    = (time_ready && !time_minimal) || (!time_ready && starved);
+          fail    = rec_room && ((time_ready && !time_minimal) || (!time_ready && starved));
         end
         STEP_VALUE: begin
           value_go = value_ready && value_minimal;
-          fail     = (value_ready && !value_minimal) || (!value_ready && starved);
+          fail     = rec_room && ((value_ready && !value_minimal) || (!value_ready && starved));
+        end
+        STEP_SUM: begin
+          sum_go = 1'b1;
+        end
+        STEP_EMIT: begin
+          emit_go = rec_room;
         end
         STEP_PAD: begin
-          pad_go = (in_avail_i != 2'd0) || in_end_i || in_fault_i || (count_q >= 7'd8) || !pad_zero;
+          pad_go = rec_room && ((in_avail_i != 2'd0) || in_end_i || in_fault_i || (count_q >= 7'd8)
+                                || !pad_zero);
           pad_ok = pad_go && (in_avail_i == 2'd0) && in_end_i && (count_q < 7'd8) && pad_zero;
           fail = pad_go && !pad_ok;
         end
@@ -225,7 +241,7 @@ module kz_decomp_ts
     end
   end
 
-  assign step_en = init_i || time_go || value_go || pad_go || fail || (take != 2'd0);
+  assign step_en = init_i || time_go || value_go || (take != 2'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,7 +266,11 @@ module kz_decomp_ts
     end else if (time_go) begin
       step_q <= STEP_VALUE;
     end else if (value_go) begin
-      step_q <= last_record ? STEP_PAD : STEP_TIME;
+      step_q <= STEP_SUM;
+    end else if (sum_go) begin
+      step_q <= last_record ? STEP_PAD : STEP_EMIT;
+    end else if (emit_go) begin
+      step_q <= STEP_TIME;
     end
   end
 
@@ -259,7 +279,7 @@ module kz_decomp_ts
       records_left_q <= '0;
     end else if (init_i) begin
       records_left_q <= RECORDS_W'(raw_len_i >> 3);
-    end else if (value_go) begin
+    end else if (sum_go) begin
       records_left_q <= records_left_q - 1'b1;
     end
   end
@@ -267,28 +287,32 @@ module kz_decomp_ts
   // ==========================================================================
   // STREAM STATE
   // ==========================================================================
-  logic        reanchor;
-  logic [31:0] t_now;
-  logic [31:0] v_now;
+  logic reanchor;
 
-  assign t_now = ref_q + delta_q + residual;
-  assign v_now = prev_v_q + difference;
   assign reanchor = (class_q == CLASS_9) || (class_q == CLASS_12) || (class_q == CLASS_32)
                  || (delta_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      t_q     <= '0;
       r_q     <= '0;
       class_q <= CLASS_ZERO;
     end else if (time_go) begin
-      t_q     <= t_now;
       r_q     <= residual;
       class_q <= time_class;
     end
   end
 
-  // The value step also moves the timestamp state by the record it ends.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_q          <= '0;
+      difference_q <= '0;
+    end else if (value_go) begin
+      t_q          <= ref_q + delta_q + r_q;
+      difference_q <= difference;
+    end
+  end
+
+  // The sum step moves the stream state by the record it ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_q    <= '0;
@@ -302,7 +326,7 @@ module kz_decomp_ts
       prev_t_q <= first_ts_i - start_delta_i;
       prev_r_q <= '0;
       prev_v_q <= '0;
-    end else if (value_go) begin
+    end else if (sum_go) begin
       if (class_q == CLASS_ZERO) begin
         ref_q <= t_q;
       end else if (reanchor) begin
@@ -315,7 +339,7 @@ module kz_decomp_ts
       end
       prev_t_q <= t_q;
       prev_r_q <= r_q;
-      prev_v_q <= v_now;
+      prev_v_q <= prev_v_q + difference_q;
     end
   end
 
@@ -330,13 +354,13 @@ module kz_decomp_ts
   logic          out_pop;
   logic          out_load;
 
-  assign rec_write = (value_go && !last_record) || pad_go || fail;
+  assign rec_write = emit_go || pad_go || fail;
   assign rec_room  = !rec_valid_q;
 
   always_comb begin
     rec_d            = '0;
     rec_d.time_stamp = t_q;
-    rec_d.value      = value_go ? v_now : prev_v_q;
+    rec_d.value      = prev_v_q;
     rec_d.fault      = fail || (pad_go && !pad_ok);
   end
 

@@ -14,7 +14,9 @@ module kz_decomp_fetch_chk
     input logic       [TAKE_W-1:0] left_o,
     input logic       [       2:0] buf_count_q,
     input logic       [       2:0] credit_q,
-    input logic                    buf_push
+    input logic                    buf_push,
+    input logic                    flush_i,
+    input logic                    hdr_valid_o
 );
 
   localparam int unsigned BUF_DEPTH = 4;
@@ -55,6 +57,12 @@ module kz_decomp_fetch_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) avail_o <= left_o)
   else $error("kz_decomp: bytes offered past the payload end");
 
+  // No decode starts while a header word lands, so a header word never
+  // meets a flush.
+  a_no_header_at_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(flush_i && hdr_valid_o))
+  else $error("kz_decomp: header word landed in a flush cycle");
+
 endmodule
 
 bind kz_decomp_fetch kz_decomp_fetch_chk u_fetch_chk (
@@ -69,5 +77,7 @@ bind kz_decomp_fetch kz_decomp_fetch_chk u_fetch_chk (
     .left_o           (left_o),
     .buf_count_q      (buf_count_q),
     .credit_q         (credit_q),
-    .buf_push         (buf_push)
+    .buf_push         (buf_push),
+    .flush_i          (flush_i),
+    .hdr_valid_o      (hdr_valid_o)
 );
