@@ -1154,7 +1154,7 @@ module tb;
         overlaps++;
       end
       if (u_decomp.u_lzss.parse_token && u_decomp.u_lzss.slot_q == 4'd8) flag_tokens++;
-      if (u_decomp.u_ts.value_go) ts_records_seen++;
+      if (u_decomp.u_ts.sum_go) ts_records_seen++;
       if (u_decomp.job_start && u_decomp.tag_match && !u_decomp.tag_raw && !u_decomp.job_rewind
           && u_decomp.pend_q.offset != u_decomp.tag_next_q) begin
         coded_skips++;
