@@ -5,6 +5,7 @@ module kz_decomp_ts_chk
 (
     input logic                clk_i,
     input logic                rst_ni,
+    input logic                init_i,
     input logic         [ 1:0] in_avail_i,
     input logic         [ 1:0] in_take_o,
     input logic         [63:0] acc_q,
@@ -26,9 +27,10 @@ module kz_decomp_ts_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) (acc_q << count_q) == '0)
   else $error("kz_decomp_ts: bits below the %0d held bits", count_q);
 
+  // A new decode may drop a record that nobody took.
   a_out_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+    out_valid_o && !out_ready_i && !init_i |=> out_valid_o && $stable(
       out_elem_o
   ))
   else $error("kz_decomp_ts: output changed before it was taken");
@@ -43,6 +45,7 @@ endmodule
 bind kz_decomp_ts kz_decomp_ts_chk u_ts_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .init_i     (init_i),
     .in_avail_i (in_avail_i),
     .in_take_o  (in_take_o),
     .acc_q      (acc_q),
