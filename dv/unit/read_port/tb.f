@@ -12,6 +12,9 @@ rtl/sva/kz_fifo_chk.sv
 rtl/sva/kz_tier_chk.sv
 rtl/sva/kz_read_port_chk.sv
 rtl/sva/kz_decomp_chk.sv
+rtl/sva/kz_decomp_fetch_chk.sv
+rtl/sva/kz_decomp_lzss_chk.sv
+rtl/sva/kz_decomp_ts_chk.sv
 -f dv/model/model.f
 dv/unit/read_port/hot_model.sv
 dv/unit/read_port/tb.sv

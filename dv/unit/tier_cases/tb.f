@@ -14,4 +14,7 @@ rtl/sva/kz_hot_chk.sv
 rtl/sva/kz_tier_chk.sv
 rtl/sva/kz_read_port_chk.sv
 rtl/sva/kz_decomp_chk.sv
+rtl/sva/kz_decomp_fetch_chk.sv
+rtl/sva/kz_decomp_lzss_chk.sv
+rtl/sva/kz_decomp_ts_chk.sv
 dv/unit/tier_cases/tb.sv
