@@ -186,6 +186,38 @@ tests-check:
 	  END { exit bad }'
 
 # ==============================================================================
+# TOP-LEVEL TESTS IN VERILATOR
+# ==============================================================================
+# Line and branch coverage will be measured in Verilator, so the top-level
+# testbench must keep building and passing there too. The build starts every
+# variable from random values, and each run draws them from its seed.
+VL_DIR := $(BUILD_DIR)/verilator
+VL_BIN := $(VL_DIR)/obj/Vkz_tb
+VL_TESTS ?= raw_random read_errors read_race q_deny rate_read random_init
+VL_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
+            -Wno-fatal -Wno-lint -Wno-style --top-module kz_tb
+
+.PHONY: test-verilator
+test-verilator: tests-check
+	@rm -rf $(VL_DIR)
+	@mkdir -p $(VL_DIR)
+	@$(VL_BUILD) -f $(TOP_TB_LIST) $(DPI_SOURCES) -LDFLAGS -lz -Mdir $(VL_DIR)/obj -j $(JOBS) \
+	  > $(VL_DIR)/build.log 2>&1 || { echo "Verilator build failed, see $(VL_DIR)/build.log"; exit 1; }
+	@passed=0; failed=0; \
+	for name in $(VL_TESTS); do \
+	  seed=$$(sed -e 's/#.*//' $(TESTS_LIST) | awk -v name=$$name '$$1 == name { print $$2 }'); \
+	  log=$(VL_DIR)/$$name.log; \
+	  if [ -z "$$seed" ]; then echo "test $$name is not in $(TESTS_LIST)" > $$log; status=1; \
+	  else timeout -k 30 $(TEST_TIMEOUT) $(VL_BIN) +TEST=$$name +verilator+seed+$$seed +verilator+rand+reset+2 \
+	         > $$log 2>&1; status=$$?; fi; \
+	  if [ $$status -eq 0 ] && grep -q "^TEST $$name PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null; then \
+	    passed=$$((passed + 1)); echo "PASS        $$name (Verilator)"; \
+	  else failed=$$((failed + 1)); echo "FAIL        $$name (Verilator, $$log)"; fi; \
+	done; \
+	echo "Verilator: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# ==============================================================================
 # SYNTHESIS
 # ==============================================================================
 # The whole design is built at the slow corner with the SRAM macros. Each unit
@@ -343,6 +375,7 @@ ci:
 	$(MAKE) --no-print-directory crc-tables || { status=1; echo "crc-tables failed"; }; \
 	$(MAKE) --no-print-directory ts-bits || { status=1; echo "ts-bits failed"; }; \
 	$(MAKE) --no-print-directory mutants || { status=1; echo "mutants failed"; }; \
+	$(MAKE) --no-print-directory test-verilator || { status=1; echo "test-verilator failed"; }; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 
