@@ -49,8 +49,7 @@ is not built.
    DR-14  minor     A sequence repeat or CRC failure leaves a        Staging tag of frame, sequence and block, set    *planned*: cold fetch tests
                     stale staging tag.                               only on a good fetch, cleared by events.
    DR-15  minor     Reset in mid-burst leaves the interconnect       The specification resets the interconnect and    ``reset_traffic``,
-                                                                                                                      ``reset_mid_frames``
-                    waiting for W beats.                             cold memory with the block.
+                    waiting for W beats.                             cold memory with the block.                      ``reset_mid_frames``
    DR-16  minor     Interleaved bursts of two frames restart         RAW frames seek by page; the rate target         ``rate_read``
                     decode from the frame start.                     covers sequential bursts.
    R-1    serious   A frame faults after its successor opened, and   A frame opens only when its entry is EMPTY or    tiering model; *planned*
