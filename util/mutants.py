@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import re
 import shutil
 import subprocess
@@ -10,7 +11,8 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 TABLE = REPO / "dv" / "mutants.tsv"
 RTL = REPO / "rtl"
-MUTANT_DIR = "build/mutants"
+# The Makefile passes its own folder, which follows BUILD_DIR.
+MUTANT_DIR = os.environ.get("MUTANT_DIR", "build/mutants")
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 MAX_WAIVERS = 2
 
