@@ -17,6 +17,10 @@ rtl/kz_ingest_class.sv
 rtl/kz_ingest_out.sv
 rtl/kz_ingest_rx.sv
 rtl/kz_ingest_streams.sv
+rtl/kz_ts_enc_pkg.sv
+rtl/kz_ts_enc.sv
+rtl/kz_ts_enc_ctx.sv
+rtl/kz_ts_enc_out.sv
 rtl/kz_frame_build.sv
 rtl/kz_frame_build_close.sv
 rtl/kz_frame_build_pack.sv

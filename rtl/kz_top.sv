@@ -237,6 +237,10 @@ module kz_top
   logic                                  ingest_power_idle;
   logic                                  ingest_power_open;
   logic                                  build_power_idle;
+  // not yet among the idle inputs of the power unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  ts_power_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                  read_power_idle;
   logic                                  power_ingest_flush;
 
@@ -278,10 +282,7 @@ module kz_top
   assign migrate_tier_upd_idx = '0;
   assign migrate_tier_upd_entry = '0;
 
-  // Time-series encoder and CAM: the encode path passes straight through.
-  assign ts_cam_beat = ingest_ts_beat;
-  assign ts_cam_valid = ingest_ts_valid;
-  assign ts_ingest_ready = cam_ts_ready;
+  // CAM: the encode path passes straight through.
   assign cam_build_beat = ts_cam_beat;
   assign cam_build_valid = ts_cam_valid;
   assign cam_ts_ready = build_cam_ready;
@@ -360,6 +361,19 @@ module kz_top
       .power_open_o          (ingest_power_open),
       .count_o               (ingest_regs_count),
       .irq_o                 (ingest_regs_irq)
+  );
+
+  kz_ts_enc u_ts_enc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .announce_i  (ingest_announce),
+      .beat_i      (ingest_ts_beat),
+      .beat_valid_i(ingest_ts_valid),
+      .beat_ready_o(ts_ingest_ready),
+      .beat_o      (ts_cam_beat),
+      .beat_valid_o(ts_cam_valid),
+      .beat_ready_i(cam_ts_ready),
+      .power_idle_o(ts_power_idle)
   );
 
   kz_frame_build u_frame_build (

@@ -8,3 +8,4 @@ rtl/sva/kz_power_chk.sv
 rtl/sva/kz_read_port_chk.sv
 rtl/sva/kz_regs_chk.sv
 rtl/sva/kz_tier_chk.sv
+rtl/sva/kz_ts_enc_chk.sv

@@ -1,0 +1,441 @@
+// Time-series encoder: codes the records of TS and TS+LZSS frames into payload bytes and passes other frames.
+module kz_ts_enc
+  import kz_pkg::*;
+  import kz_ts_enc_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  kz_announce_t announce_i,
+    input  kz_beat_t     beat_i,
+    input  logic         beat_valid_i,
+    output logic         beat_ready_o,
+    output kz_beat_t     beat_o,
+    output logic         beat_valid_o,
+    input  logic         beat_ready_i,
+    output logic         power_idle_o
+);
+
+  localparam int unsigned JOB_DEPTH = 3;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned REC_HELD_W = 8 * (RECORD_TS - 1);
+
+  // ==========================================================================
+  // INPUT STAGE
+  // ==========================================================================
+  // TS DATA bytes gather into a record. Every other beat is a job of its own.
+  logic [   STREAMS-1:0] ts_open_q;
+  logic [           2:0] rec_pos_q;
+  logic [REC_HELD_W-1:0] rec_bytes_q;
+  logic                  beat_take;
+  logic                  beat_ts;
+  logic                  beat_rec_byte;
+  logic [           2:0] rec_pos;
+  logic                  job_push;
+  logic                  job_ready;
+  kz_ts_job_t            job_in;
+
+  always_comb begin
+    unique case (beat_i.kind)
+      BEAT_OPEN: beat_ts = beat_i.info.mode == MODE_TS || beat_i.info.mode == MODE_TS_LZSS;
+      default:   beat_ts = ts_open_q[beat_i.stream];
+    endcase
+  end
+
+  assign beat_ready_o  = job_ready;
+  assign beat_take     = beat_valid_i && beat_ready_o;
+  assign beat_rec_byte = beat_ts && beat_i.kind == BEAT_DATA;
+  assign rec_pos       = beat_i.rec_first ? '0 : rec_pos_q;
+  assign job_push      = beat_take && !(beat_rec_byte && !beat_i.rec_last);
+
+  always_comb begin
+    job_in      = '0;
+    job_in.beat = beat_i;
+    job_in.t    = rec_bytes_q[31:0];
+    job_in.v    = {beat_i.data, rec_bytes_q[REC_HELD_W-1:32]};
+    if (!beat_ts) begin
+      job_in.kind = JOB_PASS;
+    end else begin
+      unique case (beat_i.kind)
+        BEAT_OPEN:  job_in.kind = JOB_OPEN;
+        BEAT_CLOSE: job_in.kind = JOB_CLOSE;
+        default:    job_in.kind = JOB_REC;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ts_open_q <= '0;
+    end else if (beat_take && beat_i.kind != BEAT_DATA) begin
+      ts_open_q[beat_i.stream] <= beat_i.kind == BEAT_OPEN && beat_ts;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_pos_q <= '0;
+    end else if (beat_take && beat_rec_byte) begin
+      rec_pos_q <= beat_i.rec_last ? '0 : rec_pos + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_bytes_q <= '0;
+    end else if (beat_take && beat_rec_byte && !beat_i.rec_last) begin
+      for (int unsigned i = 0; i < RECORD_TS - 1; i++) begin
+        if (rec_pos == 3'(i)) begin
+          rec_bytes_q[8*i+:8] <= beat_i.data;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // JOB QUEUE
+  // ==========================================================================
+  logic                           head_valid;
+  logic                           issue;
+  kz_ts_job_t                     head;
+  logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
+
+  kz_fifo #(
+      .WIDTH($bits(kz_ts_job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_push),
+      .in_ready_o (job_ready),
+      .in_data_i  (job_in),
+      .out_valid_o(head_valid),
+      .out_ready_i(issue),
+      .out_data_o (head),
+      .count_o    (job_count)
+  );
+
+  // ==========================================================================
+  // WORKING CONTEXT
+  // ==========================================================================
+  // Every job of a time-series frame runs on the working context, which
+  // holds one stream. A job of another stream waits until no job in the
+  // pipeline still updates it, then swaps it for the prefetched one. Jobs of
+  // the working stream use it as it is, so back-to-back records of one stream
+  // never touch the RAMs.
+  typedef struct packed {
+    kz_ts_job_e  kind;
+    kz_beat_t    beat;
+    logic [31:0] t;
+    logic [31:0] v;
+    logic [31:0] r;
+    logic [31:0] d;
+  } x_item_t;
+
+  typedef struct packed {
+    kz_ts_job_e            kind;
+    kz_beat_t              beat;
+    logic [CODE_W-1:0]     code;
+    logic [CODE_LEN_W-1:0] len;
+  } c_item_t;
+
+  logic                ctx_valid_q;
+  logic [STREAM_W-1:0] ctx_stream_q;
+  kz_ts_ctx_t          ctx_q;
+  kz_ts_ctx_t          ctx_d;
+  logic                ctx_en;
+
+  logic                x_valid_q;
+  x_item_t             x_q;
+  logic                c_valid_q;
+  c_item_t             c_q;
+  logic                x_fire;
+  logic                c_fire;
+
+  logic                pf_full;
+  logic [STREAM_W-1:0] pf_stream;
+  kz_ts_ctx_t          pf_ctx;
+  logic                pf_busy;
+
+  logic                head_ts;
+  logic                head_hit;
+  logic                x_ts;
+  logic                c_ts;
+  logic                swap_want;
+  logic                swap;
+  logic                demand;
+
+  assign head_ts   = head.kind != JOB_PASS;
+  assign head_hit  = ctx_valid_q && ctx_stream_q == head.beat.stream;
+  assign x_ts      = x_valid_q && x_q.kind != JOB_PASS;
+  assign c_ts      = c_valid_q && c_q.kind != JOB_PASS;
+  assign swap_want = head_valid && head_ts && !head_hit;
+  assign swap      = swap_want && pf_full && pf_stream == head.beat.stream && !x_ts && !c_ts;
+  assign demand    = swap_want && !(pf_full && pf_stream == head.beat.stream);
+
+  kz_ts_enc_ctx u_ctx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .announce_i     (announce_i),
+      .work_valid_i   (ctx_valid_q),
+      .work_stream_i  (ctx_stream_q),
+      .work_ctx_i     (ctx_q),
+      .demand_valid_i (demand),
+      .demand_stream_i(head.beat.stream),
+      .swap_i         (swap),
+      .pf_full_o      (pf_full),
+      .pf_stream_o    (pf_stream),
+      .pf_ctx_o       (pf_ctx),
+      .busy_o         (pf_busy)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_valid_q  <= 1'b0;
+      ctx_stream_q <= '0;
+    end else if (swap) begin
+      ctx_valid_q  <= 1'b1;
+      ctx_stream_q <= head.beat.stream;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_q <= '0;
+    end else if (ctx_en) begin
+      ctx_q <= ctx_d;
+    end
+  end
+
+  // ==========================================================================
+  // ISSUE AND RESIDUAL STAGE
+  // ==========================================================================
+  // A record reads the state that the stage after it writes, so it issues
+  // only when that stage holds no job of the working stream.
+  logic        x_ready;
+  logic        issue_ok;
+  logic [31:0] x_expect;
+  x_item_t     x_d;
+
+  assign issue_ok = !head_ts || (head_hit && !(head.kind == JOB_REC && x_ts));
+  assign x_ready  = !x_valid_q || x_fire;
+  assign issue    = head_valid && x_ready && issue_ok;
+  assign x_expect = ctx_q.ref_t + ctx_q.delta;
+
+  // The first record of a frame meets ref = first_ts - delta and prev_v = 0,
+  // so its residual is zero and its value difference is the value.
+  always_comb begin
+    x_d      = '0;
+    x_d.kind = head.kind;
+    x_d.beat = head.beat;
+    x_d.t    = head.t;
+    x_d.v    = head.v;
+    x_d.r    = ctx_q.first ? '0 : head.t - x_expect;
+    x_d.d    = ctx_q.first ? head.v : head.v - ctx_q.prev_v;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_valid_q <= 1'b0;
+    end else if (issue || x_fire) begin
+      x_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_q <= '0;
+    end else if (issue) begin
+      x_q <= x_d;
+    end
+  end
+
+  // ==========================================================================
+  // CODE STAGE
+  // ==========================================================================
+  logic                  c_ready;
+  kz_ts_res_class_e      res_class;
+  logic [31:0]           z;
+  logic [VALUE_CODE_W-1:0] value_bits;
+  logic [CODE_LEN_W-1:0] ts_len;
+  logic                  anchor;
+  logic                  grid_kept;
+  c_item_t               c_d;
+
+  assign c_ready    = !c_valid_q || c_fire;
+  assign x_fire     = x_valid_q && c_ready;
+  assign res_class  = residual_class(x_q.r);
+  assign z          = zigzag(x_q.d);
+  assign value_bits = value_code(z);
+
+  always_comb begin
+    c_d      = '0;
+    c_d.kind = x_q.kind;
+    c_d.beat = x_q.beat;
+    ts_len   = 7'd36;
+    unique case (res_class)
+      RES_ZERO: begin
+        c_d.code = {1'b0, value_bits, 35'b0};
+        ts_len   = 7'd1;
+      end
+      RES_7: begin
+        c_d.code = {2'b10, x_q.r[6:0], value_bits, 27'b0};
+        ts_len   = 7'd9;
+      end
+      RES_9: begin
+        c_d.code = {3'b110, x_q.r[8:0], value_bits, 24'b0};
+        ts_len   = 7'd12;
+      end
+      RES_12: begin
+        c_d.code = {4'b1110, x_q.r[11:0], value_bits, 20'b0};
+        ts_len   = 7'd16;
+      end
+      default: begin
+        c_d.code = {4'b1111, x_q.r, value_bits};
+        ts_len   = 7'd36;
+      end
+    endcase
+    c_d.len = ts_len + value_len(z);
+    if (x_q.kind == JOB_OPEN) begin
+      c_d.beat.info.start_delta = ctx_q.delta;
+    end else if (x_q.kind == JOB_CLOSE) begin
+      c_d.beat.info.start_delta = ctx_q.start_delta;
+    end
+  end
+
+  // State rule, in the order of the specification
+  assign anchor    = res_class != RES_ZERO && (ctx_q.delta == '0 || res_class != RES_7);
+  assign grid_kept = res_class == RES_7 && !anchor
+                  && !(ctx_q.prev_r_small && ctx_q.prev_r == x_q.r[6:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+    end else if (x_fire || c_fire) begin
+      c_valid_q <= x_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_q <= '0;
+    end else if (x_fire) begin
+      c_q <= c_d;
+    end
+  end
+
+  // ==========================================================================
+  // PACKING STAGE
+  // ==========================================================================
+  // The record's code joins the pending bits. Whole bytes leave as one entry
+  // and the bits short of a byte stay in the context.
+  logic [   MERGE_W-1:0] merged;
+  logic [CODE_LEN_W-1:0] merged_len;
+  logic [SEG_COUNT_W-1:0] merged_bytes;
+  logic [    PEND_W-1:0] rest_bits;
+  logic                  pad;
+  logic                  out_valid;
+  logic                  out_ready;
+  kz_ts_out_t            out_entry;
+
+  assign merged       = {ctx_q.pend_bits, CODE_W'(0)} | (MERGE_W'({c_q.code, 7'b0}) >> ctx_q.pend_count);
+  assign merged_len   = CODE_LEN_W'(ctx_q.pend_count) + c_q.len;
+  assign merged_bytes = merged_len[CODE_LEN_W-1:3];
+  assign pad          = ctx_q.pend_count != '0;
+
+  always_comb begin
+    rest_bits = '0;
+    for (int unsigned i = 0; i <= SEG_BYTES; i++) begin
+      if (merged_bytes == SEG_COUNT_W'(i)) begin
+        rest_bits = PEND_W'({merged, 7'b0} >> (MERGE_W - 8 * i));
+      end
+    end
+  end
+
+  always_comb begin
+    out_entry      = '0;
+    out_entry.beat = c_q.beat;
+    unique case (c_q.kind)
+      JOB_REC: begin
+        out_entry.count = merged_bytes;
+        for (int unsigned i = 0; i < SEG_BYTES; i++) begin
+          out_entry.bytes[i] = merged[MERGE_W-1-8*i-:8];
+        end
+      end
+      JOB_CLOSE: begin
+        out_entry.count    = SEG_COUNT_W'(pad);
+        out_entry.bytes[0] = {ctx_q.pend_bits, 1'b0};
+        out_entry.has_beat = 1'b1;
+      end
+      default: begin
+        out_entry.has_beat = 1'b1;
+      end
+    endcase
+  end
+
+  assign out_valid = c_valid_q && (c_q.kind != JOB_REC || merged_bytes != '0);
+  assign c_fire    = c_valid_q && (out_ready || !out_valid);
+
+  // ==========================================================================
+  // CONTEXT UPDATE
+  // ==========================================================================
+  // The code stage writes the coder state, the packing stage the pending
+  // bits. A swap happens only when neither holds a job of the working stream.
+  always_comb begin
+    ctx_d  = ctx_q;
+    ctx_en = 1'b0;
+    if (swap) begin
+      ctx_d  = pf_ctx;
+      ctx_en = 1'b1;
+    end else begin
+      if (x_fire && x_q.kind == JOB_REC) begin
+        ctx_d.ref_t        = grid_kept ? ctx_q.ref_t + ctx_q.delta : x_q.t;
+        ctx_d.delta        = anchor ? x_q.t - ctx_q.prev_t : ctx_q.delta;
+        ctx_d.prev_t       = x_q.t;
+        ctx_d.prev_r_small = res_class == RES_ZERO || res_class == RES_7;
+        ctx_d.prev_r       = x_q.r[6:0];
+        ctx_d.prev_v       = x_q.v;
+        ctx_d.first        = 1'b0;
+        ctx_en             = 1'b1;
+      end else if (x_fire && x_q.kind == JOB_OPEN) begin
+        ctx_d.start_delta = ctx_q.delta;
+        ctx_d.first       = 1'b1;
+        ctx_en            = 1'b1;
+      end
+      if (c_fire && c_q.kind == JOB_REC) begin
+        ctx_d.pend_bits  = rest_bits;
+        ctx_d.pend_count = merged_len[2:0];
+        ctx_en           = 1'b1;
+      end else if (c_fire && c_q.kind == JOB_CLOSE) begin
+        ctx_d.pend_bits  = '0;
+        ctx_d.pend_count = '0;
+        ctx_en           = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUT
+  // ==========================================================================
+  logic out_idle;
+
+  kz_ts_enc_out #(
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (out_valid),
+      .in_ready_o  (out_ready),
+      .in_i        (out_entry),
+      .beat_o      (beat_o),
+      .beat_valid_o(beat_valid_o),
+      .beat_ready_i(beat_ready_i),
+      .idle_o      (out_idle)
+  );
+
+  // ==========================================================================
+  // POWER
+  // ==========================================================================
+  assign power_idle_o = job_count == '0 && !x_valid_q && !c_valid_q && out_idle
+                     && rec_pos_q == '0 && !pf_busy;
+
+endmodule

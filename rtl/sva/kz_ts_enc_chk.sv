@@ -1,0 +1,229 @@
+// Assertions of the time-series encoder.
+module kz_ts_enc_chk
+  import kz_pkg::*;
+  import kz_ts_enc_pkg::*;
+(
+    input logic                clk_i,
+    // The reset is sampled by disable iff here and is asynchronous in the design.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input kz_beat_t            beat_i,
+    input logic                beat_valid_i,
+    input logic                beat_ready_o,
+    input kz_beat_t            beat_o,
+    input logic                beat_valid_o,
+    input logic                beat_ready_i,
+    input logic                power_idle_o,
+    input logic [STREAMS-1:0]  ts_open_q,
+    input logic [        2:0]  rec_pos_q,
+    input logic                ctx_valid_q,
+    input logic [STREAM_W-1:0] ctx_stream_q,
+    input logic [        2:0]  ctx_pend_count,
+    input logic [ PEND_W-1:0]  ctx_pend_bits,
+    input logic                issue,
+    input kz_ts_job_e          head_kind,
+    input logic [STREAM_W-1:0] head_stream,
+    input logic                x_valid_q,
+    input kz_ts_job_e          x_kind,
+    input logic [STREAM_W-1:0] x_stream,
+    input logic                c_valid_q,
+    input kz_ts_job_e          c_kind,
+    input logic [STREAM_W-1:0] c_stream,
+    input logic                c_fire,
+    input logic                swap,
+    input logic                pf_full,
+    input logic [STREAM_W-1:0] pf_stream,
+    input logic                ram_write,
+    input logic                ram_read,
+    input logic [STREAM_W-1:0] ram_read_stream,
+    input logic                pf_read_q
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  logic in_fire;
+  logic out_fire;
+  logic x_ts;
+  logic c_ts;
+
+  assign in_fire  = beat_valid_i && beat_ready_o;
+  assign out_fire = beat_valid_o && beat_ready_i;
+  assign x_ts     = x_valid_q && x_kind != JOB_PASS;
+  assign c_ts     = c_valid_q && c_kind != JOB_PASS;
+
+  // ==========================================================================
+  // HANDSHAKES
+  // ==========================================================================
+  a_controls_known :
+  assert property (!$isunknown({beat_valid_i, beat_ready_o, beat_valid_o, beat_ready_i, power_idle_o}))
+  else $error("kz_ts_enc: unknown control");
+
+  a_in_held :
+  assert property (beat_valid_i && !beat_ready_o |=> beat_valid_i && $stable(beat_i))
+  else $error("kz_ts_enc: input beat changed before it was taken");
+
+  a_out_held :
+  assert property (beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o))
+  else $error("kz_ts_enc: output beat changed before it was taken");
+
+  a_out_known :
+  assert property (beat_valid_o |-> !$isunknown(beat_o))
+  else $error("kz_ts_enc: unknown output beat");
+
+  // ==========================================================================
+  // BEAT COUNTS
+  // ==========================================================================
+  // OPEN, CLOSE and passed DATA beats leave exactly as many as arrive. Output
+  // DATA of a stream whose last OPEN out was a time-series one is coded.
+  logic [STREAMS-1:0] out_ts_q;
+  int unsigned        opens_in_q;
+  int unsigned        opens_out_q;
+  int unsigned        closes_in_q;
+  int unsigned        closes_out_q;
+  int unsigned        pass_in_q;
+  int unsigned        pass_out_q;
+  logic               in_pass_data;
+  logic               out_pass_data;
+  logic               out_ts_open;
+
+  assign in_pass_data  = in_fire && beat_i.kind == BEAT_DATA && !ts_open_q[beat_i.stream];
+  assign out_pass_data = out_fire && beat_o.kind == BEAT_DATA && !out_ts_q[beat_o.stream];
+  assign out_ts_open   = beat_o.info.mode == MODE_TS || beat_o.info.mode == MODE_TS_LZSS;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_ts_q     <= '0;
+      opens_in_q   <= 0;
+      opens_out_q  <= 0;
+      closes_in_q  <= 0;
+      closes_out_q <= 0;
+      pass_in_q    <= 0;
+      pass_out_q   <= 0;
+    end else begin
+      if (out_fire && beat_o.kind == BEAT_OPEN) out_ts_q[beat_o.stream] <= out_ts_open;
+      if (out_fire && beat_o.kind == BEAT_CLOSE) out_ts_q[beat_o.stream] <= 1'b0;
+      opens_in_q   <= opens_in_q + 32'(in_fire && beat_i.kind == BEAT_OPEN);
+      opens_out_q  <= opens_out_q + 32'(out_fire && beat_o.kind == BEAT_OPEN);
+      closes_in_q  <= closes_in_q + 32'(in_fire && beat_i.kind == BEAT_CLOSE);
+      closes_out_q <= closes_out_q + 32'(out_fire && beat_o.kind == BEAT_CLOSE);
+      pass_in_q    <= pass_in_q + 32'(in_pass_data);
+      pass_out_q   <= pass_out_q + 32'(out_pass_data);
+    end
+  end
+
+  a_no_extra_beat :
+  assert property (opens_out_q <= opens_in_q && closes_out_q <= closes_in_q
+                   && pass_out_q <= pass_in_q)
+  else $error("kz_ts_enc: more OPEN, CLOSE or passed DATA beats out than in");
+
+  a_idle_all_out :
+  assert property (power_idle_o |-> opens_out_q == opens_in_q && closes_out_q == closes_in_q
+                   && pass_out_q == pass_in_q)
+  else $error("kz_ts_enc: idle with beats in %0d/%0d/%0d out %0d/%0d/%0d", opens_in_q,
+              closes_in_q, pass_in_q, opens_out_q, closes_out_q, pass_out_q);
+
+  a_idle_no_output :
+  assert property (power_idle_o |-> !beat_valid_o)
+  else $error("kz_ts_enc: idle while a beat is offered");
+
+  a_record_length :
+  assert property (in_fire && beat_i.kind == BEAT_DATA && ts_open_q[beat_i.stream]
+                   |-> beat_i.rec_last == ((beat_i.rec_first ? 3'd0 : rec_pos_q) == 3'd7))
+  else $error("kz_ts_enc: time-series record of stream %0d is not 8 bytes", beat_i.stream);
+
+  a_coded_marks :
+  assert property (out_fire && beat_o.kind == BEAT_DATA && out_ts_q[beat_o.stream]
+                   |-> beat_o.info == '0 && !beat_o.is_match)
+  else $error("kz_ts_enc: coded byte with frame or token fields");
+
+  // ==========================================================================
+  // WORKING CONTEXT AND FORWARDING
+  // ==========================================================================
+  a_pipeline_on_working :
+  assert property ((x_ts |-> ctx_valid_q && x_stream == ctx_stream_q)
+                   and (c_ts |-> ctx_valid_q && c_stream == ctx_stream_q))
+  else $error("kz_ts_enc: a job in the pipeline is not of the working stream");
+
+  a_issue_on_working :
+  assert property (issue && head_kind != JOB_PASS |-> ctx_valid_q && head_stream == ctx_stream_q)
+  else $error("kz_ts_enc: job issued without its context");
+
+  a_record_after_state :
+  assert property (issue && head_kind == JOB_REC |-> !x_ts)
+  else $error("kz_ts_enc: record issued before the state of the last job was written");
+
+  a_swap_when_drained :
+  assert property (swap |-> !x_ts && !c_ts && pf_full)
+  else $error("kz_ts_enc: context swapped while a job still updates it");
+
+  a_prefetch_not_working :
+  assert property (pf_full && ctx_valid_q |-> pf_stream != ctx_stream_q)
+  else $error("kz_ts_enc: prefetched copy of the working stream %0d", pf_stream);
+
+  a_pending_clean :
+  assert property ((ctx_pend_bits & ~(7'h7F >> ctx_pend_count)) == '0)
+  else $error("kz_ts_enc: pending bits set below the count");
+
+  a_open_without_pending :
+  assert property (c_fire && c_kind == JOB_OPEN |-> ctx_pend_count == '0)
+  else $error("kz_ts_enc: frame of stream %0d opens with pending bits", c_stream);
+
+  // ==========================================================================
+  // CONTEXT RAMS
+  // ==========================================================================
+  a_ram_one_access :
+  assert property (!(ram_write && ram_read))
+  else $error("kz_ts_enc: context RAMs read and written in one cycle");
+
+  a_ram_read_not_working :
+  assert property (ram_read |-> !(ctx_valid_q && ram_read_stream == ctx_stream_q))
+  else $error("kz_ts_enc: stale RAM copy of the working stream read");
+
+  a_ram_capture :
+  assert property (pf_read_q |-> $past(ram_read))
+  else $error("kz_ts_enc: RAM data taken without a read");
+
+  a_ram_write_on_swap :
+  assert property (ram_write |-> swap && ctx_valid_q)
+  else $error("kz_ts_enc: context written back outside a swap");
+
+endmodule
+
+bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .beat_i         (beat_i),
+    .beat_valid_i   (beat_valid_i),
+    .beat_ready_o   (beat_ready_o),
+    .beat_o         (beat_o),
+    .beat_valid_o   (beat_valid_o),
+    .beat_ready_i   (beat_ready_i),
+    .power_idle_o   (power_idle_o),
+    .ts_open_q      (ts_open_q),
+    .rec_pos_q      (rec_pos_q),
+    .ctx_valid_q    (ctx_valid_q),
+    .ctx_stream_q   (ctx_stream_q),
+    .ctx_pend_count (ctx_q.pend_count),
+    .ctx_pend_bits  (ctx_q.pend_bits),
+    .issue          (issue),
+    .head_kind      (head.kind),
+    .head_stream    (head.beat.stream),
+    .x_valid_q      (x_valid_q),
+    .x_kind         (x_q.kind),
+    .x_stream       (x_q.beat.stream),
+    .c_valid_q      (c_valid_q),
+    .c_kind         (c_q.kind),
+    .c_stream       (c_q.beat.stream),
+    .c_fire         (c_fire),
+    .swap           (swap),
+    .pf_full        (pf_full),
+    .pf_stream      (pf_stream),
+    .ram_write      (u_ctx.write_back),
+    .ram_read       (u_ctx.read),
+    .ram_read_stream(u_ctx.read_stream),
+    .pf_read_q      (u_ctx.pf_read_q)
+);
