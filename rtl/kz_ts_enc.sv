@@ -26,6 +26,7 @@ module kz_ts_enc
   logic [   STREAMS-1:0] ts_open_q;
   logic [           2:0] rec_pos_q;
   logic [REC_HELD_W-1:0] rec_bytes_q;
+  logic [  STREAM_W-1:0] rec_stream_q;
   logic                  beat_take;
   logic                  beat_ts;
   logic                  beat_rec_byte;
@@ -81,6 +82,14 @@ module kz_ts_enc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rec_stream_q <= '0;
+    end else if (beat_take && beat_rec_byte) begin
+      rec_stream_q <= beat_i.stream;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       rec_bytes_q <= '0;
     end else if (beat_take && beat_rec_byte && !beat_i.rec_last) begin
       for (int unsigned i = 0; i < RECORD_TS - 1; i++) begin
@@ -118,10 +127,12 @@ module kz_ts_enc
   // WORKING CONTEXT
   // ==========================================================================
   // Every job of a time-series frame runs on the working context, which
-  // holds one stream. A job of another stream waits until no job in the
-  // pipeline still updates it, then swaps it for the prefetched one. Jobs of
-  // the working stream use it as it is, so back-to-back records of one stream
-  // never touch the RAMs.
+  // holds one stream. When the next job is of another stream, the context is
+  // swapped for the prefetched one as soon as no job in the pipeline still
+  // updates it. With no job queued, the record being gathered names the next
+  // stream, so the swap is done before its last byte arrives. Jobs of the
+  // working stream use the context as it is, so back-to-back records of one
+  // stream never touch the RAMs.
   typedef struct packed {
     kz_ts_job_e  kind;
     kz_beat_t    beat;
@@ -160,17 +171,21 @@ module kz_ts_enc
   logic                head_hit;
   logic                x_ts;
   logic                c_ts;
+  logic                next_valid;
+  logic [STREAM_W-1:0] next_stream;
   logic                swap_want;
   logic                swap;
   logic                demand;
 
-  assign head_ts   = head.kind != JOB_PASS;
-  assign head_hit  = ctx_valid_q && ctx_stream_q == head.beat.stream;
-  assign x_ts      = x_valid_q && x_q.kind != JOB_PASS;
-  assign c_ts      = c_valid_q && c_q.kind != JOB_PASS;
-  assign swap_want = head_valid && head_ts && !head_hit;
-  assign swap      = swap_want && pf_full && pf_stream == head.beat.stream && !x_ts && !c_ts;
-  assign demand    = swap_want && !(pf_full && pf_stream == head.beat.stream);
+  assign head_ts     = head.kind != JOB_PASS;
+  assign head_hit    = ctx_valid_q && ctx_stream_q == head.beat.stream;
+  assign x_ts        = x_valid_q && x_q.kind != JOB_PASS;
+  assign c_ts        = c_valid_q && c_q.kind != JOB_PASS;
+  assign next_valid  = head_valid ? head_ts : rec_pos_q != '0;
+  assign next_stream = head_valid ? head.beat.stream : rec_stream_q;
+  assign swap_want   = next_valid && !(ctx_valid_q && ctx_stream_q == next_stream);
+  assign swap        = swap_want && pf_full && pf_stream == next_stream && !x_ts && !c_ts;
+  assign demand      = swap_want && !(pf_full && pf_stream == next_stream);
 
   kz_ts_enc_ctx u_ctx (
       .clk_i          (clk_i),
@@ -180,7 +195,7 @@ module kz_ts_enc
       .work_stream_i  (ctx_stream_q),
       .work_ctx_i     (ctx_q),
       .demand_valid_i (demand),
-      .demand_stream_i(head.beat.stream),
+      .demand_stream_i(next_stream),
       .swap_i         (swap),
       .pf_full_o      (pf_full),
       .pf_stream_o    (pf_stream),
@@ -194,7 +209,7 @@ module kz_ts_enc
       ctx_stream_q <= '0;
     end else if (swap) begin
       ctx_valid_q  <= 1'b1;
-      ctx_stream_q <= head.beat.stream;
+      ctx_stream_q <= next_stream;
     end
   end
 

@@ -165,7 +165,7 @@ module kz_ts_enc_chk
   else $error("kz_ts_enc: prefetched copy of the working stream %0d", pf_stream);
 
   a_pending_clean :
-  assert property ((ctx_pend_bits & ~(7'h7F >> ctx_pend_count)) == '0)
+  assert property ((ctx_pend_bits & (7'h7F >> ctx_pend_count)) == '0)
   else $error("kz_ts_enc: pending bits set below the count");
 
   a_open_without_pending :
