@@ -37,7 +37,8 @@ module kz_ts_enc_chk
     input logic                ram_write,
     input logic                ram_read,
     input logic [STREAM_W-1:0] ram_read_stream,
-    input logic                pf_read_q
+    input logic                pf_read_q,
+    input logic [STREAMS-1:0]  written_q
 );
 
   default clocking @(posedge clk_i);
@@ -173,6 +174,26 @@ module kz_ts_enc_chk
   else $error("kz_ts_enc: frame of stream %0d opens with pending bits", c_stream);
 
   // ==========================================================================
+  // RESET STATE
+  // ==========================================================================
+  // In the first cycle after reset nothing is held and no stream has state.
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  a_reset_empty :
+  assert property (!started_q |-> !ctx_valid_q && !pf_full && !pf_read_q && !x_valid_q
+                   && !c_valid_q && rec_pos_q == '0 && ts_open_q == '0 && written_q == '0
+                   && ctx_pend_count == '0 && power_idle_o)
+  else $error("kz_ts_enc: state held across reset");
+
+  // ==========================================================================
   // CONTEXT RAMS
   // ==========================================================================
   a_ram_one_access :
@@ -225,5 +246,6 @@ bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
     .ram_write      (u_ctx.write_back),
     .ram_read       (u_ctx.read),
     .ram_read_stream(u_ctx.read_stream),
-    .pf_read_q      (u_ctx.pf_read_q)
+    .pf_read_q      (u_ctx.pf_read_q),
+    .written_q      (u_ctx.written_q)
 );
