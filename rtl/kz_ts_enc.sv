@@ -15,7 +15,7 @@ module kz_ts_enc
     output logic         power_idle_o
 );
 
-  localparam int unsigned JOB_DEPTH = 3;
+  localparam int unsigned JOB_DEPTH = 2;  // behind the head register
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned REC_HELD_W = 8 * (RECORD_TS - 1);
 
@@ -103,10 +103,15 @@ module kz_ts_enc
   // ==========================================================================
   // JOB QUEUE
   // ==========================================================================
-  logic                           head_valid;
-  logic                           issue;
-  kz_ts_job_t                     head;
+  // The queue's head moves into a register of its own, so the residual
+  // subtract starts from flops and not from the queue's read mux.
+  logic                             queue_valid;
+  logic                             queue_pop;
+  kz_ts_job_t                       queue_head;
   logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
+  logic                             head_valid_q;
+  logic                             issue;
+  kz_ts_job_t                       head_q;
 
   kz_fifo #(
       .WIDTH($bits(kz_ts_job_t)),
@@ -117,11 +122,29 @@ module kz_ts_enc
       .in_valid_i (job_push),
       .in_ready_o (job_ready),
       .in_data_i  (job_in),
-      .out_valid_o(head_valid),
-      .out_ready_i(issue),
-      .out_data_o (head),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
       .count_o    (job_count)
   );
+
+  assign queue_pop = queue_valid && (!head_valid_q || issue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (queue_pop || issue) begin
+      head_valid_q <= queue_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (queue_pop) begin
+      head_q <= queue_head;
+    end
+  end
 
   // ==========================================================================
   // WORKING CONTEXT
@@ -177,12 +200,22 @@ module kz_ts_enc
   logic                swap;
   logic                demand;
 
-  assign head_ts     = head.kind != JOB_PASS;
-  assign head_hit    = ctx_valid_q && ctx_stream_q == head.beat.stream;
+  assign head_ts     = head_q.kind != JOB_PASS;
+  assign head_hit    = ctx_valid_q && ctx_stream_q == head_q.beat.stream;
   assign x_ts        = x_valid_q && x_q.kind != JOB_PASS;
   assign c_ts        = c_valid_q && c_q.kind != JOB_PASS;
-  assign next_valid  = head_valid ? head_ts : rec_pos_q != '0;
-  assign next_stream = head_valid ? head.beat.stream : rec_stream_q;
+  always_comb begin
+    if (head_valid_q) begin
+      next_valid  = head_ts;
+      next_stream = head_q.beat.stream;
+    end else if (queue_valid) begin
+      next_valid  = queue_head.kind != JOB_PASS;
+      next_stream = queue_head.beat.stream;
+    end else begin
+      next_valid  = rec_pos_q != '0;
+      next_stream = rec_stream_q;
+    end
+  end
   assign swap_want   = next_valid && !(ctx_valid_q && ctx_stream_q == next_stream);
   assign swap        = swap_want && pf_full && pf_stream == next_stream && !x_ts && !c_ts;
   assign demand      = swap_want && !(pf_full && pf_stream == next_stream);
@@ -225,27 +258,47 @@ module kz_ts_enc
   // ISSUE AND RESIDUAL STAGE
   // ==========================================================================
   // A record reads the state that the stage after it writes, so it issues
-  // only when that stage holds no job of the working stream.
+  // only when that stage holds no job of the working stream. The expected
+  // timestamp ref + delta is registered to keep the adder off the residual
+  // path, and a record waits for it one cycle after ref or delta change.
   logic        x_ready;
   logic        issue_ok;
-  logic [31:0] x_expect;
+  logic        expect_stale_q;
+  logic        expect_stale_d;
+  logic [31:0] expect_q;
   x_item_t     x_d;
 
-  assign issue_ok = !head_ts || (head_hit && !(head.kind == JOB_REC && x_ts));
+  assign issue_ok = !head_ts || (head_hit && !(head_q.kind == JOB_REC && (x_ts || expect_stale_q)));
   assign x_ready  = !x_valid_q || x_fire;
-  assign issue    = head_valid && x_ready && issue_ok;
-  assign x_expect = ctx_q.ref_t + ctx_q.delta;
+  assign issue    = head_valid_q && x_ready && issue_ok;
+  assign expect_stale_d = swap || (x_fire && x_q.kind == JOB_REC);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_stale_q <= 1'b0;
+    end else if (expect_stale_d || expect_stale_q) begin
+      expect_stale_q <= expect_stale_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q <= '0;
+    end else if (expect_stale_q) begin
+      expect_q <= add_select(ctx_q.ref_t, ctx_q.delta, 1'b0);
+    end
+  end
 
   // The first record of a frame meets ref = first_ts - delta and prev_v = 0,
   // so its residual is zero and its value difference is the value.
   always_comb begin
     x_d      = '0;
-    x_d.kind = head.kind;
-    x_d.beat = head.beat;
-    x_d.t    = head.t;
-    x_d.v    = head.v;
-    x_d.r    = ctx_q.first ? '0 : head.t - x_expect;
-    x_d.d    = ctx_q.first ? head.v : head.v - ctx_q.prev_v;
+    x_d.kind = head_q.kind;
+    x_d.beat = head_q.beat;
+    x_d.t    = head_q.t;
+    x_d.v    = head_q.v;
+    x_d.r    = ctx_q.first ? '0 : sub_select(head_q.t, expect_q);
+    x_d.d    = ctx_q.first ? head_q.v : sub_select(head_q.v, ctx_q.prev_v);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -387,8 +440,10 @@ module kz_ts_enc
     endcase
   end
 
+  // A record that completes no byte still waits for room, which keeps the
+  // merge adder out of the pipeline's enables.
   assign out_valid = c_valid_q && (c_q.kind != JOB_REC || merged_bytes != '0);
-  assign c_fire    = c_valid_q && (out_ready || !out_valid);
+  assign c_fire    = c_valid_q && out_ready;
 
   // ==========================================================================
   // CONTEXT UPDATE
@@ -403,8 +458,8 @@ module kz_ts_enc
       ctx_en = 1'b1;
     end else begin
       if (x_fire && x_q.kind == JOB_REC) begin
-        ctx_d.ref_t        = grid_kept ? ctx_q.ref_t + ctx_q.delta : x_q.t;
-        ctx_d.delta        = anchor ? x_q.t - ctx_q.prev_t : ctx_q.delta;
+        ctx_d.ref_t        = grid_kept ? add_select(ctx_q.ref_t, ctx_q.delta, 1'b0) : x_q.t;
+        ctx_d.delta        = anchor ? sub_select(x_q.t, ctx_q.prev_t) : ctx_q.delta;
         ctx_d.prev_t       = x_q.t;
         ctx_d.prev_r_small = res_class == RES_ZERO || res_class == RES_7;
         ctx_d.prev_r       = x_q.r[6:0];
@@ -450,7 +505,7 @@ module kz_ts_enc
   // ==========================================================================
   // POWER
   // ==========================================================================
-  assign power_idle_o = job_count == '0 && !x_valid_q && !c_valid_q && out_idle
+  assign power_idle_o = job_count == '0 && !head_valid_q && !x_valid_q && !c_valid_q && out_idle
                      && rec_pos_q == '0 && !pf_busy;
 
 endmodule

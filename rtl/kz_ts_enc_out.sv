@@ -45,19 +45,18 @@ module kz_ts_enc_out
   logic [SEG_COUNT_W-1:0] index_q;
   logic                   send_byte;
   logic                   byte_last;
-  logic                   beat_fire;
+  logic                   take;
   logic [            7:0] byte_data;
   kz_beat_t               byte_beat;
 
   assign send_byte = index_q < head.count;
   assign byte_last = index_q == head.count - 1'b1;
-  assign beat_fire = beat_valid_o && beat_ready_i;
-  assign head_done = beat_fire && (send_byte ? byte_last && !head.has_beat : 1'b1);
+  assign head_done = take && (send_byte ? byte_last && !head.has_beat : 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q <= '0;
-    end else if (beat_fire) begin
+    end else if (take) begin
       index_q <= head_done ? '0 : index_q + 1'b1;
     end
   end
@@ -80,8 +79,32 @@ module kz_ts_enc_out
     byte_beat.rec_last  = byte_last;
   end
 
-  assign beat_valid_o = head_valid;
-  assign beat_o       = send_byte ? byte_beat : head.beat;
-  assign idle_o       = count == '0;
+  // ==========================================================================
+  // OUTPUT REGISTER
+  // ==========================================================================
+  logic     out_valid_q;
+  kz_beat_t out_q;
+
+  assign take = head_valid && (!out_valid_q || beat_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (take || beat_ready_i) begin
+      out_valid_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= '0;
+    end else if (take) begin
+      out_q <= send_byte ? byte_beat : head.beat;
+    end
+  end
+
+  assign beat_valid_o = out_valid_q;
+  assign beat_o       = out_q;
+  assign idle_o       = count == '0 && !out_valid_q;
 
 endmodule

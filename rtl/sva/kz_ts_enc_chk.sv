@@ -21,6 +21,9 @@ module kz_ts_enc_chk
     input logic [STREAM_W-1:0] ctx_stream_q,
     input logic [        2:0]  ctx_pend_count,
     input logic [ PEND_W-1:0]  ctx_pend_bits,
+    input logic [       31:0]  ctx_ref_t,
+    input logic [       31:0]  ctx_delta,
+    input logic [       31:0]  expect_q,
     input logic                issue,
     input kz_ts_job_e          head_kind,
     input logic [STREAM_W-1:0] head_stream,
@@ -157,6 +160,10 @@ module kz_ts_enc_chk
   assert property (issue && head_kind == JOB_REC |-> !x_ts)
   else $error("kz_ts_enc: record issued before the state of the last job was written");
 
+  a_expect_current :
+  assert property (issue && head_kind == JOB_REC |-> expect_q == ctx_ref_t + ctx_delta)
+  else $error("kz_ts_enc: record issued with a stale ref + delta");
+
   a_swap_when_drained :
   assert property (swap |-> !x_ts && !c_ts && pf_full)
   else $error("kz_ts_enc: context swapped while a job still updates it");
@@ -230,9 +237,12 @@ bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
     .ctx_stream_q   (ctx_stream_q),
     .ctx_pend_count (ctx_q.pend_count),
     .ctx_pend_bits  (ctx_q.pend_bits),
+    .ctx_ref_t      (ctx_q.ref_t),
+    .ctx_delta      (ctx_q.delta),
+    .expect_q       (expect_q),
     .issue          (issue),
-    .head_kind      (head.kind),
-    .head_stream    (head.beat.stream),
+    .head_kind      (head_q.kind),
+    .head_stream    (head_q.beat.stream),
     .x_valid_q      (x_valid_q),
     .x_kind         (x_q.kind),
     .x_stream       (x_q.beat.stream),
