@@ -23,17 +23,17 @@ module kz_ts_enc
   // INPUT STAGE
   // ==========================================================================
   // TS DATA bytes gather into a record. Every other beat is a job of its own.
-  logic [   STREAMS-1:0] ts_open_q;
-  logic [           2:0] rec_pos_q;
-  logic [REC_HELD_W-1:0] rec_bytes_q;
-  logic [  STREAM_W-1:0] rec_stream_q;
-  logic                  beat_take;
-  logic                  beat_ts;
-  logic                  beat_rec_byte;
-  logic [           2:0] rec_pos;
-  logic                  job_push;
-  logic                  job_ready;
-  kz_ts_job_t            job_in;
+  logic       [   STREAMS-1:0] ts_open_q;
+  logic       [           2:0] rec_pos_q;
+  logic       [REC_HELD_W-1:0] rec_bytes_q;
+  logic       [  STREAM_W-1:0] rec_stream_q;
+  logic                        beat_take;
+  logic                        beat_ts;
+  logic                        beat_rec_byte;
+  logic       [           2:0] rec_pos;
+  logic                        job_push;
+  logic                        job_ready;
+  kz_ts_job_t                  job_in;
 
   always_comb begin
     unique case (beat_i.kind)
@@ -105,13 +105,13 @@ module kz_ts_enc
   // ==========================================================================
   // The queue's head moves into a register of its own, so the residual
   // subtract starts from flops and not from the queue's read mux.
-  logic                             queue_valid;
-  logic                             queue_pop;
-  kz_ts_job_t                       queue_head;
-  logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
-  logic                             head_valid_q;
-  logic                             issue;
-  kz_ts_job_t                       head_q;
+  logic                                 queue_valid;
+  logic                                 queue_pop;
+  kz_ts_job_t                           queue_head;
+  logic       [$clog2(JOB_DEPTH+1)-1:0] job_count;
+  logic                                 head_valid_q;
+  logic                                 issue;
+  kz_ts_job_t                           head_q;
 
   kz_fifo #(
       .WIDTH($bits(kz_ts_job_t)),
@@ -172,38 +172,38 @@ module kz_ts_enc
     logic [CODE_LEN_W-1:0] len;
   } c_item_t;
 
-  logic                ctx_valid_q;
-  logic [STREAM_W-1:0] ctx_stream_q;
-  kz_ts_ctx_t          ctx_q;
-  kz_ts_ctx_t          ctx_d;
-  logic                ctx_en;
+  logic                      ctx_valid_q;
+  logic       [STREAM_W-1:0] ctx_stream_q;
+  kz_ts_ctx_t                ctx_q;
+  kz_ts_ctx_t                ctx_d;
+  logic                      ctx_en;
 
-  logic                x_valid_q;
-  x_item_t             x_q;
-  logic                c_valid_q;
-  c_item_t             c_q;
-  logic                x_fire;
-  logic                c_fire;
+  logic                      x_valid_q;
+  x_item_t                   x_q;
+  logic                      c_valid_q;
+  c_item_t                   c_q;
+  logic                      x_fire;
+  logic                      c_fire;
 
-  logic                pf_full;
-  logic [STREAM_W-1:0] pf_stream;
-  kz_ts_ctx_t          pf_ctx;
-  logic                pf_busy;
+  logic                      pf_full;
+  logic       [STREAM_W-1:0] pf_stream;
+  kz_ts_ctx_t                pf_ctx;
+  logic                      pf_busy;
 
-  logic                head_ts;
-  logic                head_hit;
-  logic                x_ts;
-  logic                c_ts;
-  logic                next_valid;
-  logic [STREAM_W-1:0] next_stream;
-  logic                swap_want;
-  logic                swap;
-  logic                demand;
+  logic                      head_ts;
+  logic                      head_hit;
+  logic                      x_ts;
+  logic                      c_ts;
+  logic                      next_valid;
+  logic       [STREAM_W-1:0] next_stream;
+  logic                      swap_want;
+  logic                      swap;
+  logic                      demand;
 
-  assign head_ts     = head_q.kind != JOB_PASS;
-  assign head_hit    = ctx_valid_q && ctx_stream_q == head_q.beat.stream;
-  assign x_ts        = x_valid_q && x_q.kind != JOB_PASS;
-  assign c_ts        = c_valid_q && c_q.kind != JOB_PASS;
+  assign head_ts  = head_q.kind != JOB_PASS;
+  assign head_hit = ctx_valid_q && ctx_stream_q == head_q.beat.stream;
+  assign x_ts     = x_valid_q && x_q.kind != JOB_PASS;
+  assign c_ts     = c_valid_q && c_q.kind != JOB_PASS;
   always_comb begin
     if (head_valid_q) begin
       next_valid  = head_ts;
@@ -216,9 +216,9 @@ module kz_ts_enc
       next_stream = rec_stream_q;
     end
   end
-  assign swap_want   = next_valid && !(ctx_valid_q && ctx_stream_q == next_stream);
-  assign swap        = swap_want && pf_full && pf_stream == next_stream && !x_ts && !c_ts;
-  assign demand      = swap_want && !(pf_full && pf_stream == next_stream);
+  assign swap_want = next_valid && !(ctx_valid_q && ctx_stream_q == next_stream);
+  assign swap      = swap_want && pf_full && pf_stream == next_stream && !x_ts && !c_ts;
+  assign demand    = swap_want && !(pf_full && pf_stream == next_stream);
 
   kz_ts_enc_ctx u_ctx (
       .clk_i          (clk_i),
@@ -261,16 +261,16 @@ module kz_ts_enc
   // only when that stage holds no job of the working stream. The expected
   // timestamp ref + delta is registered to keep the adder off the residual
   // path, and a record waits for it one cycle after ref or delta change.
-  logic        x_ready;
-  logic        issue_ok;
-  logic        expect_stale_q;
-  logic        expect_stale_d;
-  logic [31:0] expect_q;
-  x_item_t     x_d;
+  logic           x_ready;
+  logic           issue_ok;
+  logic           expect_stale_q;
+  logic           expect_stale_d;
+  logic    [31:0] expect_q;
+  x_item_t        x_d;
 
   assign issue_ok = !head_ts || (head_hit && !(head_q.kind == JOB_REC && (x_ts || expect_stale_q)));
-  assign x_ready  = !x_valid_q || x_fire;
-  assign issue    = head_valid_q && x_ready && issue_ok;
+  assign x_ready = !x_valid_q || x_fire;
+  assign issue = head_valid_q && x_ready && issue_ok;
   assign expect_stale_d = swap || (x_fire && x_q.kind == JOB_REC);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -320,14 +320,14 @@ module kz_ts_enc
   // ==========================================================================
   // CODE STAGE
   // ==========================================================================
-  logic                  c_ready;
-  kz_ts_res_class_e      res_class;
-  logic [31:0]           z;
-  logic [VALUE_CODE_W-1:0] value_bits;
-  logic [CODE_LEN_W-1:0] ts_len;
-  logic                  anchor;
-  logic                  grid_kept;
-  c_item_t               c_d;
+  logic                                c_ready;
+  kz_ts_res_class_e                    res_class;
+  logic             [            31:0] z;
+  logic             [VALUE_CODE_W-1:0] value_bits;
+  logic             [  CODE_LEN_W-1:0] ts_len;
+  logic                                anchor;
+  logic                                grid_kept;
+  c_item_t                             c_d;
 
   assign c_ready    = !c_valid_q || c_fire;
   assign x_fire     = x_valid_q && c_ready;
@@ -371,7 +371,7 @@ module kz_ts_enc
   end
 
   // State rule, in the order of the specification
-  assign anchor    = res_class != RES_ZERO && (ctx_q.delta == '0 || res_class != RES_7);
+  assign anchor = res_class != RES_ZERO && (ctx_q.delta == '0 || res_class != RES_7);
   assign grid_kept = res_class == RES_7 && !anchor
                   && !(ctx_q.prev_r_small && ctx_q.prev_r == x_q.r[6:0]);
 
@@ -396,19 +396,19 @@ module kz_ts_enc
   // ==========================================================================
   // The record's code joins the pending bits. Whole bytes leave as one entry
   // and the bits short of a byte stay in the context.
-  logic [   MERGE_W-1:0] merged;
-  logic [CODE_LEN_W-1:0] merged_len;
-  logic [SEG_COUNT_W-1:0] merged_bytes;
-  logic [    PEND_W-1:0] rest_bits;
-  logic                  pad;
-  logic                  out_valid;
-  logic                  out_ready;
-  kz_ts_out_t            out_entry;
+  logic       [    MERGE_W-1:0] merged;
+  logic       [ CODE_LEN_W-1:0] merged_len;
+  logic       [SEG_COUNT_W-1:0] merged_bytes;
+  logic       [     PEND_W-1:0] rest_bits;
+  logic                         pad;
+  logic                         out_valid;
+  logic                         out_ready;
+  kz_ts_out_t                   out_entry;
 
-  assign merged       = {ctx_q.pend_bits, CODE_W'(0)} | (MERGE_W'({c_q.code, 7'b0}) >> ctx_q.pend_count);
-  assign merged_len   = CODE_LEN_W'(ctx_q.pend_count) + c_q.len;
+  assign merged = {ctx_q.pend_bits, CODE_W'(0)} | (MERGE_W'({c_q.code, 7'b0}) >> ctx_q.pend_count);
+  assign merged_len = CODE_LEN_W'(ctx_q.pend_count) + c_q.len;
   assign merged_bytes = merged_len[CODE_LEN_W-1:3];
-  assign pad          = ctx_q.pend_count != '0;
+  assign pad = ctx_q.pend_count != '0;
 
   always_comb begin
     rest_bits = '0;

@@ -3,19 +3,19 @@ module kz_ts_enc_ctx
   import kz_pkg::*;
   import kz_ts_enc_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  kz_announce_t        announce_i,
-    input  logic                work_valid_i,
-    input  logic [STREAM_W-1:0] work_stream_i,
-    input  kz_ts_ctx_t          work_ctx_i,
-    input  logic                demand_valid_i,
-    input  logic [STREAM_W-1:0] demand_stream_i,
-    input  logic                swap_i,
-    output logic                pf_full_o,
-    output logic [STREAM_W-1:0] pf_stream_o,
-    output kz_ts_ctx_t          pf_ctx_o,
-    output logic                busy_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  kz_announce_t                announce_i,
+    input  logic                        work_valid_i,
+    input  logic         [STREAM_W-1:0] work_stream_i,
+    input  kz_ts_ctx_t                  work_ctx_i,
+    input  logic                        demand_valid_i,
+    input  logic         [STREAM_W-1:0] demand_stream_i,
+    input  logic                        swap_i,
+    output logic                        pf_full_o,
+    output logic         [STREAM_W-1:0] pf_stream_o,
+    output kz_ts_ctx_t                  pf_ctx_o,
+    output logic                        busy_o
 );
 
   localparam int unsigned RAM_W = CTX_WORDS * WORD_W;
@@ -27,34 +27,34 @@ module kz_ts_enc_ctx
   // the same cycle. Reads wait for it. A demand may replace a prefetched
   // context, which is always a clean copy. A prefetch never reads the working
   // stream, whose RAM copy is stale.
-  logic                pf_full_q;
-  logic                pf_read_q;
-  logic                pf_fresh_q;
-  logic [STREAM_W-1:0] pf_stream_q;
-  kz_ts_ctx_t          pf_ctx_q;
-  logic [ STREAMS-1:0] written_q;  // context stored since reset
+  logic                      pf_full_q;
+  logic                      pf_read_q;
+  logic                      pf_fresh_q;
+  logic       [STREAM_W-1:0] pf_stream_q;
+  kz_ts_ctx_t                pf_ctx_q;
+  logic       [ STREAMS-1:0] written_q;  // context stored since reset
 
-  logic                write_back;
-  logic                want_demand;
-  logic                want_prefetch;
-  logic                read;
-  logic [STREAM_W-1:0] read_stream;
+  logic                      write_back;
+  logic                      want_demand;
+  logic                      want_prefetch;
+  logic                      read;
+  logic       [STREAM_W-1:0] read_stream;
 
-  assign write_back    = swap_i && work_valid_i;
-  assign want_demand   = demand_valid_i && !pf_read_q;
+  assign write_back = swap_i && work_valid_i;
+  assign want_demand = demand_valid_i && !pf_read_q;
   assign want_prefetch = announce_i.valid && !pf_full_q && !pf_read_q
                       && !(work_valid_i && work_stream_i == announce_i.stream);
-  assign read          = !swap_i && (want_demand || want_prefetch);
-  assign read_stream   = want_demand ? demand_stream_i : announce_i.stream;
+  assign read = !swap_i && (want_demand || want_prefetch);
+  assign read_stream = want_demand ? demand_stream_i : announce_i.stream;
 
   // ==========================================================================
   // CONTEXT RAMS
   // ==========================================================================
-  logic                                ram_cs;
-  logic [STREAM_W-1:0]                 ram_addr;
-  logic [   RAM_W-1:0]                 ram_wdata;
-  logic [CTX_WORDS-1:0][   WORD_W-1:0] ram_rdata;
-  logic [   RAM_W-1:0]                 ram_rdata_all;
+  logic                             ram_cs;
+  logic [ STREAM_W-1:0]             ram_addr;
+  logic [    RAM_W-1:0]             ram_wdata;
+  logic [CTX_WORDS-1:0][WORD_W-1:0] ram_rdata;
+  logic [    RAM_W-1:0]             ram_rdata_all;
 
   assign ram_cs    = write_back || read;
   assign ram_addr  = write_back ? work_stream_i : read_stream;

@@ -19,10 +19,10 @@ module kz_ts_enc_out
   // ==========================================================================
   // ENTRY QUEUE
   // ==========================================================================
-  logic                         head_valid;
-  logic                         head_done;
-  kz_ts_out_t                   head;
-  logic [$clog2(DEPTH+1)-1:0]   count;
+  logic                             head_valid;
+  logic                             head_done;
+  kz_ts_out_t                       head;
+  logic       [$clog2(DEPTH+1)-1:0] count;
 
   kz_fifo #(
       .WIDTH($bits(kz_ts_out_t)),
@@ -42,12 +42,12 @@ module kz_ts_enc_out
   // ==========================================================================
   // SERIALIZER
   // ==========================================================================
-  logic [SEG_COUNT_W-1:0] index_q;
-  logic                   send_byte;
-  logic                   byte_last;
-  logic                   take;
-  logic [            7:0] byte_data;
-  kz_beat_t               byte_beat;
+  logic     [SEG_COUNT_W-1:0] index_q;
+  logic                       send_byte;
+  logic                       byte_last;
+  logic                       take;
+  logic     [            7:0] byte_data;
+  kz_beat_t                   byte_beat;
 
   assign send_byte = index_q < head.count;
   assign byte_last = index_q == head.count - 1'b1;

@@ -57,10 +57,10 @@ package kz_ts_enc_pkg;
 
   // Coded bytes of a record, then optionally one beat
   typedef struct packed {
-    logic [SEG_COUNT_W-1:0]         count;
-    logic [SEG_BYTES-1:0][7:0]      bytes;  // byte 0 leaves first
-    logic                           has_beat;
-    kz_beat_t                       beat;   // carries the stream of the bytes
+    logic [SEG_COUNT_W-1:0]    count;
+    logic [SEG_BYTES-1:0][7:0] bytes;     // byte 0 leaves first
+    logic                      has_beat;
+    kz_beat_t                  beat;      // carries the stream of the bytes
   } kz_ts_out_t;
 
   // ==========================================================================

@@ -3,45 +3,45 @@ module kz_ts_enc_chk
   import kz_pkg::*;
   import kz_ts_enc_pkg::*;
 (
-    input logic                clk_i,
+    input logic                      clk_i,
     // The reset is sampled by disable iff here and is asynchronous in the design.
     /* verilator lint_off SYNCASYNCNET */
-    input logic                rst_ni,
+    input logic                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input kz_beat_t            beat_i,
-    input logic                beat_valid_i,
-    input logic                beat_ready_o,
-    input kz_beat_t            beat_o,
-    input logic                beat_valid_o,
-    input logic                beat_ready_i,
-    input logic                power_idle_o,
-    input logic [STREAMS-1:0]  ts_open_q,
-    input logic [        2:0]  rec_pos_q,
-    input logic                ctx_valid_q,
-    input logic [STREAM_W-1:0] ctx_stream_q,
-    input logic [        2:0]  ctx_pend_count,
-    input logic [ PEND_W-1:0]  ctx_pend_bits,
-    input logic [       31:0]  ctx_ref_t,
-    input logic [       31:0]  ctx_delta,
-    input logic [       31:0]  expect_q,
-    input logic                issue,
-    input kz_ts_job_e          head_kind,
-    input logic [STREAM_W-1:0] head_stream,
-    input logic                x_valid_q,
-    input kz_ts_job_e          x_kind,
-    input logic [STREAM_W-1:0] x_stream,
-    input logic                c_valid_q,
-    input kz_ts_job_e          c_kind,
-    input logic [STREAM_W-1:0] c_stream,
-    input logic                c_fire,
-    input logic                swap,
-    input logic                pf_full,
-    input logic [STREAM_W-1:0] pf_stream,
-    input logic                ram_write,
-    input logic                ram_read,
-    input logic [STREAM_W-1:0] ram_read_stream,
-    input logic                pf_read_q,
-    input logic [STREAMS-1:0]  written_q
+    input kz_beat_t                  beat_i,
+    input logic                      beat_valid_i,
+    input logic                      beat_ready_o,
+    input kz_beat_t                  beat_o,
+    input logic                      beat_valid_o,
+    input logic                      beat_ready_i,
+    input logic                      power_idle_o,
+    input logic       [ STREAMS-1:0] ts_open_q,
+    input logic       [         2:0] rec_pos_q,
+    input logic                      ctx_valid_q,
+    input logic       [STREAM_W-1:0] ctx_stream_q,
+    input logic       [         2:0] ctx_pend_count,
+    input logic       [  PEND_W-1:0] ctx_pend_bits,
+    input logic       [        31:0] ctx_ref_t,
+    input logic       [        31:0] ctx_delta,
+    input logic       [        31:0] expect_q,
+    input logic                      issue,
+    input kz_ts_job_e                head_kind,
+    input logic       [STREAM_W-1:0] head_stream,
+    input logic                      x_valid_q,
+    input kz_ts_job_e                x_kind,
+    input logic       [STREAM_W-1:0] x_stream,
+    input logic                      c_valid_q,
+    input kz_ts_job_e                c_kind,
+    input logic       [STREAM_W-1:0] c_stream,
+    input logic                      c_fire,
+    input logic                      swap,
+    input logic                      pf_full,
+    input logic       [STREAM_W-1:0] pf_stream,
+    input logic                      ram_write,
+    input logic                      ram_read,
+    input logic       [STREAM_W-1:0] ram_read_stream,
+    input logic                      pf_read_q,
+    input logic       [ STREAMS-1:0] written_q
 );
 
   default clocking @(posedge clk_i);
@@ -63,7 +63,9 @@ module kz_ts_enc_chk
   // HANDSHAKES
   // ==========================================================================
   a_controls_known :
-  assert property (!$isunknown({beat_valid_i, beat_ready_o, beat_valid_o, beat_ready_i, power_idle_o}))
+  assert property (!$isunknown(
+      {beat_valid_i, beat_ready_o, beat_valid_o, beat_ready_i, power_idle_o}
+  ))
   else $error("kz_ts_enc: unknown control");
 
   a_in_held :
@@ -83,16 +85,16 @@ module kz_ts_enc_chk
   // ==========================================================================
   // OPEN, CLOSE and passed DATA beats leave exactly as many as arrive. Output
   // DATA of a stream whose last OPEN out was a time-series one is coded.
-  logic [STREAMS-1:0] out_ts_q;
-  int unsigned        opens_in_q;
-  int unsigned        opens_out_q;
-  int unsigned        closes_in_q;
-  int unsigned        closes_out_q;
-  int unsigned        pass_in_q;
-  int unsigned        pass_out_q;
-  logic               in_pass_data;
-  logic               out_pass_data;
-  logic               out_ts_open;
+  logic        [STREAMS-1:0] out_ts_q;
+  int unsigned               opens_in_q;
+  int unsigned               opens_out_q;
+  int unsigned               closes_in_q;
+  int unsigned               closes_out_q;
+  int unsigned               pass_in_q;
+  int unsigned               pass_out_q;
+  logic                      in_pass_data;
+  logic                      out_pass_data;
+  logic                      out_ts_open;
 
   assign in_pass_data  = in_fire && beat_i.kind == BEAT_DATA && !ts_open_q[beat_i.stream];
   assign out_pass_data = out_fire && beat_o.kind == BEAT_DATA && !out_ts_q[beat_o.stream];
@@ -127,8 +129,16 @@ module kz_ts_enc_chk
   a_idle_all_out :
   assert property (power_idle_o |-> opens_out_q == opens_in_q && closes_out_q == closes_in_q
                    && pass_out_q == pass_in_q)
-  else $error("kz_ts_enc: idle with beats in %0d/%0d/%0d out %0d/%0d/%0d", opens_in_q,
-              closes_in_q, pass_in_q, opens_out_q, closes_out_q, pass_out_q);
+  else
+    $error(
+        "kz_ts_enc: idle with beats in %0d/%0d/%0d out %0d/%0d/%0d",
+        opens_in_q,
+        closes_in_q,
+        pass_in_q,
+        opens_out_q,
+        closes_out_q,
+        pass_out_q
+    );
 
   a_idle_no_output :
   assert property (power_idle_o |-> !beat_valid_o)

@@ -54,8 +54,8 @@ module tb;
 
   typedef enum int {
     MEASURE_NONE,
-    MEASURE_NO_STALL,    // the input is never held
-    MEASURE_OUTPUT_BOUND // the output is never idle
+    MEASURE_NO_STALL,  // the input is never held
+    MEASURE_OUTPUT_BOUND  // the output is never idle
   } measure_e;
 
   typedef enum int {
@@ -83,20 +83,20 @@ module tb;
     int unsigned    records;
     int unsigned    streams;
     bit             switch_every;
-    int unsigned    run_max;       // records of one stream in a row, when not switching
-    int unsigned    ts_percent;    // frames in a time-series mode
-    int unsigned    frame_min;     // records of a frame
+    int unsigned    run_max;        // records of one stream in a row, when not switching
+    int unsigned    ts_percent;     // frames in a time-series mode
+    int unsigned    frame_min;      // records of a frame
     int unsigned    frame_max;
     int unsigned    gap_percent;
     int unsigned    ready_percent;
-    int unsigned    close_percent; // closes of other streams between records
+    int unsigned    close_percent;  // closes of other streams between records
     announce_mode_e announce_mode;
-    bit             small_codes;   // periodic timestamps and small value steps only
-    bit             worst_codes;   // every record takes 70 bits
+    bit             small_codes;    // periodic timestamps and small value steps only
+    bit             worst_codes;    // every record takes 70 bits
     measure_e       measure;
   } phase_t;
 
-  phase_t phase;
+  phase_t          phase;
 
   // ==========================================================================
   // CHECK HELPERS
@@ -121,9 +121,17 @@ module tb;
   function automatic string show(input kz_beat_t value);
     return $sformatf(
         "%s stream %0d data %02h first %0d last %0d mode %0d seq %0d first_ts %08h delta %08h raw %0d",
-        value.kind.name(), value.stream, value.data, value.rec_first, value.rec_last,
-        value.info.mode, value.info.seq, value.info.first_ts, value.info.start_delta,
-        value.info.raw_len);
+        value.kind.name(),
+        value.stream,
+        value.data,
+        value.rec_first,
+        value.rec_last,
+        value.info.mode,
+        value.info.seq,
+        value.info.first_ts,
+        value.info.start_delta,
+        value.info.raw_len
+    );
   endfunction
 
   always @(posedge clk) cycle++;
@@ -133,15 +141,37 @@ module tb;
   // ==========================================================================
   // Residuals and zigzag values as the model's state sees them while records
   // are generated
-  localparam int RES_EDGES[12] = '{-64, 63, -65, 64, -256, 255, -257, 256, -2048, 2047, 2048, -2049};
-  localparam int unsigned Z_EDGES[8] = '{0, 1, 255, 256, 65535, 65536, 32'hFFFF_FFFF, 32'hFFFF_FFFE};
-  int unsigned res_edge_hits[12];
-  int unsigned z_edge_hits[8];
-  int unsigned wrap_records;     // timestamp below the previous one
-  int unsigned wrap_crossings;   // a short step forward across 2^32
-  int unsigned zero_anchor;      // nonzero residual while delta is 0
-  int unsigned class_hits[5];
-  int unsigned period_hits[7];   // 1, 10, ..., 1,000,000
+  localparam int RES_EDGES[12] = '{
+      -64,
+      63,
+      -65,
+      64,
+      -256,
+      255,
+      -257,
+      256,
+      -2048,
+      2047,
+      2048,
+      -2049
+  };
+  localparam int unsigned Z_EDGES[8] = '{
+      0,
+      1,
+      255,
+      256,
+      65535,
+      65536,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFE
+  };
+  int unsigned res_edge_hits                                       [12];
+  int unsigned z_edge_hits                                         [ 8];
+  int unsigned wrap_records;  // timestamp below the previous one
+  int unsigned wrap_crossings;  // a short step forward across 2^32
+  int unsigned zero_anchor;  // nonzero residual while delta is 0
+  int unsigned class_hits                                          [ 5];
+  int unsigned period_hits                                         [ 7];  // 1, 10, ..., 1,000,000
 
   function automatic void cover_record(input bit [31:0] r, input bit [31:0] z, input bit [31:0] t,
                                        input bit [31:0] prev_t, input bit [31:0] delta);
@@ -150,7 +180,9 @@ module tb;
     if (t < prev_t) wrap_records++;
     if (t < prev_t && t - prev_t < 32'h0100_0000) wrap_crossings++;
     if (r != 0 && delta == 0) zero_anchor++;
-    unique case (kz_ts_codec::residual_width(r))
+    unique case (kz_ts_codec::residual_width(
+        r
+    ))
       0: class_hits[0]++;
       7: class_hits[1]++;
       9: class_hits[2]++;
@@ -163,25 +195,25 @@ module tb;
   // STREAMS (CLASSIFIER MODEL)
   // ==========================================================================
   class stream_gen;
-    int unsigned    id;
-    bit             open;
-    kz_model_mode_e mode;
-    bit [1:0]       window;
-    bit [13:0]      seq;
-    kz_ts_state     state;        // carried across frames
-    kz_record       records[$];   // records of the open frame
-    int unsigned    sent;
-    kz_bytes_t      coded;
-    kz_uints_t      ends;
-    bit [31:0]      start_delta;
-    bit [31:0]      first_ts;
-    int unsigned    raw_len;
-    t_pattern_e     t_pattern;
-    v_pattern_e     v_pattern;
-    bit [31:0]      period;
-    bit [31:0]      base;
-    int unsigned    step;
-    bit [31:0]      last_v;
+    int unsigned           id;
+    bit                    open;
+    kz_model_mode_e        mode;
+    bit             [ 1:0] window;
+    bit             [13:0] seq;
+    kz_ts_state            state;  // carried across frames
+    kz_record              records                         [$];  // records of the open frame
+    int unsigned           sent;
+    kz_bytes_t             coded;
+    kz_uints_t             ends;
+    bit             [31:0] start_delta;
+    bit             [31:0] first_ts;
+    int unsigned           raw_len;
+    t_pattern_e            t_pattern;
+    v_pattern_e            v_pattern;
+    bit             [31:0] period;
+    bit             [31:0] base;
+    int unsigned           step;
+    bit             [31:0] last_v;
 
     function new(int unsigned id);
       this.id = id;
@@ -211,8 +243,8 @@ module tb;
     function bit [31:0] jitter();
       int unsigned amount;
       if ($urandom_range(99) >= 5) return 0;
-      amount = ($urandom_range(1) != 0) ? $urandom_range(60, 1)
-                                          : $urandom_range((period / 20) + 1, 1);
+      amount = ($urandom_range(1) != 0) ? $urandom_range(60, 1) :
+          $urandom_range((period / 20) + 1, 1);
       return ($urandom_range(1) != 0) ? amount : 32'(0) - amount;
     endfunction
 
@@ -232,7 +264,8 @@ module tb;
           t = base;
         end
         default: begin
-          t = expect_t + ((($urandom_range(1) != 0) ? 32'h0010_0000 : 32'hFFE0_0000) ^ 32'($urandom_range(4095)));
+          t = expect_t + ((($urandom_range(1) != 0) ? 32'h0010_0000 : 32'hFFE0_0000) ^
+                          32'($urandom_range(4095)));
         end
       endcase
       return t;
@@ -241,16 +274,30 @@ module tb;
     function bit [31:0] next_v(input bit [31:0] prev_v);
       int signed d;
       unique case (v_pattern)
-        V_WALK: d = $urandom_range(600) - 300;
+        V_WALK:   d = $urandom_range(600) - 300;
         V_EDGE: begin
-          int signed edges[14] = '{0, 1, -1, 127, -128, 128, -129, 32767, -32768, 32768, -32769,
-                                   32'h7FFF_FFFF, 32'h8000_0000, 0};
+          int signed edges[14] = '{
+              0,
+              1,
+              -1,
+              127,
+              -128,
+              128,
+              -129,
+              32767,
+              -32768,
+              32768,
+              -32769,
+              32'h7FFF_FFFF,
+              32'h8000_0000,
+              0
+          };
           edges[13] = $urandom;
           d = edges[$urandom_range(13)];
         end
         V_RANDOM: return $urandom;
-        V_CONST: d = ($urandom_range(19) == 0) ? $urandom_range(2) : 0;
-        default: d = 32'h4000_0000 + $urandom_range(65535);
+        V_CONST:  d = ($urandom_range(19) == 0) ? $urandom_range(2) : 0;
+        default:  d = 32'h4000_0000 + $urandom_range(65535);
       endcase
       return prev_v + 32'(d);
     endfunction
@@ -313,10 +360,10 @@ module tb;
     bit       tail;          // closes at the end of a phase
   } item_t;
 
-  item_t       beat_queue    [$];
-  int unsigned announce_queue[$];
-  kz_beat_t    expected      [$];
-  kz_record    sent_frames   [STREAMS][$][$];  // records of TS frames in flight, per stream
+  item_t       beat_queue          [      $];
+  int unsigned announce_queue      [      $];
+  kz_beat_t    expected            [      $];
+  kz_record    sent_frames         [STREAMS] [$][$];  // records of TS frames in flight, per stream
   bit          tail;
   int unsigned stream_offset;
   int unsigned frames_generated;
@@ -367,7 +414,7 @@ module tb;
 
   function automatic void emit_close(input int unsigned stream, inout bit record_start);
     stream_gen gen = streams[stream];
-    kz_beat_t value = '0;
+    kz_beat_t  value = '0;
     value.kind            = BEAT_CLOSE;
     value.stream          = STREAM_W'(stream);
     value.info.stream     = STREAM_W'(stream);
@@ -428,7 +475,9 @@ module tb;
     if (streams[stream].open && frame_done(stream)) emit_close(stream, record_start);
     if (!streams[stream].open) emit_open(stream, record_start);
     // a frame of no records now and then
-    while (frame_done(stream)) begin
+    while (frame_done(
+        stream
+    )) begin
       emit_close(stream, record_start);
       emit_open(stream, record_start);
     end
@@ -567,8 +616,8 @@ module tb;
   int unsigned beats_checked;
   int unsigned frames_decoded;
   int unsigned records_decoded;
-  bit          out_ts       [STREAMS];
-  kz_bytes_t   out_payload  [STREAMS];
+  bit          out_ts          [STREAMS];
+  kz_bytes_t   out_payload     [STREAMS];
 
   task automatic round_trip(input kz_beat_t close_beat);
     int unsigned stream = close_beat.stream;
@@ -579,19 +628,28 @@ module tb;
       fail($sformatf("stream %0d: CLOSE of a time-series frame that was not sent", stream));
       return;
     end
-    want  = sent_frames[stream].pop_front();
-    error = kz_ts_codec::decode(out_payload[stream], close_beat.info.raw_len / RECORD_TS,
-                                close_beat.info.first_ts, close_beat.info.start_delta, stream,
-                                decoded);
-    check(error == "", $sformatf("stream %0d seq %0d: decode: %s", stream, close_beat.info.seq,
-                                 error));
+    want = sent_frames[stream].pop_front();
+    error = kz_ts_codec::decode(
+        out_payload[stream],
+        close_beat.info.raw_len / RECORD_TS,
+        close_beat.info.first_ts,
+        close_beat.info.start_delta,
+        stream,
+        decoded
+    );
+    check(error == "", $sformatf(
+          "stream %0d seq %0d: decode: %s", stream, close_beat.info.seq, error));
     check(decoded.size() == want.size(), $sformatf(
           "stream %0d: %0d records decoded, %0d sent", stream, decoded.size(), want.size()));
     foreach (want[i]) begin
       if (i >= decoded.size()) break;
       check(decoded[i].equals(want[i]), $sformatf(
-            "stream %0d record %0d: decoded %s, sent %s", stream, i, decoded[i].to_string(),
-            want[i].to_string()));
+            "stream %0d record %0d: decoded %s, sent %s",
+            stream,
+            i,
+            decoded[i].to_string(),
+            want[i].to_string()
+            ));
     end
     frames_decoded++;
     records_decoded += want.size();
@@ -610,8 +668,8 @@ module tb;
         checks++;
         beats_checked++;
         if (out !== want) begin
-          fail($sformatf("beat %0d\n  got      %s\n  expected %s", beats_checked, show(out),
-                         show(want)));
+          fail($sformatf(
+               "beat %0d\n  got      %s\n  expected %s", beats_checked, show(out), show(want)));
         end
       end
       unique case (out.kind)
@@ -670,8 +728,8 @@ module tb;
       @(negedge clk);
       waited++;
       if (waited > DRAIN_CYCLES) begin
-        fail($sformatf("not drained: %0d beats to send, %0d expected", beat_queue.size(),
-                       expected.size()));
+        fail($sformatf(
+             "not drained: %0d beats to send, %0d expected", beat_queue.size(), expected.size()));
         break;
       end
     end
@@ -696,20 +754,22 @@ module tb;
         real accepted = real'(in_data + in_frame_beats) / real'(window_cycles);
         real data_rate = real'(in_data) / real'(window_cycles);
         real bound = 1.0 - real'(in_frame_beats) / real'(in_data + in_frame_beats);
-        $display("ts_enc %s: %0d input beats in %0d cycles, %0.4f beats per cycle; %0.4f record bytes per cycle against 1 - OPEN/CLOSE share = %0.4f; %0d input stall cycles",
-                 setup.name, in_data + in_frame_beats, window_cycles,
-                 accepted, data_rate, bound, in_stalls);
+        $display(
+            "ts_enc %s: %0d input beats in %0d cycles, %0.4f beats per cycle; %0.4f record bytes per cycle against 1 - OPEN/CLOSE share = %0.4f; %0d input stall cycles",
+            setup.name, in_data + in_frame_beats, window_cycles, accepted, data_rate, bound,
+            in_stalls);
         check(window_cycles > 1000, {setup.name, ": measured window too short"});
         check(in_stalls == 0, $sformatf("%s: %0d input stall cycles", setup.name, in_stalls));
       end
       MEASURE_OUTPUT_BOUND: begin
         real rate = real'(out_beats) / real'(window_cycles);
-        $display("ts_enc %s: %0d output beats in %0d cycles, %0.4f per cycle, %0d input stall cycles",
-                 setup.name, out_beats, window_cycles, rate, in_stalls);
+        $display(
+            "ts_enc %s: %0d output beats in %0d cycles, %0.4f per cycle, %0d input stall cycles",
+            setup.name, out_beats, window_cycles, rate, in_stalls);
         check(window_cycles > 1000, {setup.name, ": measured window too short"});
         check(out_idle_cycles == 0, $sformatf(
-              "%s: output idle in %0d cycles although the input waits", setup.name,
-              out_idle_cycles));
+              "%s: output idle in %0d cycles although the input waits", setup.name, out_idle_cycles
+              ));
       end
       default: begin
         $display("ts_enc %s: %0d beats checked so far, %0d frames decoded", setup.name,
@@ -887,13 +947,17 @@ module tb;
       run_phase(random_on);
     end
 
-    $display("ts_enc: %0d frames (%0d time-series), %0d beats checked, %0d frames and %0d records decoded",
-             frames_generated, ts_frames_generated, beats_checked, frames_decoded, records_decoded);
-    $display("ts_enc: residual classes 0/7/9/12/32: %0d %0d %0d %0d %0d, %0d below the previous timestamp, %0d across the wrap, %0d re-anchors at zero delta",
-             class_hits[0], class_hits[1], class_hits[2], class_hits[3], class_hits[4],
-             wrap_records, wrap_crossings, zero_anchor);
-    foreach (RES_EDGES[i]) check(res_edge_hits[i] != 0, $sformatf("residual %0d never coded", RES_EDGES[i]));
-    foreach (Z_EDGES[i]) check(z_edge_hits[i] != 0, $sformatf("zigzag value %0h never coded", Z_EDGES[i]));
+    $display(
+        "ts_enc: %0d frames (%0d time-series), %0d beats checked, %0d frames and %0d records decoded",
+        frames_generated, ts_frames_generated, beats_checked, frames_decoded, records_decoded);
+    $display(
+        "ts_enc: residual classes 0/7/9/12/32: %0d %0d %0d %0d %0d, %0d below the previous timestamp, %0d across the wrap, %0d re-anchors at zero delta",
+        class_hits[0], class_hits[1], class_hits[2], class_hits[3], class_hits[4], wrap_records,
+        wrap_crossings, zero_anchor);
+    foreach (RES_EDGES[i])
+    check(res_edge_hits[i] != 0, $sformatf("residual %0d never coded", RES_EDGES[i]));
+    foreach (Z_EDGES[i])
+    check(z_edge_hits[i] != 0, $sformatf("zigzag value %0h never coded", Z_EDGES[i]));
     foreach (period_hits[i]) check(period_hits[i] != 0, $sformatf("period 10^%0d never used", i));
     check(wrap_records != 0 && wrap_crossings != 0 && zero_anchor != 0,
           "no timestamp going back, none across the wrap or no re-anchor at zero delta");
