@@ -246,7 +246,9 @@ zero after reset. When a frame opens, its header takes the
 first record's timestamp as ``first_ts`` and the stream's delta as
 ``start_delta``, and the coder starts from ``delta = start_delta``,
 ``ref = prev_t = first_ts - delta``, ``prev_r = 0`` and ``prev_v = 0``, so
-the frame decodes alone. Arithmetic is modulo 2^32.
+the frame decodes alone. Of the carried state only ``delta`` therefore
+reaches the next frame, as its ``start_delta``, and the first record of a
+frame always has r = 0. Arithmetic is modulo 2^32.
 
 For each record the residual is ``r = t - (ref + delta)``, taken as a signed
 32-bit number, and is coded as:
@@ -317,7 +319,10 @@ TS+LZSS payload
 
 The TS payload bytes are the LZSS input. The whole bytes that a record's
 codes complete form that record's segment, and the final pad byte, if any,
-is a segment of its own. A match never runs past the end of its segment.
+is a segment of its own. A record that completes no whole byte has no
+segment. A match never runs past the end of its segment. Pending bits of
+at most 7 plus a record's 70 bits complete at most 9 bytes, so a segment
+holds 0 to 9 bytes.
 
 Worst cases
 ~~~~~~~~~~~
