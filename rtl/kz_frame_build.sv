@@ -1,11 +1,12 @@
 // Frame builder: packs encoded beats into hot-tier pages per stream and hands closed frames to the tier.
 module kz_frame_build
   import kz_pkg::*;
+  import kz_frame_build_pkg::*;
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  kz_announce_t                     announce_i,
-    // Token fields and record marks are read by the LZSS packer only.
+    // The record marks are not needed, since groups run across records.
     /* verilator lint_off UNUSEDSIGNAL */
     input  kz_beat_t                         beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,35 +28,24 @@ module kz_frame_build
     output kz_count_t                        count_o
 );
 
-  localparam int unsigned POS_W = FRAME_PAGES_W + $clog2(PAGE_BYTES);  // byte position in the frame
-  localparam int unsigned PARTIAL_W = WORD_W - 8;  // open word, bytes 0 to 6
   localparam int unsigned SETS = 2;
-  localparam int unsigned LANES = 1;
-  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned CTX_RAMS = (CTX_W + WORD_W - 1) / WORD_W;
+  localparam int unsigned PARTIAL_BYTES = WORD_BYTES - 1;
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
-  // Stream context, held in a register set while the stream is active and in
-  // the context RAMs otherwise
-  typedef struct packed {
-    logic [PARTIAL_W-1:0] partial;
-    logic [31:0]          crc;
-    logic [POS_W-1:0]     pos;
-    logic [PAGE_W-1:0]    cur_page;
-    logic [PAGE_W-1:0]    first_page;
-  } ctx_t;
-
-  localparam int unsigned CTX_LOW_W = 32 + POS_W + 2 * PAGE_W;
+  typedef kz_fb_ctx_t ctx_t;
 
   // ==========================================================================
   // INPUT STAGE
   // ==========================================================================
-  // Only the fields of RAW beats are held. The token fields join the stage
-  // with the LZSS packer.
   typedef struct packed {
     kz_beat_kind_e       kind;
     logic [STREAM_W-1:0] stream;
     kz_frame_info_t      info;
     logic [7:0]          data;
+    logic                is_match;
+    logic [DIST_W-1:0]   dist_m1;
+    logic [LEN_W-1:0]    len_m3;
   } beat_t;
 
   logic  beat_valid_q;
@@ -78,16 +68,20 @@ module kz_frame_build
     if (!rst_ni) begin
       beat_q <= '0;
     end else if (beat_load) begin
-      beat_q.kind   <= beat_i.kind;
-      beat_q.stream <= beat_i.stream;
-      beat_q.info   <= beat_i.info;
-      beat_q.data   <= beat_i.data;
+      beat_q.kind     <= beat_i.kind;
+      beat_q.stream   <= beat_i.stream;
+      beat_q.info     <= beat_i.info;
+      beat_q.data     <= beat_i.data;
+      beat_q.is_match <= beat_i.is_match;
+      beat_q.dist_m1  <= beat_i.dist_m1;
+      beat_q.len_m3   <= beat_i.len_m3;
     end
   end
 
   logic beat_open;
   logic beat_data;
   logic beat_close;
+  logic beat_step;
 
   assign beat_open  = beat_q.kind == BEAT_OPEN;
   assign beat_data  = beat_q.kind == BEAT_DATA;
@@ -172,25 +166,25 @@ module kz_frame_build
   // ==========================================================================
   // CONTEXT RAMS
   // ==========================================================================
-  logic                            ctx_ram_cs;
-  logic [STREAM_W-1:0]             ctx_ram_addr;
-  logic [    SETS-1:0][WORD_W-1:0] ctx_ram_wdata;
-  logic [    SETS-1:0][WORD_W-1:0] ctx_ram_rdata;
-  ctx_t                            ctx_victim;
-  ctx_t                            ctx_loaded;
+  logic                                ctx_ram_cs;
+  logic [STREAM_W-1:0]                 ctx_ram_addr;
+  logic [    CTX_RAMS-1:0][WORD_W-1:0] ctx_ram_wdata;
+  logic [    CTX_RAMS-1:0][WORD_W-1:0] ctx_ram_rdata;
+  // The context fills the RAMs but for spare bits at the top.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CTX_RAMS*WORD_W-1:0]          ctx_ram_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_t                                ctx_victim;
+  ctx_t                                ctx_loaded;
 
   assign ctx_victim    = set_ctx_q[victim];
   assign ctx_ram_cs    = writeback || load_read;
   assign ctx_ram_addr  = writeback ? set_stream_q[victim] : load_stream;
-  assign ctx_ram_wdata = {
-    WORD_W'(ctx_victim.partial), WORD_W'(ctx_victim[CTX_LOW_W-1:0])
-  };
+  assign ctx_ram_wdata = (CTX_RAMS * WORD_W)'(ctx_victim);
+  assign ctx_ram_flat  = ctx_ram_rdata;
+  assign ctx_loaded    = ctx_t'(ctx_ram_flat[CTX_W-1:0]);
 
-  assign ctx_loaded = {
-    ctx_ram_rdata[1][PARTIAL_W-1:0], ctx_ram_rdata[0][CTX_LOW_W-1:0]
-  };
-
-  for (genvar ram = 0; ram < SETS; ram++) begin : g_ctx_ram
+  for (genvar ram = 0; ram < CTX_RAMS; ram++) begin : g_ctx_ram
     kz_ram_1p #(
         .DEPTH(STREAMS),
         .WIDTH(WORD_W)
@@ -216,15 +210,13 @@ module kz_frame_build
   logic                          alloc_ok;
   logic                          close_ok;
   logic                          close_ready;
+  logic                          close_drain;
+  logic                          close_go;
 
   logic                          pack_alloc;
-  logic       [       POS_W-1:0] pack_pos;
-  logic       [      PAGE_W-1:0] pack_page;
-  logic       [   PARTIAL_W-1:0] pack_partial;
-  logic       [            31:0] pack_crc;
+  ctx_t                          pack_ctx;
   logic                          pack_word_valid;
   kz_hot_wr_t                    pack_word;
-  logic       [LANE_COUNT_W-1:0] pack_count;
 
   // An OPEN needs no old context and takes over the free set at once. A dirty
   // set is written back in the same cycle, because the OPEN is a demand. With
@@ -236,41 +228,41 @@ module kz_frame_build
   // alone selects it.
   assign ctx_cur = set_ctx_q[beat_hit_set];
 
-  assign pack_count = LANE_COUNT_W'(beat_data);
-
-  kz_frame_build_pack #(
-      .LANES(LANES),
-      .POS_W(POS_W)
-  ) u_pack (
-      .pos_i       (ctx_cur.pos),
-      .page_i      (ctx_cur.cur_page),
-      .partial_i   (ctx_cur.partial),
-      .crc_i       (ctx_cur.crc),
-      .count_i     (pack_count),
-      .bytes_i     (beat_q.data),
+  kz_frame_build_pack u_pack (
+      .ctx_i       (ctx_cur),
+      .data_i      (beat_data),
+      .close_i     (beat_close),
+      .byte_i      (beat_q.data),
+      .is_match_i  (beat_q.is_match),
+      .dist_m1_i   (beat_q.dist_m1),
+      .len_m3_i    (beat_q.len_m3),
       .alloc_page_i(hot_alloc_page_i),
+      .ctx_o       (pack_ctx),
       .alloc_o     (pack_alloc),
-      .pos_o       (pack_pos),
-      .page_o      (pack_page),
-      .partial_o   (pack_partial),
-      .crc_o       (pack_crc),
       .word_valid_o(pack_word_valid),
       .word_o      (pack_word)
   );
 
-  assign need_alloc           = beat_open || (beat_data && pack_alloc);
+  // A CLOSE first writes out the whole words left in the buffer, one a cycle,
+  // and stays in the stage meanwhile. Only the last step, with fewer than
+  // eight bytes left, goes to the close path.
+  assign close_drain          = beat_close && pack_word_valid;
+  assign need_alloc           = beat_open || pack_alloc;
   assign alloc_ok             = !need_alloc || hot_alloc_ready_i;
-  assign close_ok             = !beat_close || close_ready;
-  assign beat_go              = beat_valid_q && ctx_ok && alloc_ok && close_ok;
+  assign close_ok             = !beat_close || close_drain || close_ready;
+  assign beat_step            = beat_valid_q && ctx_ok && alloc_ok && close_ok;
+  assign beat_go              = beat_step && !close_drain;
+  assign close_go             = beat_valid_q && beat_close && beat_hit_any && !close_drain && alloc_ok;
 
-  assign hot_alloc_valid_o    = beat_valid_q && ctx_ok && need_alloc;
+  assign hot_alloc_valid_o    = beat_valid_q && ctx_ok && close_ok && need_alloc;
   assign hot_alloc_has_prev_o = !beat_open;
   assign hot_alloc_prev_o     = beat_open ? '0 : ctx_cur.cur_page;
 
   always_comb begin
     ctx_open            = '0;
+    ctx_open.lzss       = beat_q.info.mode[0];
     ctx_open.crc        = CRC_INIT;
-    ctx_open.pos        = POS_W'(HDR_BYTES);
+    ctx_open.wpos       = WPOS_W'(HDR_WORDS);
     ctx_open.cur_page   = hot_alloc_page_i;
     ctx_open.first_page = hot_alloc_page_i;
   end
@@ -280,16 +272,7 @@ module kz_frame_build
   // ==========================================================================
   ctx_t ctx_next;
 
-  always_comb begin
-    ctx_next          = ctx_cur;
-    ctx_next.partial  = pack_partial;
-    ctx_next.crc      = pack_crc;
-    ctx_next.pos      = pack_pos;
-    ctx_next.cur_page = pack_page;
-    if (beat_open) begin
-      ctx_next = ctx_open;
-    end
-  end
+  assign ctx_next = beat_open ? ctx_open : pack_ctx;
 
   for (genvar set = 0; set < SETS; set++) begin : g_set
     logic beat_write;
@@ -301,7 +284,7 @@ module kz_frame_build
     logic dirty_d;
     logic fresh_d;
 
-    assign beat_write = beat_go && (target == 1'(set));
+    assign beat_write = beat_step && (target == 1'(set));
     assign load_write = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
     assign evict      = load_read && (victim == 1'(set));
     assign clean      = writeback && (victim == 1'(set));
@@ -313,7 +296,7 @@ module kz_frame_build
       fresh_d = set_fresh_q[set] && !evict;
       if (beat_write) begin
         valid_d = 1'b1;
-        dirty_d = !beat_close;
+        dirty_d = !(beat_close && !close_drain);
         fresh_d = 1'b0;
       end else if (load_write) begin
         valid_d = 1'b1;
@@ -344,7 +327,7 @@ module kz_frame_build
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         set_ctx_q[set] <= '0;
-      end else if ((beat_write && !beat_close) || load_write) begin
+      end else if ((beat_write && !(beat_close && !close_drain)) || load_write) begin
         set_ctx_q[set] <= load_write ? ctx_loaded : ctx_next;
       end
     end
@@ -353,7 +336,7 @@ module kz_frame_build
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_q <= 1'b0;
-    end else if (beat_go) begin
+    end else if (beat_step) begin
       recent_q <= target;
     end
   end
@@ -369,12 +352,10 @@ module kz_frame_build
   logic       close_idle;
   logic       close_committed;
 
-  // The close path yields the port to every DATA beat that ends a word, even
-  // one that stalls, so that its grant does not wait for the beat stage.
-  assign beat_word = beat_go && beat_data && pack_word_valid;
-  assign word_end_held = beat_valid_q && beat_data && beat_hit_any && (ctx_cur.pos[$clog2(
-      WORD_BYTES
-  )-1:0] == '1);
+  // The close path yields the port to every beat that ends a word, even one
+  // that stalls, so that its grant does not wait for the beat stage.
+  assign beat_word      = beat_step && pack_word_valid;
+  assign word_end_held  = beat_valid_q && beat_hit_any && pack_word_valid;
   assign close_wr_ready = !word_end_held;
 
   kz_frame_build_close #(
@@ -382,14 +363,14 @@ module kz_frame_build
   ) u_close (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .close_valid_i      (beat_valid_q && beat_close && beat_hit_any),
+      .close_valid_i      (close_go),
       .close_ready_o      (close_ready),
       .close_info_i       (beat_q.info),
       .close_first_page_i (ctx_cur.first_page),
-      .close_last_page_i  (ctx_cur.cur_page),
-      .close_pos_i        (ctx_cur.pos),
-      .close_crc_i        (ctx_cur.crc),
-      .close_partial_i    (ctx_cur.partial),
+      .close_last_page_i  (pack_ctx.cur_page),
+      .close_pos_i        ({pack_ctx.wpos, pack_ctx.fill[BYTE_W-1:0]}),
+      .close_crc_i        (pack_ctx.crc),
+      .close_partial_i    (pack_ctx.bytes[PARTIAL_BYTES-1:0]),
       .wr_valid_o         (close_wr_valid),
       .wr_ready_i         (close_wr_ready),
       .wr_o               (close_wr),

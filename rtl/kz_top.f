@@ -17,6 +17,7 @@ rtl/kz_ingest_class.sv
 rtl/kz_ingest_out.sv
 rtl/kz_ingest_rx.sv
 rtl/kz_ingest_streams.sv
+rtl/kz_frame_build_pkg.sv
 rtl/kz_frame_build.sv
 rtl/kz_frame_build_close.sv
 rtl/kz_frame_build_pack.sv

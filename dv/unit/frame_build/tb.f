@@ -4,6 +4,7 @@ rtl/kz_crc32_d8.sv
 rtl/kz_crc32_d64.sv
 rtl/kz_ram_1p.sv
 rtl/kz_hot.sv
+rtl/kz_frame_build_pkg.sv
 rtl/kz_frame_build_pack.sv
 rtl/kz_frame_build_close.sv
 rtl/kz_frame_build.sv

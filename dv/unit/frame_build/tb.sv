@@ -633,109 +633,6 @@ module tb;
   endtask
 
   // ==========================================================================
-  // PACKER AT EIGHT LANES
-  // ==========================================================================
-  // The frame builder emits one byte a cycle in RAW mode. The packer is also
-  // run here at eight lanes against a byte model, with stale bytes above the
-  // offset of the open word, as the LZSS groups will drive it.
-  localparam int unsigned WIDE_LANES = 8;
-  localparam int unsigned POS_W = FRAME_PAGES_W + $clog2(PAGE_BYTES);
-
-  logic       [     POS_W-1:0]      wide_pos;
-  logic       [    PAGE_W-1:0]      wide_page;
-  logic       [    WORD_W-9:0]      wide_partial;
-  logic       [          31:0]      wide_crc;
-  logic       [           3:0]      wide_count;
-  logic       [WIDE_LANES-1:0][7:0] wide_bytes;
-  logic       [    PAGE_W-1:0]      wide_alloc_page;
-  logic                             wide_alloc;
-  logic       [     POS_W-1:0]      wide_pos_next;
-  logic       [    PAGE_W-1:0]      wide_page_next;
-  logic       [    WORD_W-9:0]      wide_partial_next;
-  logic       [          31:0]      wide_crc_next;
-  logic                             wide_word_valid;
-  kz_hot_wr_t                       wide_word;
-
-  kz_frame_build_pack #(
-      .LANES(WIDE_LANES),
-      .POS_W(POS_W)
-  ) u_pack_wide (
-      .pos_i       (wide_pos),
-      .page_i      (wide_page),
-      .partial_i   (wide_partial),
-      .crc_i       (wide_crc),
-      .count_i     (wide_count),
-      .bytes_i     (wide_bytes),
-      .alloc_page_i(wide_alloc_page),
-      .alloc_o     (wide_alloc),
-      .pos_o       (wide_pos_next),
-      .page_o      (wide_page_next),
-      .partial_o   (wide_partial_next),
-      .crc_o       (wide_crc_next),
-      .word_valid_o(wide_word_valid),
-      .word_o      (wide_word)
-  );
-
-  task automatic check_packer_lanes(input int unsigned frames);
-    for (int unsigned frame = 0; frame < frames; frame++) begin
-      byte unsigned stream_bytes[$];  // payload so far
-      int unsigned pos = HDR_BYTES;
-      int unsigned page = $urandom_range(PAGES - 1);
-      int unsigned public_crc = 0;
-      int unsigned limit = $urandom_range(5000, 200);
-
-      while (pos - HDR_BYTES < limit) begin
-        int unsigned        lanes = $urandom_range(WIDE_LANES);
-        int unsigned        offset = pos % WORD_BYTES;
-        int unsigned        word_start = pos - offset;
-        bit                 want_alloc = 1'b0;
-        bit                 want_full = offset + lanes >= WORD_BYTES;
-        int unsigned        want_page;
-        logic        [63:0] want_word;
-
-        wide_pos        = POS_W'(pos);
-        wide_page       = PAGE_W'(page);
-        wide_crc        = ~public_crc;
-        wide_count      = 4'(lanes);
-        wide_alloc_page = PAGE_W'($urandom_range(PAGES - 1));
-        for (int lane = 0; lane < WORD_BYTES - 1; lane++) begin
-          wide_partial[8*lane+:8] = lane < offset ? stream_bytes[word_start+lane-HDR_BYTES]
-                                                  : 8'($urandom);
-        end
-        for (int lane = 0; lane < WIDE_LANES; lane++) wide_bytes[lane] = 8'($urandom);
-        #1ns;
-
-        for (int lane = 0; lane < lanes; lane++) begin
-          if ((pos + lane) % PAGE_BYTES == 0) want_alloc = 1'b1;
-          stream_bytes.push_back(wide_bytes[lane]);
-        end
-        want_page = (pos % PAGE_BYTES == 0 && lanes != 0) ? wide_alloc_page : page;
-        expect_equal("wide alloc", wide_alloc, want_alloc);
-        expect_equal("wide pos", wide_pos_next, pos + lanes);
-        expect_equal("wide page", wide_page_next, want_alloc ? wide_alloc_page : page);
-        expect_equal("wide word valid", wide_word_valid, want_full);
-        if (want_full) begin
-          for (int lane = 0; lane < WORD_BYTES; lane++) begin
-            want_word[8*lane+:8] = stream_bytes[word_start+lane-HDR_BYTES];
-            public_crc = kz_zlib_crc32_byte(public_crc, want_word[8*lane+:8]);
-          end
-          expect_equal("wide word data", wide_word.data, want_word);
-          expect_equal("wide word page", wide_word.page, want_page);
-          expect_equal("wide word index", wide_word.word, (pos % PAGE_BYTES) / WORD_BYTES);
-          expect_equal("wide word mask", wide_word.mask, 8'hFF);
-        end
-        expect_equal("wide crc", wide_crc_next, 32'(~public_crc));
-        pos += lanes;
-        for (int lane = 0; lane < pos % WORD_BYTES; lane++) begin
-          expect_equal("wide partial", wide_partial_next[8*lane+:8],
-                       stream_bytes[pos-pos%WORD_BYTES+lane-HDR_BYTES]);
-        end
-        if (want_alloc) page = wide_alloc_page;
-      end
-    end
-  endtask
-
-  // ==========================================================================
   // PHASES
   // ==========================================================================
   task automatic idle_inputs();
@@ -932,7 +829,6 @@ module tb;
     clear_model();
     phase = one_stream;
     rst_n = 1'b0;
-    check_packer_lanes(200);
     repeat (3) @(posedge clk);
     #1ns;
     rst_n = 1'b1;
