@@ -1,4 +1,5 @@
 rtl/kz_pkg.sv
+dv/model/kz_model_pkg.sv
 rtl/kz_crc_tables_pkg.sv
 rtl/kz_crc32_d8.sv
 rtl/kz_crc32_d64.sv

@@ -1,6 +1,9 @@
 // Unit test of the frame builder with the hot tier, a tier commit responder and a frame model.
 module tb;
   import kz_pkg::*;
+  import kz_model_pkg::kz_bytes_t;
+  import kz_model_pkg::kz_uints_t;
+  import kz_model_pkg::kz_lzss;
 
   import "DPI-C" function int unsigned kz_zlib_crc32_byte(
     input int unsigned  crc,
@@ -8,10 +11,11 @@ module tb;
   );
 
   localparam time CLK_PERIOD = 10ns;
-  localparam int unsigned WATCHDOG_CYCLES = 3000000;
+  localparam int unsigned WATCHDOG_CYCLES = 8000000;
   localparam int unsigned QUEUE_BEATS = 600;  // beats generated ahead of the link
   localparam int unsigned PRESSURE_WAIT = 300;  // cycles before a frame is closed for room
   localparam int unsigned TAIL_RESERVE = HDR_BYTES + TAIL_BYTES;
+  localparam real RATE_MIN = 0.95;  // token beats per cycle on literal runs
 
   logic clk;
   logic rst_n;
@@ -32,6 +36,9 @@ module tb;
   logic                             alloc_has_prev;
   logic         [       PAGE_W-1:0] alloc_prev;
   logic                             alloc_ready;
+  logic                             alloc_gate;  // low in cycles the hot tier holds back a page
+  logic                             hot_alloc_valid;
+  logic                             hot_alloc_ready;
   logic         [       PAGE_W-1:0] alloc_page;
   logic                             wr_valid;
   kz_hot_wr_t                       wr;
@@ -96,10 +103,10 @@ module tb;
       .release_pages_i      (release_pages),
       .used_pages_o         (used_pages),
       .resv_pages_o         (resv_count),
-      .alloc_valid_i        (alloc_valid),
+      .alloc_valid_i        (hot_alloc_valid),
       .alloc_has_prev_i     (alloc_has_prev),
       .alloc_prev_i         (alloc_prev),
-      .alloc_ready_o        (alloc_ready),
+      .alloc_ready_o        (hot_alloc_ready),
       .alloc_page_o         (alloc_page),
       .wr_valid_i           (wr_valid),
       .wr_i                 (wr),
@@ -122,13 +129,25 @@ module tb;
       .free_ready_o         (free_ready)
   );
 
+  assign hot_alloc_valid = alloc_valid && alloc_gate;
+  assign alloc_ready     = hot_alloc_ready && alloc_gate;
+
   // ==========================================================================
   // FRAME MODEL
   // ==========================================================================
+  typedef struct {
+    bit                is_match;
+    logic [7:0]        data;
+    logic [DIST_W-1:0] dist_m1;
+    logic [LEN_W-1:0]  len_m3;
+  } token_t;
+
   class frame_exp;
     logic         [STREAM_W-1:0] stream;
     logic         [   SEQ_W-1:0] seq;
+    kz_mode_e                    mode;
     kz_window_e                  window;
+    int unsigned                 raw_len;
     logic         [        31:0] first_ts;
     logic         [        31:0] start_delta;
     byte unsigned                payload     [$];
@@ -137,13 +156,18 @@ module tb;
   typedef struct {
     bit               open;
     logic [SEQ_W-1:0] seq;
+    kz_mode_e         mode;
     kz_window_e       window;
     int unsigned      limit;
     int unsigned      raw;
-    int unsigned      worst;       // worst-case coded bytes, with header and tail
+    int unsigned      worst;          // worst-case coded bytes, with header and tail
     int unsigned      reserved;
+    int unsigned      match_percent;  // chance of a match where one fits
     logic [31:0]      first_ts;
-    byte unsigned     payload[$];
+    byte unsigned     payload[$];     // coded bytes of RAW and TS frames
+    token_t           tokens[$];      // random tokens of LZSS frames
+    kz_bytes_t        data;           // raw bytes of LZSS frames coded by the model
+    kz_uints_t        segment_ends;
   } stream_t;
 
   typedef struct {
@@ -158,20 +182,31 @@ module tb;
     ANNOUNCE_NOISE
   } announce_e;
 
+  typedef enum {
+    MEASURE_NONE,
+    MEASURE_STALLS,  // no stall cycle at all
+    MEASURE_RATE     // DATA beats per cycle of at least RATE_MIN
+  } measure_e;
+
   typedef struct {
     string       name;
     int unsigned records;
     int unsigned streams;
-    bit          switch_every;      // each record from another stream than the last
+    bit          switch_every;         // each record from another stream than the last
     int unsigned limit_min;
     int unsigned limit_max;
     int unsigned len_min;
     int unsigned len_max;
-    int unsigned gap_percent;       // link cycles without a beat
-    int unsigned commit_delay_max;  // extra cycles a commit waits, as behind a pin
-    int unsigned flush_percent;     // closes of other open frames between records
+    int unsigned modes;                // bit m allows frames of mode m
+    int unsigned match_min;            // percent of token positions with a match
+    int unsigned match_max;
+    bit          model_tokens;         // LZSS tokens and payloads from the reference model
+    int unsigned gap_percent;          // link cycles without a beat
+    int unsigned commit_delay_max;     // extra cycles a commit waits, as behind a pin
+    int unsigned alloc_block_percent;  // cycles in which the hot tier gives no page
+    int unsigned flush_percent;        // closes of other open frames between records
     announce_e   announce_mode;
-    bit          measure;
+    measure_e    measure;
   } phase_t;
 
   stream_t         streams          [STREAMS];
@@ -195,6 +230,10 @@ module tb;
   int unsigned     pressure_closes;
   int unsigned     committed_pulses;
   int unsigned     reset_frames;
+  int unsigned     mode_frames      [4];
+  int unsigned     short_group_frames;
+  int unsigned     full_group_frames;
+  int unsigned     model_frames;
   longint unsigned cycle;
 
   task automatic fail(input string message);
@@ -213,10 +252,112 @@ module tb;
   always @(posedge clk) cycle++;
 
   // ==========================================================================
+  // LZSS GROUPS
+  // ==========================================================================
+  // Own packing of a token list, written from the payload format and checked
+  // against the reference model's encoder before the run.
+  function automatic kz_bytes_t pack_groups(const ref token_t tokens[$]);
+    kz_bytes_t   out;
+    int unsigned group_start = 0;
+    for (int unsigned index = 0; index < tokens.size(); index++) begin
+      if (index % 8 == 0) begin
+        group_start = out.size();
+        out.push_back(8'h00);
+      end
+      if (tokens[index].is_match) begin
+        logic [15:0] code = {2'b00, tokens[index].len_m3, tokens[index].dist_m1};
+        out[group_start] |= 8'(1 << (index % 8));
+        out.push_back(code[7:0]);
+        out.push_back(code[15:8]);
+      end else begin
+        out.push_back(tokens[index].data);
+      end
+    end
+    return out;
+  endfunction
+
+  function automatic void parse_groups(const ref kz_bytes_t payload, ref token_t tokens[$]);
+    int unsigned index = 0;
+    tokens.delete();
+    while (index < payload.size()) begin
+      logic [7:0] flags = payload[index];
+      index++;
+      for (int bit_index = 0; bit_index < 8 && index < payload.size(); bit_index++) begin
+        token_t token = '{default: '0};
+        if (flags[bit_index]) begin
+          logic [15:0] code = {payload[index+1], payload[index]};
+          token.is_match = 1'b1;
+          token.dist_m1  = code[DIST_W-1:0];
+          token.len_m3   = code[DIST_W+:LEN_W];
+          index += 2;
+        end else begin
+          token.data = payload[index];
+          index++;
+        end
+        tokens.push_back(token);
+      end
+    end
+  endfunction
+
+  function automatic int unsigned window_bytes(input kz_window_e window);
+    return 128 << window;
+  endfunction
+
+  // Encodes random inputs with the model, splits the payload into tokens and
+  // packs them again, so the packing function used as the reference agrees
+  // with the model's format.
+  task automatic check_packing_function(input int unsigned count);
+    for (int unsigned run = 0; run < count; run++) begin
+      kz_bytes_t   data;
+      kz_uints_t   ends;
+      kz_bytes_t   payload;
+      kz_bytes_t   repacked;
+      token_t      tokens    [$];
+      int unsigned length = $urandom_range(600, 4);
+      int unsigned alphabet = $urandom_range(255, 1);
+      kz_window_e  window = kz_window_e'($urandom_range(2));
+      for (int index = 0; index < length; index++) data.push_back(8'($urandom_range(alphabet)));
+      for (int unsigned boundary = $urandom_range(40, 4); boundary < length; boundary += $urandom_range(40, 4)) begin
+        ends.push_back(boundary);
+      end
+      payload = kz_lzss::encode(data, ends, window_bytes(window));
+      parse_groups(payload, tokens);
+      repacked = pack_groups(tokens);
+      checks++;
+      if (repacked != payload) begin
+        fail($sformatf("packing function disagrees with the model on a %0d-byte input", length));
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // GENERATOR (CLASSIFIER MODEL)
   // ==========================================================================
   function automatic int unsigned pages_of(input int unsigned bytes);
     return (bytes + PAGE_BYTES - 1) / PAGE_BYTES;
+  endfunction
+
+  function automatic bit is_lzss(input kz_mode_e mode);
+    return mode == MODE_LZSS || mode == MODE_TS_LZSS;
+  endfunction
+
+  function automatic bit is_ts(input kz_mode_e mode);
+    return mode == MODE_TS || mode == MODE_TS_LZSS;
+  endfunction
+
+  function automatic int unsigned record_worst(input kz_mode_e mode, input int unsigned length);
+    unique case (mode)
+      MODE_RAW:  return length;
+      MODE_LZSS: return length + (length + 7) / 8;
+      MODE_TS:   return 9;
+      default:   return 11;
+    endcase
+  endfunction
+
+  function automatic kz_mode_e pick_mode();
+    kz_mode_e mode;
+    do mode = kz_mode_e'($urandom_range(3)); while (!phase.modes[mode]);
+    return mode;
   endfunction
 
   bit flushing;
@@ -229,27 +370,114 @@ module tb;
     beat_queue.push_back(item);
   endtask
 
+  task automatic push_token(input int unsigned stream, input token_t token, input bit first,
+                            input bit last, inout bit record_start);
+    kz_beat_t data_beat = '0;
+    data_beat.kind      = BEAT_DATA;
+    data_beat.stream    = STREAM_W'(stream);
+    data_beat.data      = token.is_match ? 8'h00 : token.data;
+    data_beat.is_match  = token.is_match;
+    data_beat.dist_m1   = token.dist_m1;
+    data_beat.len_m3    = token.len_m3;
+    data_beat.rec_first = first;
+    data_beat.rec_last  = last;
+    push_beat(data_beat, record_start);
+    record_start = 1'b0;
+  endtask
+
+  // Random tokens over length bytes, none running past the end
+  function automatic void random_tokens(input int unsigned length, input int unsigned match_percent,
+                                        ref token_t tokens[$]);
+    int unsigned left = length;
+    tokens.delete();
+    while (left != 0) begin
+      token_t token = '{default: '0};
+      if (left >= MATCH_MIN && $urandom_range(99) < match_percent) begin
+        int unsigned span = $urandom_range(left < MATCH_MAX ? left : MATCH_MAX, MATCH_MIN);
+        token.is_match = 1'b1;
+        token.len_m3   = LEN_W'(span - MATCH_MIN);
+        token.dist_m1  = DIST_W'($urandom);
+        left -= span;
+      end else begin
+        token.data = 8'($urandom);
+        left--;
+      end
+      tokens.push_back(token);
+    end
+  endfunction
+
+  // Record bytes for the model phase: runs copied from earlier in the frame
+  // and bytes from a small alphabet, so that matches of every length occur.
+  function automatic void model_record(input int unsigned stream, input int unsigned length,
+                                       ref byte unsigned bytes[$]);
+    kz_bytes_t history = streams[stream].data;
+    bytes.delete();
+    while (bytes.size() < length) begin
+      int unsigned have = history.size() + bytes.size();
+      if (have > 0 && $urandom_range(2) != 0) begin
+        int unsigned distance = $urandom_range(have < 600 ? have : 600, 1);
+        int unsigned run = $urandom_range(40, 1);
+        for (int unsigned index = 0; index < run && bytes.size() < length; index++) begin
+          int unsigned from = history.size() + bytes.size() - distance;
+          bytes.push_back(from < history.size() ? history[from] : bytes[from-history.size()]);
+        end
+      end else begin
+        bytes.push_back(8'($urandom_range(3)));
+      end
+    end
+  endfunction
+
   task automatic close_frame(input int unsigned stream, input bit record_start);
     kz_beat_t close_beat;
     frame_exp frame = new();
+    kz_mode_e mode = streams[stream].mode;
+    int unsigned tokens = streams[stream].tokens.size();
+
+    // pad byte of the time-series bits, a segment of its own
+    if (is_ts(mode) && $urandom_range(1)) begin
+      token_t pad = '{default: '0};
+      pad.data = 8'($urandom);
+      if (mode == MODE_TS) begin
+        streams[stream].payload.push_back(pad.data);
+      end else begin
+        streams[stream].tokens.push_back(pad);
+        tokens++;
+      end
+      push_token(stream, pad, 1'b1, 1'b1, record_start);
+    end
 
     frame.stream      = STREAM_W'(stream);
     frame.seq         = streams[stream].seq;
+    frame.mode        = mode;
     frame.window      = streams[stream].window;
+    frame.raw_len     = streams[stream].raw;
     frame.first_ts    = streams[stream].first_ts;
-    frame.start_delta = $urandom;
-    frame.payload     = streams[stream].payload;
+    frame.start_delta = is_ts(mode) ? $urandom : 0;
+    if (!is_lzss(mode)) begin
+      frame.payload = streams[stream].payload;
+    end else if (streams[stream].data.size() != 0) begin
+      frame.payload = kz_lzss::encode(
+          streams[stream].data, streams[stream].segment_ends, window_bytes(streams[stream].window)
+      );
+      model_frames++;
+    end else begin
+      frame.payload = pack_groups(streams[stream].tokens);
+    end
     expected.push_back(frame);
-    release_expected.push_back(streams[stream].reserved - pages_of(HDR_BYTES + streams[stream].raw
-                               ));
+    release_expected.push_back(streams[stream].reserved - pages_of(HDR_BYTES + frame.payload.size()));
+    mode_frames[mode]++;
     if (streams[stream].raw == streams[stream].limit) limit_frames++;
-    if ((HDR_BYTES + streams[stream].raw) % PAGE_BYTES == 0) page_end_frames++;
+    if ((HDR_BYTES + frame.payload.size()) % PAGE_BYTES == 0) page_end_frames++;
+    if (is_lzss(mode) && streams[stream].data.size() == 0) begin
+      if (tokens % 8 != 0) short_group_frames++;
+      else full_group_frames++;
+    end
 
     close_beat                  = '0;
     close_beat.kind             = BEAT_CLOSE;
     close_beat.stream           = STREAM_W'(stream);
     close_beat.info.stream      = STREAM_W'(stream);
-    close_beat.info.mode        = MODE_RAW;
+    close_beat.info.mode        = mode;
     close_beat.info.window      = streams[stream].window;
     close_beat.info.seq         = streams[stream].seq;
     close_beat.info.first_ts    = streams[stream].first_ts;
@@ -265,15 +493,15 @@ module tb;
   // Reservation as the classifier makes it: pages for the worst case of the
   // record, taken only when available. A record that waits long closes other
   // open frames so that their unused pages come back.
-  task automatic reserve(input int unsigned stream, input int unsigned length);
+  task automatic reserve(input int unsigned stream, input int unsigned worst);
     int unsigned need;
     int unsigned waited = 0;
 
     forever begin
       if (streams[stream].open) begin
-        need = pages_of(streams[stream].worst + length) - pages_of(streams[stream].worst);
+        need = pages_of(streams[stream].worst + worst) - pages_of(streams[stream].worst);
       end else begin
-        need = pages_of(TAIL_RESERVE + length);
+        need = pages_of(TAIL_RESERVE + worst);
       end
       if (need <= avail_pages) break;
       @(negedge clk);
@@ -304,24 +532,25 @@ module tb;
       resv_pages = '0;
     end
     if (streams[stream].open) begin
-      streams[stream].worst += length;
+      streams[stream].worst += worst;
       streams[stream].reserved += need;
     end else begin
-      streams[stream].worst    = TAIL_RESERVE + length;
+      streams[stream].worst    = TAIL_RESERVE + worst;
       streams[stream].reserved = need;
     end
   endtask
 
-  function automatic int unsigned pick_length(input int unsigned stream);
+  function automatic int unsigned pick_length(input int unsigned stream, input kz_mode_e mode);
     int unsigned room;
     int unsigned length = $urandom_range(phase.len_max, phase.len_min);
+    if (is_ts(mode)) return RECORD_TS;
     if (!streams[stream].open) return length;
     room = streams[stream].limit - streams[stream].raw;
     // now and then fill the frame to its limit or end it on a page edge
     if ($urandom_range(9) == 0 && room >= phase.len_min && room <= phase.len_max) begin
       return room;
     end
-    if ($urandom_range(9) == 0) begin
+    if (mode == MODE_RAW && $urandom_range(9) == 0) begin
       int unsigned page_edge = PAGE_BYTES - (HDR_BYTES + streams[stream].raw) % PAGE_BYTES;
       if (page_edge >= phase.len_min && page_edge <= phase.len_max) return page_edge;
     end
@@ -329,52 +558,108 @@ module tb;
   endfunction
 
   task automatic generate_record(input int unsigned stream);
+    kz_mode_e     mode;
     int unsigned  length;
-    bit           record_start = 1'b1;
-    byte unsigned bytes               [$];
-    kz_beat_t     data_beat;
+    int unsigned  coded;
+    bit           over;
+    bit           record_start;
+    byte unsigned bytes        [$];
+    token_t       tokens       [$];
 
-    length = pick_length(stream);
-    for (int index = 0; index < length; index++) bytes.push_back(byte'($urandom));
-    announce_queue.push_back(stream);
+    mode   = streams[stream].open ? streams[stream].mode : pick_mode();
+    length = pick_length(stream, mode);
+    over   = streams[stream].open && streams[stream].raw + length > streams[stream].limit;
 
-    if (streams[stream].open && streams[stream].raw + length > streams[stream].limit) begin
+    // Coded bytes of a time-series record: none to nine, a few of each
+    coded  = $urandom_range(3) == 0 ? $urandom_range(9) : $urandom_range(9, 4);
+    if (mode == MODE_RAW) begin
+      for (int index = 0; index < length; index++) bytes.push_back(byte'($urandom));
+    end else if (mode == MODE_TS) begin
+      for (int index = 0; index < coded; index++) bytes.push_back(byte'($urandom));
+    end
+
+    // A time-series record that completes no byte sends no beat at all.
+    record_start = !(is_ts(mode) && coded == 0 && streams[stream].open && !over);
+    if (record_start) announce_queue.push_back(stream);
+
+    if (over) begin
       close_frame(stream, record_start);
       record_start = 1'b0;
     end
 
-    reserve(stream, length);
+    reserve(stream, record_worst(mode, length));
 
     if (!streams[stream].open) begin
       kz_beat_t open_beat = '0;
-      streams[stream].open     = 1'b1;
-      streams[stream].window   = kz_window_e'($urandom_range(2));
-      streams[stream].limit    = $urandom_range(phase.limit_max, phase.limit_min);
+      streams[stream].open          = 1'b1;
+      streams[stream].mode          = mode;
+      streams[stream].window        = kz_window_e'($urandom_range(2));
+      streams[stream].limit         = $urandom_range(phase.limit_max, phase.limit_min);
+      streams[stream].match_percent = $urandom_range(phase.match_max, phase.match_min);
+      if (is_ts(mode)) streams[stream].limit -= streams[stream].limit % RECORD_TS;
       streams[stream].raw      = 0;
-      streams[stream].first_ts = {bytes[3], bytes[2], bytes[1], bytes[0]};
+      streams[stream].first_ts = $urandom;
       streams[stream].payload.delete();
+      streams[stream].tokens.delete();
+      streams[stream].segment_ends.delete();
+      streams[stream].data.delete();
       open_beat.kind        = BEAT_OPEN;
       open_beat.stream      = STREAM_W'(stream);
       open_beat.info.stream = STREAM_W'(stream);
-      open_beat.info.mode   = MODE_RAW;
+      open_beat.info.mode   = mode;
       open_beat.info.window = streams[stream].window;
       open_beat.info.seq    = streams[stream].seq;
       push_beat(open_beat, record_start);
       record_start = 1'b0;
     end
 
-    for (int index = 0; index < length; index++) begin
-      data_beat           = '0;
-      data_beat.kind      = BEAT_DATA;
-      data_beat.stream    = STREAM_W'(stream);
-      data_beat.data      = bytes[index];
-      data_beat.rec_first = index == 0;
-      data_beat.rec_last  = index == length - 1;
-      push_beat(data_beat, record_start);
-      record_start = 1'b0;
+    unique case (mode)
+      MODE_RAW, MODE_TS: begin
+        foreach (bytes[index]) begin
+          token_t byte_beat = '{default: '0};
+          byte_beat.data = bytes[index];
+          push_token(stream, byte_beat, index == 0, index == bytes.size() - 1, record_start);
+        end
+        streams[stream].payload = {streams[stream].payload, bytes};
+      end
+      MODE_LZSS: begin
+        if (phase.model_tokens) begin
+          int unsigned start = streams[stream].data.size();
+          int unsigned position;
+          model_record(stream, length, bytes);
+          streams[stream].data = {streams[stream].data, bytes};
+          streams[stream].segment_ends.push_back(start + length);
+          position = start;
+          while (position < start + length) begin
+            int unsigned run;
+            int unsigned distance;
+            token_t      token = '{default: '0};
+            kz_lzss::find_match(streams[stream].data, position, start + length,
+                                window_bytes(streams[stream].window), run, distance);
+            if (run != 0) begin
+              token.is_match = 1'b1;
+              token.len_m3   = LEN_W'(run - MATCH_MIN);
+              token.dist_m1  = DIST_W'(distance - 1);
+              position += run;
+            end else begin
+              token.data = streams[stream].data[position];
+              position++;
+            end
+            tokens.push_back(token);
+          end
+        end else begin
+          random_tokens(length, streams[stream].match_percent, tokens);
+        end
+      end
+      default: begin
+        random_tokens(coded, streams[stream].match_percent, tokens);
+      end
+    endcase
+    foreach (tokens[index]) begin
+      push_token(stream, tokens[index], index == 0, index == tokens.size() - 1, record_start);
     end
+    streams[stream].tokens = {streams[stream].tokens, tokens};
     streams[stream].raw += length;
-    streams[stream].payload = {streams[stream].payload, bytes};
   endtask
 
   task automatic run_generator();
@@ -432,6 +717,7 @@ module tb;
           if (item.record_start) void'(announce_queue.pop_front());
         end
       end
+      alloc_gate = $urandom_range(99) >= phase.alloc_block_percent;
       unique case (phase.announce_mode)
         ANNOUNCE_ON: begin
           announce.valid  = announce_queue.size() != 0;
@@ -559,7 +845,7 @@ module tb;
       expect_equal("commit idx", entry.idx, frame_idx(frame.stream, frame.seq));
       expect_equal("entry state", entry.entry.state, TIER_HOT);
       expect_equal("entry seq", entry.entry.seq, frame.seq);
-      expect_equal("entry raw_len", entry.entry.raw_len, payload_len);
+      expect_equal("entry raw_len", entry.entry.raw_len, frame.raw_len);
       expect_equal("entry pages", entry.entry.pages, pages);
       expect_equal("entry spare", entry.entry.spare, 0);
       expect_equal("entry loc pad", entry.entry.loc[COLD_BLOCK_W-1:2*PAGE_W], 0);
@@ -585,12 +871,12 @@ module tb;
       end
       expect_equal("magic", header.magic, HDR_MAGIC);
       expect_equal("stream", header.stream, frame.stream);
-      expect_equal("mode", header.mode, MODE_RAW);
+      expect_equal("mode", header.mode, frame.mode);
       expect_equal("window", header.window, frame.window);
       expect_equal("window pad", header.window_pad, 0);
       expect_equal("seq", header.seq, frame.seq);
       expect_equal("seq pad", header.seq_pad, 0);
-      expect_equal("raw_len", header.raw_len, payload_len);
+      expect_equal("raw_len", header.raw_len, frame.raw_len);
       expect_equal("first_ts", header.first_ts, frame.first_ts);
       expect_equal("start_delta", header.start_delta, frame.start_delta);
       expect_equal("payload_len", header.payload_len, payload_len);
@@ -604,9 +890,10 @@ module tb;
       for (int index = 0; index < payload_len; index++) begin
         if (image[HDR_BYTES+index] !== frame.payload[index]) begin
           fail($sformatf(
-               "stream %0d seq %0d payload byte %0d: got %02h, expected %02h",
+               "stream %0d seq %0d mode %0d payload byte %0d: got %02h, expected %02h",
                frame.stream,
                frame.seq,
+               frame.mode,
                index,
                image[HDR_BYTES+index],
                frame.payload[index]
@@ -641,6 +928,7 @@ module tb;
     beat_valid   = 1'b0;
     beat_flush   = 1'b0;
     commit_ready = 1'b0;
+    alloc_gate   = 1'b1;
     resv_valid   = 1'b0;
     resv_pages   = '0;
     rd_valid     = 1'b0;
@@ -659,6 +947,9 @@ module tb;
       streams[stream].worst    = 0;
       streams[stream].reserved = 0;
       streams[stream].payload.delete();
+      streams[stream].tokens.delete();
+      streams[stream].data.delete();
+      streams[stream].segment_ends.delete();
     end
     beat_queue.delete();
     announce_queue.delete();
@@ -693,6 +984,8 @@ module tb;
   endtask
 
   task automatic run_phase(input phase_t setup);
+    real cycles;
+    real rate;
     phase         = setup;
     stream_offset = $urandom_range(STREAMS - 1);
     link_started  = 1'b0;
@@ -703,148 +996,155 @@ module tb;
     wait_drained();
     expect_equal({setup.name, " used pages after drain"}, used_pages, 0);
     expect_equal({setup.name, " reserved pages after drain"}, resv_count, 0);
-    if (setup.measure) begin
-      real cycles = real'(link_last_cycle - link_first_cycle + 1);
-      $display(
-          "frame_build %s: %0d bytes in %0.0f cycles, %0.4f bytes per cycle, %0d beats, %0d stall cycles",
-          setup.name, link_data, cycles, real'(link_data) / cycles, link_beats, link_stalls);
-      expect_equal({setup.name, " stall cycles"}, link_stalls, 0);
-    end else begin
-      $display("frame_build %s: %0d bytes, %0d beats, %0d stall cycles", setup.name, link_data,
-               link_beats, link_stalls);
-    end
+    cycles = real'(link_last_cycle - link_first_cycle + 1);
+    rate   = real'(link_data) / cycles;
+    unique case (setup.measure)
+      MEASURE_STALLS: begin
+        $display(
+            "frame_build %s: %0d bytes in %0.0f cycles, %0.4f bytes per cycle, %0d beats, %0d stall cycles",
+            setup.name, link_data, cycles, rate, link_beats, link_stalls);
+        expect_equal({setup.name, " stall cycles"}, link_stalls, 0);
+      end
+      MEASURE_RATE: begin
+        $display(
+            "frame_build %s: %0d token beats in %0.0f cycles, %0.4f token beats per cycle, %0d stall cycles",
+            setup.name, link_data, cycles, rate, link_stalls);
+        checks++;
+        if (!(rate >= RATE_MIN)) begin
+          fail($sformatf("%s: %0.4f token beats per cycle, below %0.2f", setup.name, rate, RATE_MIN));
+        end
+      end
+      default: begin
+        $display("frame_build %s: %0d data beats, %0d beats, %0d stall cycles", setup.name,
+                 link_data, link_beats, link_stalls);
+      end
+    endcase
   endtask
 
-  phase_t one_stream = '{
-      name: "one stream",
-      records: 600,
-      streams: 1,
-      switch_every: 0,
-      limit_min: 4096,
-      limit_max: 4096,
-      len_min: RECORD_MIN,
-      len_max: RECORD_MAX,
-      gap_percent: 0,
-      commit_delay_max: 0,
-      flush_percent: 0,
-      announce_mode: ANNOUNCE_ON,
-      measure: 1
-  };
-  phase_t switching = '{
-      name: "8 streams switching every record",
-      records: 1500,
-      streams: 8,
-      switch_every: 1,
-      limit_min: 4096,
-      limit_max: 4096,
-      len_min: RECORD_MIN,
-      len_max: RECORD_MAX,
-      gap_percent: 0,
-      commit_delay_max: 0,
-      flush_percent: 0,
-      announce_mode: ANNOUNCE_ON,
-      measure: 1
-  };
-  phase_t switching_all = '{
-      name: "64 streams switching every record",
-      records: 2000,
-      streams: 64,
-      switch_every: 1,
-      limit_min: 256,
-      limit_max: 256,
-      len_min: RECORD_MIN,
-      len_max: RECORD_MAX,
-      gap_percent: 0,
-      commit_delay_max: 0,
-      flush_percent: 0,
-      announce_mode: ANNOUNCE_ON,
-      measure: 1
-  };
-  phase_t switching_short = '{
-      name: "16 streams switching every 4-byte record",
-      records: 4000,
-      streams: 16,
-      switch_every: 1,
-      limit_min: 1024,
-      limit_max: 1024,
-      len_min: RECORD_MIN,
-      len_max: RECORD_MIN,
-      gap_percent: 0,
-      commit_delay_max: 0,
-      flush_percent: 0,
-      announce_mode: ANNOUNCE_ON,
-      measure: 1
-  };
-  phase_t random_on = '{
-      name: "random",
-      records: 3000,
-      streams: 64,
-      switch_every: 0,
-      limit_min: 256,
-      limit_max: 4096,
-      len_min: RECORD_MIN,
-      len_max: RECORD_MAX,
-      gap_percent: 20,
-      commit_delay_max: 60,
-      flush_percent: 3,
-      announce_mode: ANNOUNCE_ON,
-      measure: 0
-  };
-  phase_t random_off = '{
-      name: "random without announce",
-      records: 2000,
-      streams: 12,
-      switch_every: 0,
-      limit_min: 256,
-      limit_max: 4096,
-      len_min: RECORD_MIN,
-      len_max: RECORD_MAX,
-      gap_percent: 10,
-      commit_delay_max: 60,
-      flush_percent: 3,
-      announce_mode: ANNOUNCE_OFF,
-      measure: 0
-  };
-  phase_t random_noise = '{
-      name: "random with a false announce",
-      records: 2000,
-      streams: 6,
-      switch_every: 0,
-      limit_min: 256,
-      limit_max: 1024,
-      len_min: RECORD_MIN,
-      len_max: 64,
-      gap_percent: 10,
-      commit_delay_max: 200,
-      flush_percent: 5,
-      announce_mode: ANNOUNCE_NOISE,
-      measure: 0
-  };
+  function automatic phase_t base_phase(input string name);
+    phase_t setup = '{
+        name: name,
+        records: 1000,
+        streams: 8,
+        switch_every: 0,
+        limit_min: 4096,
+        limit_max: 4096,
+        len_min: RECORD_MIN,
+        len_max: RECORD_MAX,
+        modes: 1 << MODE_RAW,
+        match_min: 0,
+        match_max: 0,
+        model_tokens: 0,
+        gap_percent: 0,
+        commit_delay_max: 0,
+        alloc_block_percent: 0,
+        flush_percent: 0,
+        announce_mode: ANNOUNCE_ON,
+        measure: MEASURE_NONE
+    };
+    return setup;
+  endfunction
+
+  // Streams switching at every record with no gaps and no backpressure
+  function automatic phase_t switching_phase(input string name, input kz_mode_e mode,
+                                             input int unsigned records, input int unsigned count,
+                                             input int unsigned limit, input int unsigned len_max);
+    phase_t setup = base_phase(name);
+    setup.records      = records;
+    setup.streams      = count;
+    setup.switch_every = count > 1;
+    setup.limit_min    = limit;
+    setup.limit_max    = limit;
+    setup.len_max      = len_max;
+    setup.modes        = 1 << mode;
+    setup.measure      = mode == MODE_RAW ? MEASURE_STALLS : MEASURE_RATE;
+    return setup;
+  endfunction
+
+  // Random traffic in the given modes, with gaps, flushes and backpressure
+  function automatic phase_t random_phase(input string name, input int unsigned modes,
+                                          input int unsigned records, input int unsigned count,
+                                          input int unsigned match_min,
+                                          input int unsigned match_max);
+    phase_t setup = base_phase(name);
+    setup.records             = records;
+    setup.streams             = count;
+    setup.limit_min           = FRAME_LIMIT_MIN;
+    setup.modes               = modes;
+    setup.match_min           = match_min;
+    setup.match_max           = match_max;
+    setup.gap_percent         = 20;
+    setup.commit_delay_max    = 60;
+    setup.alloc_block_percent = 25;
+    setup.flush_percent       = 3;
+    return setup;
+  endfunction
 
   initial begin
+    phase_t setup;
     errors = 0;
     checks = 0;
     cycle  = 0;
     idle_inputs();
     clear_model();
-    phase = one_stream;
+    phase = base_phase("reset");
     rst_n = 1'b0;
+    check_packing_function(300);
     repeat (3) @(posedge clk);
     #1ns;
     rst_n = 1'b1;
     start_threads();
 
-    run_phase(one_stream);
-    run_phase(switching);
-    run_phase(switching_all);
-    run_phase(switching_short);
-    run_phase(random_on);
-    run_phase(random_off);
-    run_phase(random_noise);
+    // RAW at full rate
+    run_phase(switching_phase("one stream", MODE_RAW, 600, 1, 4096, RECORD_MAX));
+    run_phase(switching_phase("8 streams switching every record", MODE_RAW, 1500, 8, 4096,
+                              RECORD_MAX));
+    run_phase(switching_phase("64 streams switching every record", MODE_RAW, 2000, 64, 256,
+                              RECORD_MAX));
+    run_phase(switching_phase("16 streams switching every 4-byte record", MODE_RAW, 4000, 16,
+                              1024, RECORD_MIN));
+
+    // LZSS literal runs at full rate
+    run_phase(switching_phase("LZSS literals, 8 streams switching every record", MODE_LZSS, 1500,
+                              8, 4096, RECORD_MAX));
+    run_phase(switching_phase("LZSS literals, 64 streams switching every record", MODE_LZSS, 2000,
+                              64, 256, RECORD_MAX));
+    run_phase(switching_phase("LZSS literals, 16 streams switching every 4-byte record",
+                              MODE_LZSS, 4000, 16, 1024, RECORD_MIN));
+
+    // token mixes
+    run_phase(random_phase("LZSS matches", 1 << MODE_LZSS, 1500, 16, 100, 100));
+    run_phase(random_phase("LZSS mixed", 1 << MODE_LZSS, 2000, 64, 0, 100));
+    setup = random_phase("LZSS short records", 1 << MODE_LZSS, 3000, 24, 0, 100);
+    setup.len_max      = 12;
+    setup.switch_every = 1;
+    setup.limit_max    = 1024;
+    run_phase(setup);
+    setup = random_phase("LZSS from the model", 1 << MODE_LZSS, 600, 12, 0, 0);
+    setup.model_tokens = 1;
+    setup.len_max      = 128;
+    setup.limit_max    = 2048;
+    run_phase(setup);
+    run_phase(random_phase("TS and TS+LZSS", (1 << MODE_TS) | (1 << MODE_TS_LZSS), 4000, 32, 0,
+                           100));
+
+    // every mode
+    run_phase(random_phase("random", 4'b1111, 3000, 64, 0, 100));
+    setup = random_phase("random without announce", 4'b1111, 2000, 12, 0, 100);
+    setup.announce_mode = ANNOUNCE_OFF;
+    run_phase(setup);
+    setup = random_phase("random with a false announce", 4'b1111, 2000, 6, 0, 100);
+    setup.announce_mode    = ANNOUNCE_NOISE;
+    setup.limit_max        = 1024;
+    setup.len_max          = 64;
+    setup.commit_delay_max = 200;
+    setup.flush_percent    = 5;
+    run_phase(setup);
 
     expect_equal("frame_committed pulses", committed_pulses, frames_checked);
 
     // reset in mid-traffic, then a fresh run
+    phase = random_phase("random before a reset", 4'b1111, 3000, 64, 0, 100);
     fork
       run_generator();
       begin
@@ -864,14 +1164,20 @@ module tb;
     #1ns;
     rst_n = 1'b1;
     start_threads();
-    run_phase(random_on);
+    run_phase(random_phase("random after a reset", 4'b1111, 3000, 64, 0, 100));
 
     expect_equal("frame_committed pulses after reset", committed_pulses,
                  frames_checked - reset_frames);
     $display(
-        "frame_build: %0d frames, %0d payload bytes, %0d at the limit, %0d ending on a page edge, %0d closed for room",
-        frames_checked, bytes_checked, limit_frames, page_end_frames, pressure_closes);
-    if (errors == 0 && frames_checked > 1000 && limit_frames != 0 && page_end_frames != 0) begin
+        "frame_build: %0d frames (RAW %0d, LZSS %0d, TS %0d, TS+LZSS %0d), %0d payload bytes, %0d at the limit, %0d ending on a page edge, %0d closed for room",
+        frames_checked, mode_frames[MODE_RAW], mode_frames[MODE_LZSS], mode_frames[MODE_TS],
+        mode_frames[MODE_TS_LZSS], bytes_checked, limit_frames, page_end_frames, pressure_closes);
+    $display(
+        "frame_build: random-token frames ending on a short group %0d, on a full group %0d, model-coded frames %0d",
+        short_group_frames, full_group_frames, model_frames);
+    if (errors == 0 && frames_checked > 1000 && limit_frames != 0 && page_end_frames != 0
+        && mode_frames[MODE_LZSS] != 0 && mode_frames[MODE_TS] != 0 && mode_frames[MODE_TS_LZSS] != 0
+        && short_group_frames != 0 && full_group_frames != 0 && model_frames != 0) begin
       $display("PASS frame_build: %0d checks", checks);
     end else begin
       $error("FAIL frame_build: %0d errors in %0d checks", errors, checks);
