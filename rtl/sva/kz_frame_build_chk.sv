@@ -1,6 +1,7 @@
 // Assertions of the frame builder.
 module kz_frame_build_chk
   import kz_pkg::*;
+  import kz_frame_build_pkg::*;
 (
     input logic                                         clk_i,
     // The reset is sampled by disable iff here and is asynchronous in the design.
@@ -26,7 +27,24 @@ module kz_frame_build_chk
     input logic       [              1:0]               set_valid_q,
     input logic       [              1:0]               set_dirty_q,
     input logic       [              1:0][STREAM_W-1:0] set_stream_q,
-    input logic                                         beat_go,
+    input logic                                         beat_step,
+    input kz_beat_kind_e                                beat_kind_q,
+    input logic       [     STREAM_W-1:0]               beat_stream_q,
+    // Only the fields that the counts are checked against are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kz_frame_info_t                               beat_info_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                         beat_is_match_q,
+    input kz_fb_ctx_t [              1:0]               set_ctx_q,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kz_fb_ctx_t                                   ctx_cur,
+    input kz_fb_ctx_t                                   pack_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                         pack_word_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input kz_hot_wr_t                                   pack_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                         close_go,
     input logic                                         beat_open,
     input logic                                         target,
     input logic                                         victim,
@@ -221,7 +239,7 @@ module kz_frame_build_chk
 
   a_loader_off_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_go && (writeback || load_read) && victim == target |-> beat_open && writeback)
+    beat_step && (writeback || load_read) && victim == target |-> beat_open && writeback)
   else $error("kz_frame_build: context RAM access on the set in use");
 
   a_one_ram_op :
@@ -234,13 +252,168 @@ module kz_frame_build_chk
 
   a_pending_taken_by_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_pending_q && beat_go && target == load_set_q |-> beat_open)
+    load_pending_q && beat_step && target == load_set_q |-> beat_open)
   else $error("kz_frame_build: set taken by a beat that needs its loading context");
 
   a_one_page_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_word |-> !(close_wr_valid && close_wr_ready))
   else $error("kz_frame_build: payload word and close write in one cycle");
+
+  // ==========================================================================
+  // BYTE BUFFER AND TOKEN GROUPS
+  // ==========================================================================
+  // Every context written by a beat keeps its bytes inside the buffer, the
+  // finished bytes below the open group, and no flag bit above the tokens of
+  // the group. A prefetched set may hold the old context of a closed frame.
+  for (genvar set = 0; set < 2; set++) begin : g_ctx
+    a_buffer_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      set_dirty_q[set] |-> 32'(set_ctx_q[set].fill) <= BUF_BYTES
+        && set_ctx_q[set].ready <= set_ctx_q[set].fill)
+    else $error("kz_frame_build: set %0d holds %0d bytes, %0d finished", set,
+                set_ctx_q[set].fill, set_ctx_q[set].ready);
+
+    a_group_shape :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      set_dirty_q[set] |-> (set_ctx_q[set].flags >> set_ctx_q[set].tokens) == '0
+        && (set_ctx_q[set].tokens == '0 || set_ctx_q[set].lzss)
+        && (set_ctx_q[set].tokens != '0 || set_ctx_q[set].ready == set_ctx_q[set].fill))
+    else $error("kz_frame_build: set %0d group of %0d tokens with flags %02h", set,
+                set_ctx_q[set].tokens, set_ctx_q[set].flags);
+  end
+
+  a_step_keeps_bytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_step && beat_kind_q != BEAT_OPEN |-> 32'(pack_ctx.fill) <= BUF_BYTES)
+  else $error("kz_frame_build: %0d bytes left in a buffer of %0d", pack_ctx.fill, BUF_BYTES);
+
+  a_close_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_go |-> pack_ctx.fill < FILL_W'(WORD_BYTES) && pack_ctx.tokens == '0)
+  else $error("kz_frame_build: close with %0d bytes still in the buffer", pack_ctx.fill);
+
+  // Shadow of each stream: payload bytes so far, counted as the format says,
+  // and the flags of the open group. A context that went through the context
+  // RAMs must come back with the same counts.
+  typedef struct packed {
+    logic                 lzss;
+    logic [2:0]           tokens;
+    logic [6:0]           flags;
+    logic [POS_W-1:0]     bytes;
+    logic [FRAME_PAGES_W-1:0] pages;
+  } shadow_t;
+
+  shadow_t shadow_q[STREAMS];
+  shadow_t shadow;
+  logic    alloc_fire;
+
+  assign shadow     = shadow_q[beat_stream_q];
+  assign alloc_fire = hot_alloc_valid_o && hot_alloc_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stream = 0; stream < STREAMS; stream++) shadow_q[stream] <= '0;
+    end else if (beat_step) begin
+      unique case (beat_kind_q)
+        BEAT_OPEN: begin
+          shadow_q[beat_stream_q]       <= '0;
+          shadow_q[beat_stream_q].lzss  <= beat_info_q.mode[0];
+          shadow_q[beat_stream_q].bytes <= POS_W'(HDR_BYTES);
+          shadow_q[beat_stream_q].pages <= FRAME_PAGES_W'(1);
+        end
+        BEAT_DATA: begin
+          a_context_kept :
+          assert ({ctx_cur.lzss, ctx_cur.tokens, ctx_cur.flags} == {shadow.lzss, shadow.tokens,
+                   shadow.flags} && {ctx_cur.wpos, 3'b000} + POS_W'(ctx_cur.fill) == shadow.bytes)
+          else
+            $error(
+                "kz_frame_build: stream %0d context holds %0d bytes and %0d tokens, expected %0d and %0d",
+                beat_stream_q,
+                {ctx_cur.wpos, 3'b000} + POS_W'(ctx_cur.fill),
+                ctx_cur.tokens,
+                shadow.bytes,
+                shadow.tokens
+            );
+          shadow_q[beat_stream_q].tokens <= shadow.lzss ? shadow.tokens + 1'b1 : '0;
+          shadow_q[beat_stream_q].flags <= '0;
+          if (shadow.lzss && shadow.tokens != 3'd7) begin
+            shadow_q[beat_stream_q].flags <= shadow.flags
+                | 7'(32'(beat_is_match_q) << shadow.tokens);
+          end
+          shadow_q[beat_stream_q].bytes <= shadow.bytes + POS_W'(1)
+              + POS_W'(shadow.lzss && shadow.tokens == '0) + POS_W'(shadow.lzss && beat_is_match_q);
+          shadow_q[beat_stream_q].pages <= shadow.pages + FRAME_PAGES_W'(alloc_fire);
+        end
+        default: begin
+          shadow_q[beat_stream_q].tokens <= '0;
+          shadow_q[beat_stream_q].flags  <= '0;
+          shadow_q[beat_stream_q].pages  <= shadow.pages + FRAME_PAGES_W'(alloc_fire);
+        end
+      endcase
+    end
+  end
+
+  // The frame's writes stay inside the pages reserved for it, and every page
+  // it took holds its bytes.
+  a_close_within_reservation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_go && beat_step |-> 32'(shadow.pages) + 32'(alloc_fire) <= 32'(beat_info_q.resv_pages))
+  else
+    $error(
+        "kz_frame_build: stream %0d took %0d pages, reserved %0d",
+        beat_stream_q,
+        32'(shadow.pages) + 32'(alloc_fire),
+        beat_info_q.resv_pages
+    );
+
+  a_close_bytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_go && beat_step |-> {pack_ctx.wpos, 3'b000} + POS_W'(pack_ctx.fill) == shadow.bytes
+      && 32'(shadow.pages) + 32'(alloc_fire) == (32'(shadow.bytes) + PAGE_BYTES - 1) / PAGE_BYTES)
+  else
+    $error(
+        "kz_frame_build: stream %0d closes at byte %0d in %0d pages, expected byte %0d",
+        beat_stream_q,
+        {pack_ctx.wpos, 3'b000} + POS_W'(pack_ctx.fill),
+        32'(shadow.pages) + 32'(alloc_fire),
+        shadow.bytes
+    );
+
+  // The flag byte lands at the group's first byte, in the word that leaves
+  // this cycle or in the buffer.
+  logic       group_end;
+  logic [7:0] flag_expected;
+  logic [7:0] flag_seen;
+  logic [FILL_W-1:0] flag_index;
+
+  assign group_end = beat_step && shadow.lzss && ((beat_kind_q == BEAT_DATA && shadow.tokens == 3'd7)
+      || (beat_kind_q == BEAT_CLOSE && shadow.tokens != '0));
+  assign flag_expected = {beat_kind_q == BEAT_DATA && beat_is_match_q, shadow.flags};
+  assign flag_index = ctx_cur.ready;
+
+  always_comb begin
+    flag_seen = pack_ctx.bytes[flag_index];
+    if (pack_word_valid) begin
+      flag_seen = flag_index < FILL_W'(WORD_BYTES) ? pack_word.data[8*flag_index[BYTE_W-1:0]+:8]
+                                                   : pack_ctx.bytes[flag_index-FILL_W'(WORD_BYTES)];
+    end
+  end
+
+  a_flag_byte :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_end |-> flag_seen == flag_expected)
+  else
+    $error(
+        "kz_frame_build: stream %0d group flags %02h, expected %02h",
+        beat_stream_q,
+        flag_seen,
+        flag_expected
+    );
+
+  a_data_in_buffer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_step && beat_kind_q == BEAT_DATA |-> shadow.lzss == ctx_cur.lzss)
+  else $error("kz_frame_build: DATA beat of stream %0d in a context of another mode", beat_stream_q);
 
   // ==========================================================================
   // POWER
@@ -275,7 +448,17 @@ bind kz_frame_build kz_frame_build_chk u_frame_build_chk (
     .set_valid_q         (set_valid_q),
     .set_dirty_q         (set_dirty_q),
     .set_stream_q        (set_stream_q),
-    .beat_go             (beat_go),
+    .beat_step           (beat_step),
+    .beat_kind_q         (beat_q.kind),
+    .beat_stream_q       (beat_q.stream),
+    .beat_info_q         (beat_q.info),
+    .beat_is_match_q     (beat_q.is_match),
+    .set_ctx_q           (set_ctx_q),
+    .ctx_cur             (ctx_cur),
+    .pack_ctx            (pack_ctx),
+    .pack_word_valid     (pack_word_valid),
+    .pack_word           (pack_word),
+    .close_go            (close_go),
     .beat_open           (beat_open),
     .target              (target),
     .victim              (victim),
