@@ -177,7 +177,13 @@ module kz_frame_build
   ctx_t                                ctx_victim;
   ctx_t                                ctx_loaded;
 
-  assign ctx_victim    = set_ctx_q[victim];
+  logic [SETS-1:0][31:0]               set_crc;
+
+  always_comb begin
+    ctx_victim     = set_ctx_q[victim];
+    ctx_victim.crc = set_crc[victim];
+  end
+
   assign ctx_ram_cs    = writeback || load_read;
   assign ctx_ram_addr  = writeback ? set_stream_q[victim] : load_stream;
   assign ctx_ram_wdata = (CTX_RAMS * WORD_W)'(ctx_victim);
@@ -212,6 +218,7 @@ module kz_frame_build
   logic                          close_ready;
   logic                          close_drain;
   logic                          close_go;
+  logic                          beat_word;
 
   logic                          pack_alloc;
   ctx_t                          pack_ctx;
@@ -225,8 +232,12 @@ module kz_frame_build
   assign ctx_ok = beat_hit_any || beat_open;
 
   // Only DATA and CLOSE read the context, and they always hit, so the hit
-  // alone selects it.
-  assign ctx_cur = set_ctx_q[beat_hit_set];
+  // alone selects it. The select comes from a register that holds the hit of
+  // the beat in the stage, because the stream compare in front of the packer
+  // and the CRC network would not fit the cycle.
+  logic hit_set_q;
+
+  assign ctx_cur = set_ctx_q[hit_set_q];
 
   kz_frame_build_pack u_pack (
       .ctx_i       (ctx_cur),
@@ -253,6 +264,7 @@ module kz_frame_build
   assign beat_step            = beat_valid_q && ctx_ok && alloc_ok && close_ok;
   assign beat_go              = beat_step && !close_drain;
   assign close_go             = beat_valid_q && beat_close && beat_hit_any && !close_drain && alloc_ok;
+  assign beat_word            = beat_step && pack_word_valid;
 
   assign hot_alloc_valid_o    = beat_valid_q && ctx_ok && close_ok && need_alloc;
   assign hot_alloc_has_prev_o = !beat_open;
@@ -268,11 +280,57 @@ module kz_frame_build
   end
 
   // ==========================================================================
+  // CRC OF WRITTEN WORDS
+  // ==========================================================================
+  // A payload word enters the CRC of its set in the cycle after it leaves the
+  // packer, from the write register, so that the CRC network does not follow
+  // the packer in one cycle. Until then the set owes that word, and every
+  // reader of the set's CRC (the set itself, the write-back and the close)
+  // takes the updated value.
+  logic              wr_valid_q;
+  kz_hot_wr_t        wr_q;
+  logic              crc_owed_q;
+  logic              crc_set_q;
+  logic [SETS-1:0]   crc_owed;
+  logic [31:0]       crc_updated;
+
+  kz_crc32_d64 u_crc (
+      .crc_i (set_ctx_q[crc_set_q].crc),
+      .data_i(wr_q.data),
+      .crc_o (crc_updated)
+  );
+
+  for (genvar set = 0; set < SETS; set++) begin : g_crc
+    assign crc_owed[set] = crc_owed_q && (crc_set_q == 1'(set));
+    assign set_crc[set]  = crc_owed[set] ? crc_updated : set_ctx_q[set].crc;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_owed_q <= 1'b0;
+    end else if (beat_word || crc_owed_q) begin
+      crc_owed_q <= beat_word;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_set_q <= 1'b0;
+    end else if (beat_word) begin
+      crc_set_q <= target;
+    end
+  end
+
+  // ==========================================================================
   // SET UPDATE
   // ==========================================================================
-  ctx_t ctx_next;
 
-  assign ctx_next = beat_open ? ctx_open : pack_ctx;
+  logic [SETS-1:0]               set_change;
+  // Only set 1 is compared for the registered hit, so set 0's lanes are unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SETS-1:0]               set_valid_next;
+  logic [SETS-1:0][STREAM_W-1:0] set_stream_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar set = 0; set < SETS; set++) begin : g_set
     logic beat_write;
@@ -280,15 +338,23 @@ module kz_frame_build
     logic evict;
     logic clean;
     logic flags_en;
+    logic stream_en;
     logic valid_d;
     logic dirty_d;
     logic fresh_d;
+    logic [STREAM_W-1:0] stream_d;
 
     assign beat_write = beat_step && (target == 1'(set));
     assign load_write = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
     assign evict      = load_read && (victim == 1'(set));
     assign clean      = writeback && (victim == 1'(set));
     assign flags_en   = beat_write || load_write || evict || clean;
+    assign stream_en  = beat_write || load_write;
+    assign stream_d   = beat_write ? beat_q.stream : load_stream_q;
+
+    assign set_change[set]      = flags_en || stream_en;
+    assign set_valid_next[set]  = flags_en ? valid_d : set_valid_q[set];
+    assign set_stream_next[set] = stream_en ? stream_d : set_stream_q[set];
 
     always_comb begin
       valid_d = set_valid_q[set] && !evict;
@@ -319,16 +385,39 @@ module kz_frame_build
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         set_stream_q[set] <= '0;
-      end else if (beat_write || load_write) begin
-        set_stream_q[set] <= beat_write ? beat_q.stream : load_stream_q;
+      end else if (stream_en) begin
+        set_stream_q[set] <= stream_d;
+      end
+    end
+
+    // The CRC of a set may still owe the word in the write register, so it is
+    // taken from set_crc whenever the context is kept.
+    logic ctx_en;
+    ctx_t ctx_d;
+
+    assign ctx_en = (beat_write && !(beat_close && !close_drain)) || load_write || crc_owed[set];
+
+    always_comb begin
+      ctx_d     = set_ctx_q[set];
+      ctx_d.crc = set_crc[set];
+      if (load_write) begin
+        ctx_d = ctx_loaded;
+      end else if (beat_write && beat_open) begin
+        ctx_d = ctx_open;
+      end else if (beat_write && !beat_close) begin
+        ctx_d     = pack_ctx;
+        ctx_d.crc = set_crc[set];
+      end else if (beat_write && close_drain) begin
+        ctx_d     = pack_ctx;
+        ctx_d.crc = set_crc[set];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         set_ctx_q[set] <= '0;
-      end else if ((beat_write && !(beat_close && !close_drain)) || load_write) begin
-        set_ctx_q[set] <= load_write ? ctx_loaded : ctx_next;
+      end else if (ctx_en) begin
+        set_ctx_q[set] <= ctx_d;
       end
     end
   end
@@ -341,10 +430,26 @@ module kz_frame_build
     end
   end
 
+  // hit of the beat in the stage next cycle
+  logic [STREAM_W-1:0] beat_stream_next;
+  logic                hit_set_en;
+  logic                hit_set_d;
+
+  assign beat_stream_next = beat_load ? beat_i.stream : beat_q.stream;
+  assign hit_set_en       = beat_load || (set_change != '0);
+  assign hit_set_d        = set_valid_next[1] && (set_stream_next[1] == beat_stream_next);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_set_q <= 1'b0;
+    end else if (hit_set_en) begin
+      hit_set_q <= hit_set_d;
+    end
+  end
+
   // ==========================================================================
   // CLOSE PATH
   // ==========================================================================
-  logic       beat_word;
   logic       word_end_held;
   logic       close_wr_valid;
   logic       close_wr_ready;
@@ -354,7 +459,6 @@ module kz_frame_build
 
   // The close path yields the port to every beat that ends a word, even one
   // that stalls, so that its grant does not wait for the beat stage.
-  assign beat_word      = beat_step && pack_word_valid;
   assign word_end_held  = beat_valid_q && beat_hit_any && pack_word_valid;
   assign close_wr_ready = !word_end_held;
 
@@ -369,7 +473,7 @@ module kz_frame_build
       .close_first_page_i (ctx_cur.first_page),
       .close_last_page_i  (pack_ctx.cur_page),
       .close_pos_i        ({pack_ctx.wpos, pack_ctx.fill[BYTE_W-1:0]}),
-      .close_crc_i        (pack_ctx.crc),
+      .close_crc_i        (set_crc[hit_set_q]),
       .close_partial_i    (pack_ctx.bytes[PARTIAL_BYTES-1:0]),
       .wr_valid_o         (close_wr_valid),
       .wr_ready_i         (close_wr_ready),
@@ -389,8 +493,6 @@ module kz_frame_build
   // Payload words win the port and the close path takes the cycles left free.
   // Writes leave through a register, so the last header write of a frame
   // reaches its page in the cycle that the commit is first offered.
-  logic       wr_valid_q;
-  kz_hot_wr_t wr_q;
   logic       wr_valid_d;
   kz_hot_wr_t wr_d;
 

@@ -77,10 +77,9 @@ module kz_frame_build_pack
   // ==========================================================================
   // WORD OFF THE FRONT
   // ==========================================================================
-  logic        word_full;
-  logic        page_start;
-  logic        tail_page;
-  logic [31:0] crc_word;
+  logic word_full;
+  logic page_start;
+  logic tail_page;
 
   assign word_full  = (data_i || close_i) && (work_ready >= FILL_W'(WORD_BYTES));
   assign page_start = ctx_i.wpos[PAGE_WORD_W-1:0] == '0;
@@ -89,12 +88,6 @@ module kz_frame_build_pack
   // start a page, so that the close path always writes into a page it owns.
   assign tail_page  = close_i && !word_full && (work_fill != '0) && page_start;
   assign alloc_o    = (word_full && page_start) || tail_page;
-
-  kz_crc32_d64 u_crc (
-      .crc_i (ctx_i.crc),
-      .data_i(work[WORD_BYTES-1:0]),
-      .crc_o (crc_word)
-  );
 
   always_comb begin
     ctx_o          = ctx_i;
@@ -111,7 +104,6 @@ module kz_frame_build_pack
       ctx_o.fill  = work_fill - FILL_W'(WORD_BYTES);
       ctx_o.ready = work_ready - FILL_W'(WORD_BYTES);
       ctx_o.bytes = {(8 * SHIFT_PAD)'(0), work[WORK_BYTES-1:WORD_BYTES]};
-      ctx_o.crc   = crc_word;
       ctx_o.wpos  = ctx_i.wpos + 1'b1;
     end
   end

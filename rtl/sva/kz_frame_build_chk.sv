@@ -45,6 +45,11 @@ module kz_frame_build_chk
     input kz_hot_wr_t                                   pack_word,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                         close_go,
+    input logic                                         beat_hit_any,
+    input logic                                         beat_hit_set,
+    input logic                                         hit_set_q,
+    input logic                                         crc_owed_q,
+    input logic                                         crc_set_q,
     input logic                                         beat_open,
     input logic                                         target,
     input logic                                         victim,
@@ -241,6 +246,17 @@ module kz_frame_build_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_step && (writeback || load_read) && victim == target |-> beat_open && writeback)
   else $error("kz_frame_build: context RAM access on the set in use");
+
+  a_hit_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_hit_any |-> hit_set_q == beat_hit_set)
+  else $error("kz_frame_build: registered hit selects set %0d, the beat hits set %0d", hit_set_q,
+              beat_hit_set);
+
+  // A load into a set would drop the word that its CRC still owes.
+  a_crc_owed_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    crc_owed_q && load_pending_q |-> load_set_q != crc_set_q)
+  else $error("kz_frame_build: load into set %0d, whose CRC owes a word", crc_set_q);
 
   a_one_ram_op :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(writeback && load_read))
@@ -459,6 +475,11 @@ bind kz_frame_build kz_frame_build_chk u_frame_build_chk (
     .pack_word_valid     (pack_word_valid),
     .pack_word           (pack_word),
     .close_go            (close_go),
+    .beat_hit_any        (beat_hit_any),
+    .beat_hit_set        (beat_hit_set),
+    .hit_set_q           (hit_set_q),
+    .crc_owed_q          (crc_owed_q),
+    .crc_set_q           (crc_set_q),
     .beat_open           (beat_open),
     .target              (target),
     .victim              (victim),
