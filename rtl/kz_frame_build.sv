@@ -166,18 +166,18 @@ module kz_frame_build
   // ==========================================================================
   // CONTEXT RAMS
   // ==========================================================================
-  logic                                ctx_ram_cs;
-  logic [STREAM_W-1:0]                 ctx_ram_addr;
-  logic [    CTX_RAMS-1:0][WORD_W-1:0] ctx_ram_wdata;
-  logic [    CTX_RAMS-1:0][WORD_W-1:0] ctx_ram_rdata;
+  logic                                   ctx_ram_cs;
+  logic [       STREAM_W-1:0]             ctx_ram_addr;
+  logic [       CTX_RAMS-1:0][WORD_W-1:0] ctx_ram_wdata;
+  logic [       CTX_RAMS-1:0][WORD_W-1:0] ctx_ram_rdata;
   // The context fills the RAMs but for spare bits at the top.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CTX_RAMS*WORD_W-1:0]          ctx_ram_flat;
+  logic [CTX_RAMS*WORD_W-1:0]             ctx_ram_flat;
   /* verilator lint_on UNUSEDSIGNAL */
-  ctx_t                                ctx_victim;
-  ctx_t                                ctx_loaded;
+  ctx_t                                   ctx_victim;
+  ctx_t                                   ctx_loaded;
 
-  logic [SETS-1:0][31:0]               set_crc;
+  logic [           SETS-1:0][      31:0] set_crc;
 
   always_comb begin
     ctx_victim     = set_ctx_q[victim];
@@ -208,22 +208,22 @@ module kz_frame_build
   // ==========================================================================
   // BEAT STAGE
   // ==========================================================================
-  logic                          target;
-  logic                          ctx_ok;
-  ctx_t                          ctx_cur;
-  ctx_t                          ctx_open;
-  logic                          need_alloc;
-  logic                          alloc_ok;
-  logic                          close_ok;
-  logic                          close_ready;
-  logic                          close_drain;
-  logic                          close_go;
-  logic                          beat_word;
+  logic       target;
+  logic       ctx_ok;
+  ctx_t       ctx_cur;
+  ctx_t       ctx_open;
+  logic       need_alloc;
+  logic       alloc_ok;
+  logic       close_ok;
+  logic       close_ready;
+  logic       close_drain;
+  logic       close_go;
+  logic       beat_word;
 
-  logic                          pack_alloc;
-  ctx_t                          pack_ctx;
-  logic                          pack_word_valid;
-  kz_hot_wr_t                    pack_word;
+  logic       pack_alloc;
+  ctx_t       pack_ctx;
+  logic       pack_word_valid;
+  kz_hot_wr_t pack_word;
 
   // An OPEN needs no old context and takes over the free set at once. A dirty
   // set is written back in the same cycle, because the OPEN is a demand. With
@@ -257,18 +257,18 @@ module kz_frame_build
   // A CLOSE first writes out the whole words left in the buffer, one a cycle,
   // and stays in the stage meanwhile. Only the last step, with fewer than
   // eight bytes left, goes to the close path.
-  assign close_drain          = beat_close && pack_word_valid;
-  assign need_alloc           = beat_open || pack_alloc;
-  assign alloc_ok             = !need_alloc || hot_alloc_ready_i;
-  assign close_ok             = !beat_close || close_drain || close_ready;
-  assign beat_step            = beat_valid_q && ctx_ok && alloc_ok && close_ok;
-  assign beat_go              = beat_step && !close_drain;
-  assign close_go             = beat_valid_q && beat_close && beat_hit_any && !close_drain && alloc_ok;
-  assign beat_word            = beat_step && pack_word_valid;
+  assign close_drain = beat_close && pack_word_valid;
+  assign need_alloc = beat_open || pack_alloc;
+  assign alloc_ok = !need_alloc || hot_alloc_ready_i;
+  assign close_ok = !beat_close || close_drain || close_ready;
+  assign beat_step = beat_valid_q && ctx_ok && alloc_ok && close_ok;
+  assign beat_go = beat_step && !close_drain;
+  assign close_go = beat_valid_q && beat_close && beat_hit_any && !close_drain && alloc_ok;
+  assign beat_word = beat_step && pack_word_valid;
 
-  assign hot_alloc_valid_o    = beat_valid_q && ctx_ok && close_ok && need_alloc;
+  assign hot_alloc_valid_o = beat_valid_q && ctx_ok && close_ok && need_alloc;
   assign hot_alloc_has_prev_o = !beat_open;
-  assign hot_alloc_prev_o     = beat_open ? '0 : ctx_cur.cur_page;
+  assign hot_alloc_prev_o = beat_open ? '0 : ctx_cur.cur_page;
 
   always_comb begin
     ctx_open            = '0;
@@ -287,12 +287,12 @@ module kz_frame_build
   // the packer in one cycle. Until then the set owes that word, and every
   // reader of the set's CRC (the set itself, the write-back and the close)
   // takes the updated value.
-  logic              wr_valid_q;
-  kz_hot_wr_t        wr_q;
-  logic              crc_owed_q;
-  logic              crc_set_q;
-  logic [SETS-1:0]   crc_owed;
-  logic [31:0]       crc_updated;
+  logic                  wr_valid_q;
+  kz_hot_wr_t            wr_q;
+  logic                  crc_owed_q;
+  logic                  crc_set_q;
+  logic       [SETS-1:0] crc_owed;
+  logic       [    31:0] crc_updated;
 
   kz_crc32_d64 u_crc (
       .crc_i (set_ctx_q[crc_set_q].crc),
@@ -344,13 +344,13 @@ module kz_frame_build
     logic fresh_d;
     logic [STREAM_W-1:0] stream_d;
 
-    assign beat_write = beat_step && (target == 1'(set));
-    assign load_write = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
-    assign evict      = load_read && (victim == 1'(set));
-    assign clean      = writeback && (victim == 1'(set));
-    assign flags_en   = beat_write || load_write || evict || clean;
-    assign stream_en  = beat_write || load_write;
-    assign stream_d   = beat_write ? beat_q.stream : load_stream_q;
+    assign beat_write           = beat_step && (target == 1'(set));
+    assign load_write           = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
+    assign evict                = load_read && (victim == 1'(set));
+    assign clean                = writeback && (victim == 1'(set));
+    assign flags_en             = beat_write || load_write || evict || clean;
+    assign stream_en            = beat_write || load_write;
+    assign stream_d             = beat_write ? beat_q.stream : load_stream_q;
 
     assign set_change[set]      = flags_en || stream_en;
     assign set_valid_next[set]  = flags_en ? valid_d : set_valid_q[set];

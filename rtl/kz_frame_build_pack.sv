@@ -3,18 +3,18 @@ module kz_frame_build_pack
   import kz_pkg::*;
   import kz_frame_build_pkg::*;
 (
-    input  kz_fb_ctx_t                ctx_i,
-    input  logic                      data_i,
-    input  logic                      close_i,
-    input  logic       [         7:0] byte_i,
-    input  logic                      is_match_i,
-    input  logic       [  DIST_W-1:0] dist_m1_i,
-    input  logic       [   LEN_W-1:0] len_m3_i,
-    input  logic       [  PAGE_W-1:0] alloc_page_i,
-    output kz_fb_ctx_t                ctx_o,
-    output logic                      alloc_o,
-    output logic                      word_valid_o,
-    output kz_hot_wr_t                word_o
+    input  kz_fb_ctx_t              ctx_i,
+    input  logic                    data_i,
+    input  logic                    close_i,
+    input  logic       [       7:0] byte_i,
+    input  logic                    is_match_i,
+    input  logic       [DIST_W-1:0] dist_m1_i,
+    input  logic       [ LEN_W-1:0] len_m3_i,
+    input  logic       [PAGE_W-1:0] alloc_page_i,
+    output kz_fb_ctx_t              ctx_o,
+    output logic                    alloc_o,
+    output logic                    word_valid_o,
+    output kz_hot_wr_t              word_o
 );
 
   localparam int unsigned SHIFT_PAD = BUF_BYTES + WORD_BYTES - WORK_BYTES;
@@ -25,16 +25,16 @@ module kz_frame_build_pack
   // A group opens with a byte left free for its flags. The flag byte is
   // written there when the eighth token arrives or the frame closes, and only
   // then do the group's bytes count as finished.
-  kz_match_t                      match;
-  logic                           token;
-  logic                           token_match;
-  logic                           group_open;
-  logic                           group_end;
-  logic      [      FILL_W-1:0]   first_index;
-  logic      [      FILL_W-1:0]   second_index;
-  logic      [      FILL_W-1:0]   append;
-  logic      [             7:0]   first_byte;
-  logic      [             7:0]   flag_byte;
+  kz_match_t              match;
+  logic                   token;
+  logic                   token_match;
+  logic                   group_open;
+  logic                   group_end;
+  logic      [FILL_W-1:0] first_index;
+  logic      [FILL_W-1:0] second_index;
+  logic      [FILL_W-1:0] append;
+  logic      [       7:0] first_byte;
+  logic      [       7:0] flag_byte;
 
   assign match        = '{pad: 2'b00, len_m3: len_m3_i, dist_m1: dist_m1_i};
   assign token        = data_i && ctx_i.lzss;
@@ -56,8 +56,8 @@ module kz_frame_build_pack
   logic [    FILL_W-1:0]      work_ready;
 
   always_comb begin
-    work                  = '0;
-    work[BUF_BYTES-1:0]   = ctx_i.bytes;
+    work                = '0;
+    work[BUF_BYTES-1:0] = ctx_i.bytes;
     for (int unsigned index = 0; index < WORK_BYTES; index++) begin
       if (data_i && (first_index == FILL_W'(index))) begin
         work[index] = first_byte;
@@ -90,9 +90,9 @@ module kz_frame_build_pack
   assign alloc_o    = (word_full && page_start) || tail_page;
 
   always_comb begin
-    ctx_o          = ctx_i;
-    ctx_o.tokens   = group_end ? '0 : ctx_i.tokens + 3'(token);
-    ctx_o.flags    = group_end ? '0 : ctx_i.flags;
+    ctx_o        = ctx_i;
+    ctx_o.tokens = group_end ? '0 : ctx_i.tokens + 3'(token);
+    ctx_o.flags  = group_end ? '0 : ctx_i.flags;
     if (token && !group_end) begin
       ctx_o.flags[ctx_i.tokens] = is_match_i;
     end

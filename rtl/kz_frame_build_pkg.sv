@@ -23,16 +23,16 @@ package kz_frame_build_pkg;
   // Stream context, held in a register set while the stream is active and in
   // the context RAMs otherwise
   typedef struct packed {
-    logic                     lzss;        // LZSS or TS+LZSS frame
-    logic [2:0]               tokens;      // tokens of the open group
-    logic [6:0]               flags;       // flag bits of the open group
-    logic [FILL_W-1:0]        ready;       // buffer bytes in final order, group start
-    logic [FILL_W-1:0]        fill;        // buffer bytes in all
+    logic                      lzss;        // LZSS or TS+LZSS frame
+    logic [2:0]                tokens;      // tokens of the open group
+    logic [6:0]                flags;       // flag bits of the open group
+    logic [FILL_W-1:0]         ready;       // buffer bytes in final order, group start
+    logic [FILL_W-1:0]         fill;        // buffer bytes in all
     logic [BUF_BYTES-1:0][7:0] bytes;
-    logic [31:0]              crc;         // over the words written
-    logic [WPOS_W-1:0]        wpos;        // word of buffer byte 0
-    logic [PAGE_W-1:0]        cur_page;
-    logic [PAGE_W-1:0]        first_page;
+    logic [31:0]               crc;         // over the words written
+    logic [WPOS_W-1:0]         wpos;        // word of buffer byte 0
+    logic [PAGE_W-1:0]         cur_page;
+    logic [PAGE_W-1:0]         first_page;
   } kz_fb_ctx_t;
 
   localparam int unsigned CTX_W = $bits(kz_fb_ctx_t);

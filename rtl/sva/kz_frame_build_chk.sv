@@ -3,63 +3,63 @@ module kz_frame_build_chk
   import kz_pkg::*;
   import kz_frame_build_pkg::*;
 (
-    input logic                                         clk_i,
+    input logic                                             clk_i,
     // The reset is sampled by disable iff here and is asynchronous in the design.
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                         rst_ni,
+    input logic                                             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input kz_beat_t                                     beat_i,
-    input logic                                         beat_valid_i,
-    input logic                                         beat_ready_o,
-    input logic                                         hot_alloc_valid_o,
-    input logic                                         hot_alloc_has_prev_o,
-    input logic       [       PAGE_W-1:0]               hot_alloc_prev_o,
-    input logic                                         hot_alloc_ready_i,
-    input logic                                         hot_wr_valid_o,
-    input kz_hot_wr_t                                   hot_wr_o,
-    input logic                                         hot_release_valid_o,
-    input logic       [FRAME_PAGES_W-1:0]               hot_release_pages_o,
-    input logic                                         tier_commit_valid_o,
-    input kz_commit_t                                   tier_commit_o,
-    input logic                                         tier_commit_ready_i,
-    input logic                                         power_idle_o,
-    input kz_count_t                                    count_o,
-    input logic       [              1:0]               set_valid_q,
-    input logic       [              1:0]               set_dirty_q,
-    input logic       [              1:0][STREAM_W-1:0] set_stream_q,
-    input logic                                         beat_step,
-    input kz_beat_kind_e                                beat_kind_q,
-    input logic       [     STREAM_W-1:0]               beat_stream_q,
+    input kz_beat_t                                         beat_i,
+    input logic                                             beat_valid_i,
+    input logic                                             beat_ready_o,
+    input logic                                             hot_alloc_valid_o,
+    input logic                                             hot_alloc_has_prev_o,
+    input logic           [       PAGE_W-1:0]               hot_alloc_prev_o,
+    input logic                                             hot_alloc_ready_i,
+    input logic                                             hot_wr_valid_o,
+    input kz_hot_wr_t                                       hot_wr_o,
+    input logic                                             hot_release_valid_o,
+    input logic           [FRAME_PAGES_W-1:0]               hot_release_pages_o,
+    input logic                                             tier_commit_valid_o,
+    input kz_commit_t                                       tier_commit_o,
+    input logic                                             tier_commit_ready_i,
+    input logic                                             power_idle_o,
+    input kz_count_t                                        count_o,
+    input logic           [              1:0]               set_valid_q,
+    input logic           [              1:0]               set_dirty_q,
+    input logic           [              1:0][STREAM_W-1:0] set_stream_q,
+    input logic                                             beat_step,
+    input kz_beat_kind_e                                    beat_kind_q,
+    input logic           [     STREAM_W-1:0]               beat_stream_q,
     // Only the fields that the counts are checked against are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input kz_frame_info_t                               beat_info_q,
+    input kz_frame_info_t                                   beat_info_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                         beat_is_match_q,
-    input kz_fb_ctx_t [              1:0]               set_ctx_q,
+    input logic                                             beat_is_match_q,
+    input kz_fb_ctx_t     [              1:0]               set_ctx_q,
     /* verilator lint_off UNUSEDSIGNAL */
-    input kz_fb_ctx_t                                   ctx_cur,
-    input kz_fb_ctx_t                                   pack_ctx,
+    input kz_fb_ctx_t                                       ctx_cur,
+    input kz_fb_ctx_t                                       pack_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                         pack_word_valid,
+    input logic                                             pack_word_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input kz_hot_wr_t                                   pack_word,
+    input kz_hot_wr_t                                       pack_word,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                         close_go,
-    input logic                                         beat_hit_any,
-    input logic                                         beat_hit_set,
-    input logic                                         hit_set_q,
-    input logic                                         crc_owed_q,
-    input logic                                         crc_set_q,
-    input logic                                         beat_open,
-    input logic                                         target,
-    input logic                                         victim,
-    input logic                                         writeback,
-    input logic                                         load_read,
-    input logic                                         load_pending_q,
-    input logic                                         load_set_q,
-    input logic                                         beat_word,
-    input logic                                         close_wr_valid,
-    input logic                                         close_wr_ready
+    input logic                                             close_go,
+    input logic                                             beat_hit_any,
+    input logic                                             beat_hit_set,
+    input logic                                             hit_set_q,
+    input logic                                             crc_owed_q,
+    input logic                                             crc_set_q,
+    input logic                                             beat_open,
+    input logic                                             target,
+    input logic                                             victim,
+    input logic                                             writeback,
+    input logic                                             load_read,
+    input logic                                             load_pending_q,
+    input logic                                             load_set_q,
+    input logic                                             beat_word,
+    input logic                                             close_wr_valid,
+    input logic                                             close_wr_ready
 );
 
   localparam int unsigned FRAME_PAGES_MAX = 20;  // 4,096 raw bytes at the worst coding
@@ -249,8 +249,12 @@ module kz_frame_build_chk
 
   a_hit_register :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_hit_any |-> hit_set_q == beat_hit_set)
-  else $error("kz_frame_build: registered hit selects set %0d, the beat hits set %0d", hit_set_q,
-              beat_hit_set);
+  else
+    $error(
+        "kz_frame_build: registered hit selects set %0d, the beat hits set %0d",
+        hit_set_q,
+        beat_hit_set
+    );
 
   // A load into a set would drop the word that its CRC still owes.
   a_crc_owed_kept :
@@ -287,16 +291,26 @@ module kz_frame_build_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       set_dirty_q[set] |-> 32'(set_ctx_q[set].fill) <= BUF_BYTES
         && set_ctx_q[set].ready <= set_ctx_q[set].fill)
-    else $error("kz_frame_build: set %0d holds %0d bytes, %0d finished", set,
-                set_ctx_q[set].fill, set_ctx_q[set].ready);
+    else
+      $error(
+          "kz_frame_build: set %0d holds %0d bytes, %0d finished",
+          set,
+          set_ctx_q[set].fill,
+          set_ctx_q[set].ready
+      );
 
     a_group_shape :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       set_dirty_q[set] |-> (set_ctx_q[set].flags >> set_ctx_q[set].tokens) == '0
         && (set_ctx_q[set].tokens == '0 || set_ctx_q[set].lzss)
         && (set_ctx_q[set].tokens != '0 || set_ctx_q[set].ready == set_ctx_q[set].fill))
-    else $error("kz_frame_build: set %0d group of %0d tokens with flags %02h", set,
-                set_ctx_q[set].tokens, set_ctx_q[set].flags);
+    else
+      $error(
+          "kz_frame_build: set %0d group of %0d tokens with flags %02h",
+          set,
+          set_ctx_q[set].tokens,
+          set_ctx_q[set].flags
+      );
   end
 
   a_step_keeps_bytes :
@@ -313,10 +327,10 @@ module kz_frame_build_chk
   // and the flags of the open group. A context that went through the context
   // RAMs must come back with the same counts.
   typedef struct packed {
-    logic                 lzss;
-    logic [2:0]           tokens;
-    logic [6:0]           flags;
-    logic [POS_W-1:0]     bytes;
+    logic                     lzss;
+    logic [2:0]               tokens;
+    logic [6:0]               flags;
+    logic [POS_W-1:0]         bytes;
     logic [FRAME_PAGES_W-1:0] pages;
   } shadow_t;
 
@@ -352,7 +366,7 @@ module kz_frame_build_chk
                 shadow.tokens
             );
           shadow_q[beat_stream_q].tokens <= shadow.lzss ? shadow.tokens + 1'b1 : '0;
-          shadow_q[beat_stream_q].flags <= '0;
+          shadow_q[beat_stream_q].flags  <= '0;
           if (shadow.lzss && shadow.tokens != 3'd7) begin
             shadow_q[beat_stream_q].flags <= shadow.flags
                 | 7'(32'(beat_is_match_q) << shadow.tokens);
@@ -398,9 +412,9 @@ module kz_frame_build_chk
 
   // The flag byte lands at the group's first byte, in the word that leaves
   // this cycle or in the buffer.
-  logic       group_end;
-  logic [7:0] flag_expected;
-  logic [7:0] flag_seen;
+  logic              group_end;
+  logic [       7:0] flag_expected;
+  logic [       7:0] flag_seen;
   logic [FILL_W-1:0] flag_index;
 
   assign group_end = beat_step && shadow.lzss && ((beat_kind_q == BEAT_DATA && shadow.tokens == 3'd7)
@@ -429,7 +443,8 @@ module kz_frame_build_chk
   a_data_in_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_step && beat_kind_q == BEAT_DATA |-> shadow.lzss == ctx_cur.lzss)
-  else $error("kz_frame_build: DATA beat of stream %0d in a context of another mode", beat_stream_q);
+  else
+    $error("kz_frame_build: DATA beat of stream %0d in a context of another mode", beat_stream_q);
 
   // ==========================================================================
   // POWER

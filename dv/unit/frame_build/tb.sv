@@ -209,12 +209,12 @@ module tb;
     measure_e    measure;
   } phase_t;
 
-  stream_t         streams          [STREAMS];
-  item_t           beat_queue       [      $];
-  int unsigned     announce_queue   [      $];
-  frame_exp        expected         [      $];
-  kz_commit_t      commits          [      $];
-  int unsigned     release_expected [      $];
+  stream_t         streams            [STREAMS];
+  item_t           beat_queue         [      $];
+  int unsigned     announce_queue     [      $];
+  frame_exp        expected           [      $];
+  kz_commit_t      commits            [      $];
+  int unsigned     release_expected   [      $];
   phase_t          phase;
   int unsigned     stream_offset;
 
@@ -230,7 +230,7 @@ module tb;
   int unsigned     pressure_closes;
   int unsigned     committed_pulses;
   int unsigned     reset_frames;
-  int unsigned     mode_frames      [4];
+  int unsigned     mode_frames        [      4];
   int unsigned     short_group_frames;
   int unsigned     full_group_frames;
   int unsigned     model_frames;
@@ -312,12 +312,16 @@ module tb;
       kz_uints_t   ends;
       kz_bytes_t   payload;
       kz_bytes_t   repacked;
-      token_t      tokens    [$];
+      token_t      tokens                                   [$];
       int unsigned length = $urandom_range(600, 4);
       int unsigned alphabet = $urandom_range(255, 1);
       kz_window_e  window = kz_window_e'($urandom_range(2));
       for (int index = 0; index < length; index++) data.push_back(8'($urandom_range(alphabet)));
-      for (int unsigned boundary = $urandom_range(40, 4); boundary < length; boundary += $urandom_range(40, 4)) begin
+      for (
+          int unsigned boundary = $urandom_range(40, 4);
+          boundary < length;
+          boundary += $urandom_range(40, 4)
+      ) begin
         ends.push_back(boundary);
       end
       payload = kz_lzss::encode(data, ends, window_bytes(window));
@@ -456,15 +460,15 @@ module tb;
     if (!is_lzss(mode)) begin
       frame.payload = streams[stream].payload;
     end else if (streams[stream].data.size() != 0) begin
-      frame.payload = kz_lzss::encode(
-          streams[stream].data, streams[stream].segment_ends, window_bytes(streams[stream].window)
-      );
+      frame.payload = kz_lzss::encode(streams[stream].data, streams[stream].segment_ends,
+                                      window_bytes(streams[stream].window));
       model_frames++;
     end else begin
       frame.payload = pack_groups(streams[stream].tokens);
     end
     expected.push_back(frame);
-    release_expected.push_back(streams[stream].reserved - pages_of(HDR_BYTES + frame.payload.size()));
+    release_expected.push_back(streams[stream].reserved - pages_of(HDR_BYTES + frame.payload.size()
+                               ));
     mode_frames[mode]++;
     if (streams[stream].raw == streams[stream].limit) limit_frames++;
     if ((HDR_BYTES + frame.payload.size()) % PAGE_BYTES == 0) page_end_frames++;
@@ -634,8 +638,8 @@ module tb;
             int unsigned run;
             int unsigned distance;
             token_t      token = '{default: '0};
-            kz_lzss::find_match(streams[stream].data, position, start + length,
-                                window_bytes(streams[stream].window), run, distance);
+            kz_lzss::find_match(streams[stream].data, position, start + length, window_bytes(
+                                streams[stream].window), run, distance);
             if (run != 0) begin
               token.is_match = 1'b1;
               token.len_m3   = LEN_W'(run - MATCH_MIN);
@@ -1011,7 +1015,8 @@ module tb;
             setup.name, link_data, cycles, rate, link_stalls);
         checks++;
         if (!(rate >= RATE_MIN)) begin
-          fail($sformatf("%s: %0.4f token beats per cycle, below %0.2f", setup.name, rate, RATE_MIN));
+          fail($sformatf("%s: %0.4f token beats per cycle, below %0.2f", setup.name, rate, RATE_MIN
+               ));
         end
       end
       default: begin
@@ -1062,10 +1067,9 @@ module tb;
   endfunction
 
   // Random traffic in the given modes, with gaps, flushes and backpressure
-  function automatic phase_t random_phase(input string name, input int unsigned modes,
-                                          input int unsigned records, input int unsigned count,
-                                          input int unsigned match_min,
-                                          input int unsigned match_max);
+  function automatic phase_t random_phase(
+      input string name, input int unsigned modes, input int unsigned records,
+      input int unsigned count, input int unsigned match_min, input int unsigned match_max);
     phase_t setup = base_phase(name);
     setup.records             = records;
     setup.streams             = count;
@@ -1097,43 +1101,51 @@ module tb;
 
     // RAW at full rate
     run_phase(switching_phase("one stream", MODE_RAW, 600, 1, 4096, RECORD_MAX));
-    run_phase(switching_phase("8 streams switching every record", MODE_RAW, 1500, 8, 4096,
-                              RECORD_MAX));
-    run_phase(switching_phase("64 streams switching every record", MODE_RAW, 2000, 64, 256,
-                              RECORD_MAX));
-    run_phase(switching_phase("16 streams switching every 4-byte record", MODE_RAW, 4000, 16,
-                              1024, RECORD_MIN));
+    run_phase(switching_phase(
+              "8 streams switching every record", MODE_RAW, 1500, 8, 4096, RECORD_MAX));
+    run_phase(switching_phase(
+              "64 streams switching every record", MODE_RAW, 2000, 64, 256, RECORD_MAX));
+    run_phase(switching_phase(
+              "16 streams switching every 4-byte record", MODE_RAW, 4000, 16, 1024, RECORD_MIN));
 
     // LZSS literal runs at full rate
-    run_phase(switching_phase("LZSS literals, 8 streams switching every record", MODE_LZSS, 1500,
-                              8, 4096, RECORD_MAX));
-    run_phase(switching_phase("LZSS literals, 64 streams switching every record", MODE_LZSS, 2000,
-                              64, 256, RECORD_MAX));
-    run_phase(switching_phase("LZSS literals, 16 streams switching every 4-byte record",
-                              MODE_LZSS, 4000, 16, 1024, RECORD_MIN));
+    run_phase(
+        switching_phase(
+        "LZSS literals, 8 streams switching every record", MODE_LZSS, 1500, 8, 4096, RECORD_MAX));
+    run_phase(
+        switching_phase(
+        "LZSS literals, 64 streams switching every record", MODE_LZSS, 2000, 64, 256, RECORD_MAX));
+    run_phase(switching_phase(
+              "LZSS literals, 16 streams switching every 4-byte record",
+              MODE_LZSS,
+              4000,
+              16,
+              1024,
+              RECORD_MIN
+              ));
 
     // token mixes
     run_phase(random_phase("LZSS matches", 1 << MODE_LZSS, 1500, 16, 100, 100));
     run_phase(random_phase("LZSS mixed", 1 << MODE_LZSS, 2000, 64, 0, 100));
-    setup = random_phase("LZSS short records", 1 << MODE_LZSS, 3000, 24, 0, 100);
+    setup              = random_phase("LZSS short records", 1 << MODE_LZSS, 3000, 24, 0, 100);
     setup.len_max      = 12;
     setup.switch_every = 1;
     setup.limit_max    = 1024;
     run_phase(setup);
-    setup = random_phase("LZSS from the model", 1 << MODE_LZSS, 600, 12, 0, 0);
+    setup              = random_phase("LZSS from the model", 1 << MODE_LZSS, 600, 12, 0, 0);
     setup.model_tokens = 1;
     setup.len_max      = 128;
     setup.limit_max    = 2048;
     run_phase(setup);
-    run_phase(random_phase("TS and TS+LZSS", (1 << MODE_TS) | (1 << MODE_TS_LZSS), 4000, 32, 0,
-                           100));
+    run_phase(random_phase("TS and TS+LZSS", (1 << MODE_TS) | (1 << MODE_TS_LZSS), 4000, 32, 0, 100
+              ));
 
     // every mode
     run_phase(random_phase("random", 4'b1111, 3000, 64, 0, 100));
     setup = random_phase("random without announce", 4'b1111, 2000, 12, 0, 100);
     setup.announce_mode = ANNOUNCE_OFF;
     run_phase(setup);
-    setup = random_phase("random with a false announce", 4'b1111, 2000, 6, 0, 100);
+    setup                  = random_phase("random with a false announce", 4'b1111, 2000, 6, 0, 100);
     setup.announce_mode    = ANNOUNCE_NOISE;
     setup.limit_max        = 1024;
     setup.len_max          = 64;
