@@ -1,11 +1,12 @@
 // Frame builder: packs encoded beats into hot-tier pages per stream and hands closed frames to the tier.
 module kz_frame_build
   import kz_pkg::*;
+  import kz_frame_build_pkg::*;
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  kz_announce_t                     announce_i,
-    // Token fields and record marks are read by the LZSS packer only.
+    // The record marks are not needed, since groups run across records.
     /* verilator lint_off UNUSEDSIGNAL */
     input  kz_beat_t                         beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,35 +28,24 @@ module kz_frame_build
     output kz_count_t                        count_o
 );
 
-  localparam int unsigned POS_W = FRAME_PAGES_W + $clog2(PAGE_BYTES);  // byte position in the frame
-  localparam int unsigned PARTIAL_W = WORD_W - 8;  // open word, bytes 0 to 6
   localparam int unsigned SETS = 2;
-  localparam int unsigned LANES = 1;
-  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned CTX_RAMS = (CTX_W + WORD_W - 1) / WORD_W;
+  localparam int unsigned PARTIAL_BYTES = WORD_BYTES - 1;
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
-  // Stream context, held in a register set while the stream is active and in
-  // the context RAMs otherwise
-  typedef struct packed {
-    logic [PARTIAL_W-1:0] partial;
-    logic [31:0]          crc;
-    logic [POS_W-1:0]     pos;
-    logic [PAGE_W-1:0]    cur_page;
-    logic [PAGE_W-1:0]    first_page;
-  } ctx_t;
-
-  localparam int unsigned CTX_LOW_W = 32 + POS_W + 2 * PAGE_W;
+  typedef kz_fb_ctx_t ctx_t;
 
   // ==========================================================================
   // INPUT STAGE
   // ==========================================================================
-  // Only the fields of RAW beats are held. The token fields join the stage
-  // with the LZSS packer.
   typedef struct packed {
     kz_beat_kind_e       kind;
     logic [STREAM_W-1:0] stream;
     kz_frame_info_t      info;
     logic [7:0]          data;
+    logic                is_match;
+    logic [DIST_W-1:0]   dist_m1;
+    logic [LEN_W-1:0]    len_m3;
   } beat_t;
 
   logic  beat_valid_q;
@@ -78,16 +68,20 @@ module kz_frame_build
     if (!rst_ni) begin
       beat_q <= '0;
     end else if (beat_load) begin
-      beat_q.kind   <= beat_i.kind;
-      beat_q.stream <= beat_i.stream;
-      beat_q.info   <= beat_i.info;
-      beat_q.data   <= beat_i.data;
+      beat_q.kind     <= beat_i.kind;
+      beat_q.stream   <= beat_i.stream;
+      beat_q.info     <= beat_i.info;
+      beat_q.data     <= beat_i.data;
+      beat_q.is_match <= beat_i.is_match;
+      beat_q.dist_m1  <= beat_i.dist_m1;
+      beat_q.len_m3   <= beat_i.len_m3;
     end
   end
 
   logic beat_open;
   logic beat_data;
   logic beat_close;
+  logic beat_step;
 
   assign beat_open  = beat_q.kind == BEAT_OPEN;
   assign beat_data  = beat_q.kind == BEAT_DATA;
@@ -172,25 +166,31 @@ module kz_frame_build
   // ==========================================================================
   // CONTEXT RAMS
   // ==========================================================================
-  logic                            ctx_ram_cs;
-  logic [STREAM_W-1:0]             ctx_ram_addr;
-  logic [    SETS-1:0][WORD_W-1:0] ctx_ram_wdata;
-  logic [    SETS-1:0][WORD_W-1:0] ctx_ram_rdata;
-  ctx_t                            ctx_victim;
-  ctx_t                            ctx_loaded;
+  logic                                   ctx_ram_cs;
+  logic [       STREAM_W-1:0]             ctx_ram_addr;
+  logic [       CTX_RAMS-1:0][WORD_W-1:0] ctx_ram_wdata;
+  logic [       CTX_RAMS-1:0][WORD_W-1:0] ctx_ram_rdata;
+  // The context fills the RAMs but for spare bits at the top.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CTX_RAMS*WORD_W-1:0]             ctx_ram_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ctx_t                                   ctx_victim;
+  ctx_t                                   ctx_loaded;
 
-  assign ctx_victim    = set_ctx_q[victim];
+  logic [           SETS-1:0][      31:0] set_crc;
+
+  always_comb begin
+    ctx_victim     = set_ctx_q[victim];
+    ctx_victim.crc = set_crc[victim];
+  end
+
   assign ctx_ram_cs    = writeback || load_read;
   assign ctx_ram_addr  = writeback ? set_stream_q[victim] : load_stream;
-  assign ctx_ram_wdata = {
-    WORD_W'(ctx_victim.partial), WORD_W'(ctx_victim[CTX_LOW_W-1:0])
-  };
+  assign ctx_ram_wdata = (CTX_RAMS * WORD_W)'(ctx_victim);
+  assign ctx_ram_flat  = ctx_ram_rdata;
+  assign ctx_loaded    = ctx_t'(ctx_ram_flat[CTX_W-1:0]);
 
-  assign ctx_loaded = {
-    ctx_ram_rdata[1][PARTIAL_W-1:0], ctx_ram_rdata[0][CTX_LOW_W-1:0]
-  };
-
-  for (genvar ram = 0; ram < SETS; ram++) begin : g_ctx_ram
+  for (genvar ram = 0; ram < CTX_RAMS; ram++) begin : g_ctx_ram
     kz_ram_1p #(
         .DEPTH(STREAMS),
         .WIDTH(WORD_W)
@@ -208,23 +208,22 @@ module kz_frame_build
   // ==========================================================================
   // BEAT STAGE
   // ==========================================================================
-  logic                          target;
-  logic                          ctx_ok;
-  ctx_t                          ctx_cur;
-  ctx_t                          ctx_open;
-  logic                          need_alloc;
-  logic                          alloc_ok;
-  logic                          close_ok;
-  logic                          close_ready;
+  logic       target;
+  logic       ctx_ok;
+  ctx_t       ctx_cur;
+  ctx_t       ctx_open;
+  logic       need_alloc;
+  logic       alloc_ok;
+  logic       close_ok;
+  logic       close_ready;
+  logic       close_drain;
+  logic       close_go;
+  logic       beat_word;
 
-  logic                          pack_alloc;
-  logic       [       POS_W-1:0] pack_pos;
-  logic       [      PAGE_W-1:0] pack_page;
-  logic       [   PARTIAL_W-1:0] pack_partial;
-  logic       [            31:0] pack_crc;
-  logic                          pack_word_valid;
-  kz_hot_wr_t                    pack_word;
-  logic       [LANE_COUNT_W-1:0] pack_count;
+  logic       pack_alloc;
+  ctx_t       pack_ctx;
+  logic       pack_word_valid;
+  kz_hot_wr_t pack_word;
 
   // An OPEN needs no old context and takes over the free set at once. A dirty
   // set is written back in the same cycle, because the OPEN is a demand. With
@@ -233,63 +232,105 @@ module kz_frame_build
   assign ctx_ok = beat_hit_any || beat_open;
 
   // Only DATA and CLOSE read the context, and they always hit, so the hit
-  // alone selects it.
-  assign ctx_cur = set_ctx_q[beat_hit_set];
+  // alone selects it. The select comes from a register that holds the hit of
+  // the beat in the stage, because the stream compare in front of the packer
+  // and the CRC network would not fit the cycle.
+  logic hit_set_q;
 
-  assign pack_count = LANE_COUNT_W'(beat_data);
+  assign ctx_cur = set_ctx_q[hit_set_q];
 
-  kz_frame_build_pack #(
-      .LANES(LANES),
-      .POS_W(POS_W)
-  ) u_pack (
-      .pos_i       (ctx_cur.pos),
-      .page_i      (ctx_cur.cur_page),
-      .partial_i   (ctx_cur.partial),
-      .crc_i       (ctx_cur.crc),
-      .count_i     (pack_count),
-      .bytes_i     (beat_q.data),
+  kz_frame_build_pack u_pack (
+      .ctx_i       (ctx_cur),
+      .data_i      (beat_data),
+      .close_i     (beat_close),
+      .byte_i      (beat_q.data),
+      .is_match_i  (beat_q.is_match),
+      .dist_m1_i   (beat_q.dist_m1),
+      .len_m3_i    (beat_q.len_m3),
       .alloc_page_i(hot_alloc_page_i),
+      .ctx_o       (pack_ctx),
       .alloc_o     (pack_alloc),
-      .pos_o       (pack_pos),
-      .page_o      (pack_page),
-      .partial_o   (pack_partial),
-      .crc_o       (pack_crc),
       .word_valid_o(pack_word_valid),
       .word_o      (pack_word)
   );
 
-  assign need_alloc           = beat_open || (beat_data && pack_alloc);
-  assign alloc_ok             = !need_alloc || hot_alloc_ready_i;
-  assign close_ok             = !beat_close || close_ready;
-  assign beat_go              = beat_valid_q && ctx_ok && alloc_ok && close_ok;
+  // A CLOSE first writes out the whole words left in the buffer, one a cycle,
+  // and stays in the stage meanwhile. Only the last step, with fewer than
+  // eight bytes left, goes to the close path.
+  assign close_drain = beat_close && pack_word_valid;
+  assign need_alloc = beat_open || pack_alloc;
+  assign alloc_ok = !need_alloc || hot_alloc_ready_i;
+  assign close_ok = !beat_close || close_drain || close_ready;
+  assign beat_step = beat_valid_q && ctx_ok && alloc_ok && close_ok;
+  assign beat_go = beat_step && !close_drain;
+  assign close_go = beat_valid_q && beat_close && beat_hit_any && !close_drain && alloc_ok;
+  assign beat_word = beat_step && pack_word_valid;
 
-  assign hot_alloc_valid_o    = beat_valid_q && ctx_ok && need_alloc;
+  assign hot_alloc_valid_o = beat_valid_q && ctx_ok && close_ok && need_alloc;
   assign hot_alloc_has_prev_o = !beat_open;
-  assign hot_alloc_prev_o     = beat_open ? '0 : ctx_cur.cur_page;
+  assign hot_alloc_prev_o = beat_open ? '0 : ctx_cur.cur_page;
 
   always_comb begin
     ctx_open            = '0;
+    ctx_open.lzss       = beat_q.info.mode[0];
     ctx_open.crc        = CRC_INIT;
-    ctx_open.pos        = POS_W'(HDR_BYTES);
+    ctx_open.wpos       = WPOS_W'(HDR_WORDS);
     ctx_open.cur_page   = hot_alloc_page_i;
     ctx_open.first_page = hot_alloc_page_i;
   end
 
   // ==========================================================================
-  // SET UPDATE
+  // CRC OF WRITTEN WORDS
   // ==========================================================================
-  ctx_t ctx_next;
+  // A payload word enters the CRC of its set in the cycle after it leaves the
+  // packer, from the write register, so that the CRC network does not follow
+  // the packer in one cycle. Until then the set owes that word, and every
+  // reader of the set's CRC (the set itself, the write-back and the close)
+  // takes the updated value.
+  logic                  wr_valid_q;
+  kz_hot_wr_t            wr_q;
+  logic                  crc_owed_q;
+  logic                  crc_set_q;
+  logic       [SETS-1:0] crc_owed;
+  logic       [    31:0] crc_updated;
 
-  always_comb begin
-    ctx_next          = ctx_cur;
-    ctx_next.partial  = pack_partial;
-    ctx_next.crc      = pack_crc;
-    ctx_next.pos      = pack_pos;
-    ctx_next.cur_page = pack_page;
-    if (beat_open) begin
-      ctx_next = ctx_open;
+  kz_crc32_d64 u_crc (
+      .crc_i (set_ctx_q[crc_set_q].crc),
+      .data_i(wr_q.data),
+      .crc_o (crc_updated)
+  );
+
+  for (genvar set = 0; set < SETS; set++) begin : g_crc
+    assign crc_owed[set] = crc_owed_q && (crc_set_q == 1'(set));
+    assign set_crc[set]  = crc_owed[set] ? crc_updated : set_ctx_q[set].crc;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_owed_q <= 1'b0;
+    end else if (beat_word || crc_owed_q) begin
+      crc_owed_q <= beat_word;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_set_q <= 1'b0;
+    end else if (beat_word) begin
+      crc_set_q <= target;
+    end
+  end
+
+  // ==========================================================================
+  // SET UPDATE
+  // ==========================================================================
+
+  logic [SETS-1:0]               set_change;
+  // Only set 1 is compared for the registered hit, so set 0's lanes are unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SETS-1:0]               set_valid_next;
+  logic [SETS-1:0][STREAM_W-1:0] set_stream_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar set = 0; set < SETS; set++) begin : g_set
     logic beat_write;
@@ -297,15 +338,23 @@ module kz_frame_build
     logic evict;
     logic clean;
     logic flags_en;
+    logic stream_en;
     logic valid_d;
     logic dirty_d;
     logic fresh_d;
+    logic [STREAM_W-1:0] stream_d;
 
-    assign beat_write = beat_go && (target == 1'(set));
-    assign load_write = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
-    assign evict      = load_read && (victim == 1'(set));
-    assign clean      = writeback && (victim == 1'(set));
-    assign flags_en   = beat_write || load_write || evict || clean;
+    assign beat_write           = beat_step && (target == 1'(set));
+    assign load_write           = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
+    assign evict                = load_read && (victim == 1'(set));
+    assign clean                = writeback && (victim == 1'(set));
+    assign flags_en             = beat_write || load_write || evict || clean;
+    assign stream_en            = beat_write || load_write;
+    assign stream_d             = beat_write ? beat_q.stream : load_stream_q;
+
+    assign set_change[set]      = flags_en || stream_en;
+    assign set_valid_next[set]  = flags_en ? valid_d : set_valid_q[set];
+    assign set_stream_next[set] = stream_en ? stream_d : set_stream_q[set];
 
     always_comb begin
       valid_d = set_valid_q[set] && !evict;
@@ -313,7 +362,7 @@ module kz_frame_build
       fresh_d = set_fresh_q[set] && !evict;
       if (beat_write) begin
         valid_d = 1'b1;
-        dirty_d = !beat_close;
+        dirty_d = !(beat_close && !close_drain);
         fresh_d = 1'b0;
       end else if (load_write) begin
         valid_d = 1'b1;
@@ -336,16 +385,39 @@ module kz_frame_build
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         set_stream_q[set] <= '0;
-      end else if (beat_write || load_write) begin
-        set_stream_q[set] <= beat_write ? beat_q.stream : load_stream_q;
+      end else if (stream_en) begin
+        set_stream_q[set] <= stream_d;
+      end
+    end
+
+    // The CRC of a set may still owe the word in the write register, so it is
+    // taken from set_crc whenever the context is kept.
+    logic ctx_en;
+    ctx_t ctx_d;
+
+    assign ctx_en = (beat_write && !(beat_close && !close_drain)) || load_write || crc_owed[set];
+
+    always_comb begin
+      ctx_d     = set_ctx_q[set];
+      ctx_d.crc = set_crc[set];
+      if (load_write) begin
+        ctx_d = ctx_loaded;
+      end else if (beat_write && beat_open) begin
+        ctx_d = ctx_open;
+      end else if (beat_write && !beat_close) begin
+        ctx_d     = pack_ctx;
+        ctx_d.crc = set_crc[set];
+      end else if (beat_write && close_drain) begin
+        ctx_d     = pack_ctx;
+        ctx_d.crc = set_crc[set];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         set_ctx_q[set] <= '0;
-      end else if ((beat_write && !beat_close) || load_write) begin
-        set_ctx_q[set] <= load_write ? ctx_loaded : ctx_next;
+      end else if (ctx_en) begin
+        set_ctx_q[set] <= ctx_d;
       end
     end
   end
@@ -353,15 +425,31 @@ module kz_frame_build
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_q <= 1'b0;
-    end else if (beat_go) begin
+    end else if (beat_step) begin
       recent_q <= target;
+    end
+  end
+
+  // hit of the beat in the stage next cycle
+  logic [STREAM_W-1:0] beat_stream_next;
+  logic                hit_set_en;
+  logic                hit_set_d;
+
+  assign beat_stream_next = beat_load ? beat_i.stream : beat_q.stream;
+  assign hit_set_en       = beat_load || (set_change != '0);
+  assign hit_set_d        = set_valid_next[1] && (set_stream_next[1] == beat_stream_next);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_set_q <= 1'b0;
+    end else if (hit_set_en) begin
+      hit_set_q <= hit_set_d;
     end
   end
 
   // ==========================================================================
   // CLOSE PATH
   // ==========================================================================
-  logic       beat_word;
   logic       word_end_held;
   logic       close_wr_valid;
   logic       close_wr_ready;
@@ -369,12 +457,9 @@ module kz_frame_build
   logic       close_idle;
   logic       close_committed;
 
-  // The close path yields the port to every DATA beat that ends a word, even
-  // one that stalls, so that its grant does not wait for the beat stage.
-  assign beat_word = beat_go && beat_data && pack_word_valid;
-  assign word_end_held = beat_valid_q && beat_data && beat_hit_any && (ctx_cur.pos[$clog2(
-      WORD_BYTES
-  )-1:0] == '1);
+  // The close path yields the port to every beat that ends a word, even one
+  // that stalls, so that its grant does not wait for the beat stage.
+  assign word_end_held  = beat_valid_q && beat_hit_any && pack_word_valid;
   assign close_wr_ready = !word_end_held;
 
   kz_frame_build_close #(
@@ -382,14 +467,14 @@ module kz_frame_build
   ) u_close (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .close_valid_i      (beat_valid_q && beat_close && beat_hit_any),
+      .close_valid_i      (close_go),
       .close_ready_o      (close_ready),
       .close_info_i       (beat_q.info),
       .close_first_page_i (ctx_cur.first_page),
-      .close_last_page_i  (ctx_cur.cur_page),
-      .close_pos_i        (ctx_cur.pos),
-      .close_crc_i        (ctx_cur.crc),
-      .close_partial_i    (ctx_cur.partial),
+      .close_last_page_i  (pack_ctx.cur_page),
+      .close_pos_i        ({pack_ctx.wpos, pack_ctx.fill[BYTE_W-1:0]}),
+      .close_crc_i        (set_crc[hit_set_q]),
+      .close_partial_i    (pack_ctx.bytes[PARTIAL_BYTES-1:0]),
       .wr_valid_o         (close_wr_valid),
       .wr_ready_i         (close_wr_ready),
       .wr_o               (close_wr),
@@ -408,8 +493,6 @@ module kz_frame_build
   // Payload words win the port and the close path takes the cycles left free.
   // Writes leave through a register, so the last header write of a frame
   // reaches its page in the cycle that the commit is first offered.
-  logic       wr_valid_q;
-  kz_hot_wr_t wr_q;
   logic       wr_valid_d;
   kz_hot_wr_t wr_d;
 

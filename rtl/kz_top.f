@@ -21,6 +21,7 @@ rtl/kz_ts_enc_pkg.sv
 rtl/kz_ts_enc.sv
 rtl/kz_ts_enc_ctx.sv
 rtl/kz_ts_enc_out.sv
+rtl/kz_frame_build_pkg.sv
 rtl/kz_frame_build.sv
 rtl/kz_frame_build_close.sv
 rtl/kz_frame_build_pack.sv
