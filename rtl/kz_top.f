@@ -17,6 +17,13 @@ rtl/kz_ingest_class.sv
 rtl/kz_ingest_out.sv
 rtl/kz_ingest_rx.sv
 rtl/kz_ingest_streams.sv
+rtl/kz_cam_pkg.sv
+rtl/kz_cam.sv
+rtl/kz_cam_bank.sv
+rtl/kz_cam_hist.sv
+rtl/kz_cam_match.sv
+rtl/kz_cam_out.sv
+rtl/kz_cam_prio.sv
 rtl/kz_frame_build.sv
 rtl/kz_frame_build_close.sv
 rtl/kz_frame_build_pack.sv

@@ -238,6 +238,10 @@ module kz_top
   logic                                  ingest_power_open;
   logic                                  build_power_idle;
   logic                                  read_power_idle;
+  // the power unit takes no idle flag from the CAM yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  cam_power_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                  power_ingest_flush;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
@@ -278,13 +282,23 @@ module kz_top
   assign migrate_tier_upd_idx = '0;
   assign migrate_tier_upd_entry = '0;
 
-  // Time-series encoder and CAM: the encode path passes straight through.
+  // Time-series encoder: the encode path passes straight through to the CAM.
   assign ts_cam_beat = ingest_ts_beat;
   assign ts_cam_valid = ingest_ts_valid;
   assign ts_ingest_ready = cam_ts_ready;
-  assign cam_build_beat = ts_cam_beat;
-  assign cam_build_valid = ts_cam_valid;
-  assign cam_ts_ready = build_cam_ready;
+
+  kz_cam u_cam (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .announce_i  (ingest_announce),
+      .beat_i      (ts_cam_beat),
+      .beat_valid_i(ts_cam_valid),
+      .beat_ready_o(cam_ts_ready),
+      .beat_o      (cam_build_beat),
+      .beat_valid_o(cam_build_valid),
+      .beat_ready_i(build_cam_ready),
+      .power_idle_o(cam_power_idle)
+  );
 
   // ==========================================================================
   // UNITS

@@ -1,0 +1,432 @@
+// LZSS match finder: banked window CAM with per-stream history and two window sets.
+module kz_cam
+  import kz_pkg::*;
+  import kz_cam_pkg::*;
+#(
+    parameter int unsigned BANK_BYTES   = 128,     // 4 for the 16-byte proof instance
+    parameter int unsigned STREAM_COUNT = STREAMS  // 1 allowed for the proof instance
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  kz_announce_t announce_i,
+    input  kz_beat_t     beat_i,
+    input  logic         beat_valid_i,
+    output logic         beat_ready_o,
+    output kz_beat_t     beat_o,
+    output logic         beat_valid_o,
+    input  logic         beat_ready_i,
+    output logic         power_idle_o
+);
+
+  localparam int unsigned WINDOW_MAX = BANKS * BANK_BYTES;
+  localparam int unsigned INDEX_W = $clog2(WINDOW_MAX);
+  localparam int unsigned BANK_INDEX_W = $clog2(BANK_BYTES);
+  localparam int unsigned HIST_BYTES = (BANK_BYTES < WORD_BYTES) ? BANK_BYTES : WORD_BYTES;
+  localparam int unsigned WORDS = BANK_BYTES / HIST_BYTES;
+  localparam int unsigned HIST_WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+  localparam int unsigned CTX_W = (STREAM_COUNT > 1) ? $clog2(STREAM_COUNT) : 1;
+  localparam int unsigned SETS = 2;
+
+  // Each beat in the pipeline adds at most one token, and the pending match
+  // adds at most two more, so a beat moves into the match stage only while
+  // the queue has room for the three stages behind it as well.
+  localparam int unsigned OUT_DEPTH = 12;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned OUT_RESERVE = 6;
+
+  function automatic logic [CTX_W-1:0] ctx_index(input logic [STREAM_W-1:0] stream);
+    return (STREAM_COUNT > 1) ? CTX_W'(stream) : '0;
+  endfunction
+
+  function automatic logic is_lzss(input kz_mode_e mode);
+    return (mode == MODE_LZSS) || (mode == MODE_TS_LZSS);
+  endfunction
+
+  function automatic logic [BANKS-1:0] window_banks(input kz_window_e window);
+    return BANKS'((1 << (1 << window)) - 1);
+  endfunction
+
+  // ==========================================================================
+  // INPUT STAGE
+  // ==========================================================================
+  logic     s1_valid_q;
+  kz_beat_t s1_beat_q;
+  logic     s1_go;
+  logic     s1_take;
+
+  assign beat_ready_o = !s1_valid_q || s1_go;
+  assign s1_take      = beat_valid_i && beat_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (s1_take || s1_go) begin
+      s1_valid_q <= s1_take;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_beat_q <= '0;
+    end else if (s1_take) begin
+      s1_beat_q <= beat_i;
+    end
+  end
+
+  // ==========================================================================
+  // STREAM CONTEXTS
+  // ==========================================================================
+  kz_cam_ctx_t [STREAM_COUNT-1:0] ctx_q;
+  kz_cam_ctx_t                    s1_ctx;
+  kz_cam_ctx_t                    announce_ctx;
+  logic        [       CTX_W-1:0] s1_index;
+  logic        [       CTX_W-1:0] announce_index;
+  logic                           s1_data;
+  logic                           s1_lz;
+  logic                           s1_new_frame;
+  logic        [     INDEX_W-1:0] s1_ring_last;
+
+  assign s1_index       = ctx_index(s1_beat_q.stream);
+  assign announce_index = ctx_index(announce_i.stream);
+  assign s1_ctx         = ctx_q[s1_index];
+  assign announce_ctx   = ctx_q[announce_index];
+  assign s1_data        = s1_valid_q && (s1_beat_q.kind == BEAT_DATA);
+  assign s1_lz          = s1_data && is_lzss(s1_ctx.mode);
+  assign s1_new_frame   = (s1_ctx.ring == '0) && !s1_ctx.full;
+  assign s1_ring_last   = INDEX_W'((BANK_BYTES << s1_ctx.window) - 1);
+
+  for (genvar stream = 0; stream < STREAM_COUNT; stream++) begin : g_ctx
+    logic        ctx_en;
+    kz_cam_ctx_t ctx_d;
+
+    always_comb begin
+      ctx_en = 1'b0;
+      ctx_d  = ctx_q[stream];
+      if (s1_go && (s1_index == CTX_W'(stream))) begin
+        if (s1_beat_q.kind == BEAT_OPEN) begin
+          ctx_en      = 1'b1;
+          ctx_d       = '0;
+          ctx_d.mode  = s1_beat_q.info.mode;
+          ctx_d.window = s1_beat_q.info.window;
+        end else if (s1_lz) begin
+          ctx_en = 1'b1;
+          if (INDEX_W'(ctx_q[stream].ring) == s1_ring_last) begin
+            ctx_d.ring = '0;
+            ctx_d.full = 1'b1;
+          end else begin
+            ctx_d.ring = ctx_q[stream].ring + 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctx_q[stream] <= '0;
+      end else if (ctx_en) begin
+        ctx_q[stream] <= ctx_d;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // WINDOW SETS
+  // ==========================================================================
+  // The active set serves the stream being coded and the shadow set holds or
+  // loads another stream's history. A stream's first byte in the match stage
+  // swaps them. A frame at position 0 takes the shadow set without a load.
+  logic [SETS-1:0]               set_valid_q;
+  logic [SETS-1:0][STREAM_W-1:0] set_stream_q;
+  logic                          active_q;
+  logic                          shadow;
+  logic                          active_hit;
+  logic                          shadow_hit;
+  logic                          load_done;
+  logic                          s1_need;
+  logic                          s1_ready;
+  logic                          s1_swap;
+  logic                          credit_ok;
+  logic [     OUT_COUNT_W-1:0]   out_count;
+
+  assign shadow     = !active_q;
+  assign active_hit = set_valid_q[active_q] && (set_stream_q[active_q] == s1_beat_q.stream);
+  assign shadow_hit = set_valid_q[shadow] && (set_stream_q[shadow] == s1_beat_q.stream);
+  assign s1_need    = s1_lz && !active_hit;
+  assign s1_ready   = !s1_need || s1_new_frame || (shadow_hit && load_done);
+  assign credit_ok  = 32'(out_count) + OUT_RESERVE <= OUT_DEPTH;
+  assign s1_go      = s1_valid_q && s1_ready && credit_ok;
+  assign s1_swap    = s1_go && s1_need;
+
+  // Loads: a missing history is loaded on demand while the byte waits. The
+  // announced stream is loaded ahead, and that load is kept until a data
+  // beat of its stream passes, because the announce moves on before then.
+  logic                load_start;
+  logic [STREAM_W-1:0] load_stream;
+  logic [   BANKS-1:0] load_banks;
+  logic                demand;
+  logic                prefetch;
+  logic                held_q;
+  kz_window_e          load_window;
+  logic [INDEX_W-1:0]  load_ring;
+  logic                load_full;
+
+  assign demand = s1_need && !s1_new_frame && !shadow_hit;
+  assign prefetch = !s1_need && !held_q && announce_i.valid
+                 && is_lzss(announce_ctx.mode)
+                 && ((announce_ctx.ring != '0) || announce_ctx.full)
+                 && !(set_valid_q[active_q] && (set_stream_q[active_q] == announce_i.stream))
+                 && !(set_valid_q[shadow] && (set_stream_q[shadow] == announce_i.stream));
+
+  // A swap that takes the shadow set for a new frame cancels any load.
+  assign load_start  = demand || prefetch || (s1_swap && !(shadow_hit && load_done));
+  assign load_stream = (demand || s1_swap) ? s1_beat_q.stream : announce_i.stream;
+  assign load_window = (demand || s1_swap) ? s1_ctx.window : announce_ctx.window;
+  assign load_ring   = INDEX_W'((demand || s1_swap) ? s1_ctx.ring : announce_ctx.ring);
+  assign load_full   = (demand || s1_swap) ? s1_ctx.full : announce_ctx.full;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_bank
+    logic in_window;
+    logic written;
+
+    assign in_window = window_banks(load_window)[bank];
+    assign written   = load_full || (32'(load_ring) > bank * BANK_BYTES);
+    assign load_banks[bank] = !s1_swap && in_window && written;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_valid_q  <= '0;
+      set_stream_q <= '0;
+      active_q     <= 1'b0;
+      held_q       <= 1'b0;
+    end else begin
+      if (load_start) begin
+        set_valid_q[shadow]  <= 1'b1;
+        set_stream_q[shadow] <= load_stream;
+      end
+      if (s1_swap) begin
+        active_q <= shadow;
+      end
+      if (prefetch) begin
+        held_q <= 1'b1;
+      end else if (demand || s1_swap
+                   || (s1_go && s1_data && (s1_beat_q.stream == set_stream_q[shadow]))) begin
+        held_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MATCH STAGE
+  // ==========================================================================
+  logic                  s2_valid_q;
+  logic                  s2_lz_q;
+  kz_beat_t              s2_beat_q;
+  logic [   INDEX_W-1:0] s2_ring_q;
+  logic                  s2_full_q;
+  kz_window_e            s2_window_q;
+  logic                  s2_set_q;
+  logic [   BANKS-1:0]   bank_enable_q;
+  logic [   BANKS-1:0]   bank_enable;
+  logic [   BANKS-1:0]   lane_load;
+  logic                  active_next;
+
+  assign active_next = s1_swap ? shadow : active_q;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_lane
+    assign lane_load[bank] = s1_go && s1_lz && window_banks(s1_ctx.window)[bank];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q    <= 1'b0;
+      s2_lz_q       <= 1'b0;
+      bank_enable_q <= '0;
+    end else begin
+      s2_valid_q    <= s1_go;
+      s2_lz_q       <= s1_go && s1_lz;
+      bank_enable_q <= lane_load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_beat_q   <= '0;
+      s2_ring_q   <= '0;
+      s2_full_q   <= 1'b0;
+      s2_window_q <= WINDOW_128;
+      s2_set_q    <= 1'b0;
+    end else if (s1_go) begin
+      s2_beat_q   <= s1_beat_q;
+      s2_ring_q   <= INDEX_W'(s1_ctx.ring);
+      s2_full_q   <= s1_ctx.full;
+      s2_window_q <= s1_ctx.window;
+      s2_set_q    <= active_next;
+    end
+  end
+
+  assign bank_enable = bank_enable_q;
+
+  // ==========================================================================
+  // BANKS AND HISTORY
+  // ==========================================================================
+  logic [BANKS-1:0][BANK_BYTES-1:0]     bank_match;
+  logic [BANKS-1:0]                     hist_load_wr;
+  logic [BANKS-1:0][HIST_WORD_W-1:0]         hist_load_word;
+  logic [BANKS-1:0][8*HIST_BYTES-1:0]   hist_load_data;
+  logic                                 hist_idle;
+  logic [BANK_INDEX_W-1:0]              ring_index;
+
+  assign ring_index = BANK_INDEX_W'(s2_ring_q);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    kz_cam_bank #(
+        .BANK_BYTES(BANK_BYTES),
+        .HIST_BYTES(HIST_BYTES)
+    ) u_bank (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .lane_load_i (lane_load[bank]),
+        .lane_byte_i (s1_beat_q.data),
+        .lane_set_i  (active_next),
+        .compare_en_i(bank_enable[bank]),
+        .match_o     (bank_match[bank]),
+        .ring_wr_i   (s2_lz_q && (32'(s2_ring_q >> BANK_INDEX_W) == bank)),
+        .ring_set_i  (s2_set_q),
+        .ring_index_i(ring_index),
+        .ring_byte_i (s2_beat_q.data),
+        .load_wr_i   (hist_load_wr[bank]),
+        .load_set_i  (shadow),
+        .load_word_i (hist_load_word[bank]),
+        .load_data_i (hist_load_data[bank])
+    );
+  end
+
+  kz_cam_hist #(
+      .BANK_BYTES  (BANK_BYTES),
+      .STREAM_COUNT(STREAM_COUNT)
+  ) u_hist (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .byte_valid_i (s2_lz_q),
+      .byte_stream_i(ctx_index(s2_beat_q.stream)),
+      .byte_index_i (s2_ring_q),
+      .byte_i       (s2_beat_q.data),
+      .open_valid_i (s2_valid_q && (s2_beat_q.kind == BEAT_OPEN)),
+      .open_stream_i(ctx_index(s2_beat_q.stream)),
+      .flush_i      (s1_swap),
+      .load_start_i (load_start),
+      .load_stream_i(ctx_index(load_stream)),
+      .load_banks_i (load_banks),
+      .load_wr_o    (hist_load_wr),
+      .load_word_o  (hist_load_word),
+      .load_data_o  (hist_load_data),
+      .load_done_o  (load_done),
+      .idle_o       (hist_idle)
+  );
+
+  // ==========================================================================
+  // MATCH LOOP AND PRIORITY ENCODER
+  // ==========================================================================
+  kz_cam_tokens_t              s2_tokens;
+  logic                        pe_load;
+  logic [WINDOW_MAX-1:0]       pe_vector;
+  logic [   INDEX_W-1:0]       pe_ptr;
+  logic [    DIST_W-1:0]       dist_m1;
+
+  kz_cam_match #(
+      .BANK_BYTES(BANK_BYTES)
+  ) u_match (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (s2_lz_q),
+      .byte_i     (s2_beat_q.data),
+      .first_i    (s2_beat_q.rec_first),
+      .last_i     (s2_beat_q.rec_last),
+      .window_i   (s2_window_q),
+      .ring_i     (s2_ring_q),
+      .full_i     (s2_full_q),
+      .bank_en_i  (bank_enable),
+      .match_i    (bank_match),
+      .tokens_o   (s2_tokens),
+      .pe_load_o  (pe_load),
+      .pe_vector_o(pe_vector),
+      .pe_ptr_o   (pe_ptr)
+  );
+
+  kz_cam_prio #(
+      .BANK_BYTES(BANK_BYTES)
+  ) u_prio (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .load_i   (pe_load),
+      .vector_i (pe_vector),
+      .ptr_i    (pe_ptr),
+      .window_i (s2_window_q),
+      .dist_m1_o(dist_m1)
+  );
+
+  // ==========================================================================
+  // TOKEN STAGES
+  // ==========================================================================
+  kz_cam_stage_t s2_entry;
+  logic          s2_entry_valid;
+  logic          d1_valid_q;
+  kz_cam_stage_t d1_q;
+  logic          d2_valid_q;
+  kz_cam_stage_t d2_q;
+
+  always_comb begin
+    s2_entry        = '0;
+    s2_entry.passes = !s2_lz_q;
+    s2_entry.beat   = s2_beat_q;
+    s2_entry.stream = s2_beat_q.stream;
+    s2_entry.tokens = s2_tokens;
+  end
+
+  assign s2_entry_valid = s2_valid_q && (!s2_lz_q || s2_tokens.match || (s2_tokens.lit != '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= s2_entry_valid;
+      d2_valid_q <= d1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_q <= '0;
+    end else if (s2_entry_valid) begin
+      d1_q <= s2_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d2_q <= '0;
+    end else if (d1_valid_q) begin
+      d2_q <= d1_q;
+    end
+  end
+
+  kz_cam_out #(
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (d2_valid_q),
+      .entry_i     (d2_q),
+      .dist_m1_i   (dist_m1),
+      .beat_o      (beat_o),
+      .beat_valid_o(beat_valid_o),
+      .beat_ready_i(beat_ready_i),
+      .count_o     (out_count)
+  );
+
+  assign power_idle_o = !s1_valid_q && !s2_valid_q && !d1_valid_q && !d2_valid_q
+                     && (out_count == '0) && hist_idle;
+
+endmodule

@@ -1,0 +1,149 @@
+// Two-stage priority encoder that finds the nearest distance in a match vector.
+module kz_cam_prio
+  import kz_pkg::*;
+  import kz_cam_pkg::*;
+#(
+    parameter int unsigned BANK_BYTES = 128,
+    parameter int unsigned WINDOW_MAX = BANKS * BANK_BYTES,
+    parameter int unsigned INDEX_W = $clog2(WINDOW_MAX)
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    load_i,
+    input  logic [  WINDOW_MAX-1:0] vector_i,
+    input  logic [     INDEX_W-1:0] ptr_i,
+    input  kz_window_e              window_i,
+    output logic [      DIST_W-1:0] dist_m1_o
+);
+
+  localparam int unsigned GROUP = (BANK_BYTES > 16) ? 16 : BANK_BYTES;
+  localparam int unsigned GROUPS = WINDOW_MAX / GROUP;
+  localparam int unsigned BIT_W = $clog2(GROUP);
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+
+  // ==========================================================================
+  // VECTOR REGISTER
+  // ==========================================================================
+  // The vector holds the window bytes that the last byte of the match
+  // matched, and ptr is that byte's window index. Bits below ptr are nearer
+  // than every bit at or above it, and the highest bit of each part is the
+  // nearest of that part.
+  logic [WINDOW_MAX-1:0] vector_q;
+  logic [   INDEX_W-1:0] ptr_q;
+  logic [   INDEX_W-1:0] last_q;  // window size less one
+  logic                  stage1_load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_load_q <= 1'b0;
+    end else begin
+      stage1_load_q <= load_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vector_q <= '0;
+      ptr_q    <= '0;
+      last_q   <= '0;
+    end else if (load_i) begin
+      vector_q <= vector_i;
+      ptr_q    <= ptr_i;
+      last_q   <= INDEX_W'((BANK_BYTES << window_i) - 1);
+    end
+  end
+
+  // ==========================================================================
+  // STAGE 1: GROUPS
+  // ==========================================================================
+  logic [GROUPS-1:0]            near_any_d;
+  logic [GROUPS-1:0][BIT_W-1:0] near_bit_d;
+  logic [GROUPS-1:0]            far_any_d;
+  logic [GROUPS-1:0][BIT_W-1:0] far_bit_d;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    logic [GROUP-1:0] near_bits;
+    logic [GROUP-1:0] far_bits;
+
+    for (genvar bit_index = 0; bit_index < GROUP; bit_index++) begin : g_bit
+      localparam int unsigned INDEX = group * GROUP + bit_index;
+      logic below;
+
+      if (INDEX == WINDOW_MAX - 1) begin : g_top
+        assign below = 1'b0;
+      end else begin : g_lower
+        assign below = INDEX_W'(INDEX) < ptr_q;
+      end
+      assign near_bits[bit_index] = vector_q[INDEX] && below;
+      assign far_bits[bit_index]  = vector_q[INDEX] && !below;
+    end
+
+    always_comb begin
+      near_bit_d[group] = '0;
+      far_bit_d[group]  = '0;
+      for (int unsigned bit_index = 0; bit_index < GROUP; bit_index++) begin
+        if (near_bits[bit_index]) begin
+          near_bit_d[group] = BIT_W'(bit_index);
+        end
+        if (far_bits[bit_index]) begin
+          far_bit_d[group] = BIT_W'(bit_index);
+        end
+      end
+    end
+
+    assign near_any_d[group] = |near_bits;
+    assign far_any_d[group]  = |far_bits;
+  end
+
+  logic [GROUPS-1:0]            near_any_q;
+  logic [GROUPS-1:0][BIT_W-1:0] near_bit_q;
+  logic [GROUPS-1:0]            far_any_q;
+  logic [GROUPS-1:0][BIT_W-1:0] far_bit_q;
+  logic [   INDEX_W-1:0]        stage2_ptr_q;
+  logic [   INDEX_W-1:0]        stage2_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_any_q    <= '0;
+      near_bit_q    <= '0;
+      far_any_q     <= '0;
+      far_bit_q     <= '0;
+      stage2_ptr_q  <= '0;
+      stage2_last_q <= '0;
+    end else if (stage1_load_q) begin
+      near_any_q    <= near_any_d;
+      near_bit_q    <= near_bit_d;
+      far_any_q     <= far_any_d;
+      far_bit_q     <= far_bit_d;
+      stage2_ptr_q  <= ptr_q;
+      stage2_last_q <= last_q;
+    end
+  end
+
+  // ==========================================================================
+  // STAGE 2: WINDOW
+  // ==========================================================================
+  logic [GROUP_W-1:0] near_group;
+  logic [GROUP_W-1:0] far_group;
+  logic [INDEX_W-1:0] index;
+  logic [INDEX_W-1:0] dist_m1;
+
+  always_comb begin
+    near_group = '0;
+    far_group  = '0;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      if (near_any_q[group]) begin
+        near_group = GROUP_W'(group);
+      end
+      if (far_any_q[group]) begin
+        far_group = GROUP_W'(group);
+      end
+    end
+  end
+
+  assign index     = (near_any_q != '0) ? {near_group, near_bit_q[near_group]}
+                                        : {far_group, far_bit_q[far_group]};
+  assign dist_m1   = (stage2_ptr_q - index - 1'b1) & stage2_last_q;
+  assign dist_m1_o = DIST_W'(dist_m1);
+
+endmodule
