@@ -1,0 +1,204 @@
+// Longest-nearest choice of every CAM token against a brute-force search of the window.
+module kz_cam_choice_chk
+  import kz_pkg::*;
+#(
+    parameter int unsigned BANK_BYTES = 4,
+    parameter int unsigned HISTORY = 128,  // coded bytes kept, a power of two
+    parameter int unsigned SYMBOL_W = 8  // low byte bits kept and compared
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input kz_beat_t beat_i,
+    input logic     beat_valid_i,
+    input logic     beat_ready_o,
+    input kz_beat_t beat_o,
+    input logic     beat_valid_o,
+    input logic     beat_ready_i,
+    output int unsigned failures_o
+);
+
+  localparam int unsigned WINDOW_MAX = BANK_BYTES << 2;
+  localparam int unsigned SPAN = WINDOW_MAX + MATCH_MAX;
+  localparam int unsigned POSITION_W = 16;
+  localparam int unsigned HISTORY_W = $clog2(HISTORY);
+
+  typedef logic [POSITION_W-1:0] position_t;
+
+  function automatic logic coded(input kz_mode_e mode);
+    return mode == MODE_LZSS || mode == MODE_TS_LZSS;
+  endfunction
+
+  // ==========================================================================
+  // INPUT HISTORY
+  // ==========================================================================
+  // Every coded byte of every frame is kept by its running position, so the
+  // output side can look back a window and ahead a match from any token.
+  logic                               in_fire;
+  logic                               in_coded_q;
+  position_t                          in_count_q;
+  logic      [HISTORY-1:0][SYMBOL_W-1:0] symbol_q;
+  logic      [HISTORY-1:0]            last_q;
+
+  assign in_fire = beat_valid_i && beat_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_coded_q <= 1'b0;
+      in_count_q <= '0;
+    end else if (in_fire) begin
+      if (beat_i.kind == BEAT_OPEN) begin
+        in_coded_q <= coded(beat_i.info.mode);
+      end else if (beat_i.kind == BEAT_DATA && in_coded_q) begin
+        in_count_q <= in_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire && beat_i.kind == BEAT_DATA && in_coded_q) begin
+      symbol_q[in_count_q[HISTORY_W-1:0]] <= beat_i.data[SYMBOL_W-1:0];
+      last_q[in_count_q[HISTORY_W-1:0]]   <= beat_i.rec_last;
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUT POSITION
+  // ==========================================================================
+  logic       out_fire;
+  logic       token_fire;
+  logic       out_coded_q;
+  kz_window_e out_window_q;
+  position_t  out_position_q;
+  position_t  out_start_q;
+  position_t  token_length;
+
+  assign out_fire   = beat_valid_o && beat_ready_i;
+  assign token_fire = out_fire && beat_o.kind == BEAT_DATA && out_coded_q;
+  assign token_length = beat_o.is_match ? POSITION_W'(beat_o.len_m3) + POSITION_W'(MATCH_MIN) : 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_coded_q    <= 1'b0;
+      out_window_q   <= WINDOW_128;
+      out_position_q <= '0;
+      out_start_q    <= '0;
+    end else if (out_fire) begin
+      if (beat_o.kind == BEAT_OPEN) begin
+        out_coded_q  <= coded(beat_o.info.mode);
+        out_window_q <= beat_o.info.window;
+        out_start_q  <= out_position_q;
+      end else if (token_fire) begin
+        out_position_q <= out_position_q + token_length;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // BRUTE-FORCE SEARCH
+  // ==========================================================================
+  // Bytes from a full window behind the token position to a longest match
+  // ahead of it. A run that reaches a byte not yet taken leaves the choice
+  // open, and a token emitted then was guessed.
+  logic      [SPAN-1:0][SYMBOL_W-1:0] span_symbol;
+  logic      [SPAN-1:0]               span_last;
+  logic      [SPAN-1:0]               span_known;
+  position_t                          window_bytes;
+  position_t                          frame_bytes;
+  position_t                          ahead;
+  int unsigned                        best_length;
+  int unsigned                        best_distance;
+  logic                               undecided;
+  logic                               token_ok;
+  logic                               history_fits;
+
+  assign window_bytes = POSITION_W'(BANK_BYTES) << out_window_q;
+  assign frame_bytes  = out_position_q - out_start_q;
+  assign ahead        = in_count_q - out_position_q;
+  assign history_fits = ahead <= POSITION_W'(HISTORY - SPAN);
+
+  always_comb begin
+    for (int unsigned index = 0; index < SPAN; index++) begin
+      position_t position;
+      position = out_position_q + POSITION_W'(index) - POSITION_W'(WINDOW_MAX);
+      span_symbol[index] = symbol_q[position[HISTORY_W-1:0]];
+      span_last[index] = last_q[position[HISTORY_W-1:0]];
+      span_known[index] = index < WINDOW_MAX || POSITION_W'(index - WINDOW_MAX) < ahead;
+    end
+  end
+
+  always_comb begin
+    best_length   = 0;
+    best_distance = 0;
+    undecided     = 1'b0;
+    for (int unsigned distance = 1; distance <= WINDOW_MAX; distance++) begin
+      int unsigned length;
+      logic        running;
+      logic        open;
+      length  = 0;
+      running = 1'b1;
+      open    = 1'b0;
+      for (int unsigned step = 0; step < MATCH_MAX; step++) begin
+        if (running) begin
+          if (!span_known[WINDOW_MAX+step]) begin
+            open    = 1'b1;
+            running = 1'b0;
+          end else if (span_symbol[WINDOW_MAX+step] == span_symbol[WINDOW_MAX+step-distance]) begin
+            length = step + 1;
+            if (span_last[WINDOW_MAX+step]) running = 1'b0;
+          end else begin
+            running = 1'b0;
+          end
+        end
+      end
+      if (POSITION_W'(distance) <= window_bytes && POSITION_W'(distance) <= frame_bytes) begin
+        if (open) undecided = 1'b1;
+        if (length > best_length) begin
+          best_length   = length;
+          best_distance = distance;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!span_known[WINDOW_MAX] || undecided) begin
+      token_ok = 1'b0;
+    end else if (best_length >= MATCH_MIN) begin
+      token_ok = beat_o.is_match && beat_o.dist_m1 == DIST_W'(best_distance - 1)
+          && beat_o.len_m3 == LEN_W'(best_length - MATCH_MIN);
+    end else begin
+      token_ok = !beat_o.is_match && beat_o.data == 8'(span_symbol[WINDOW_MAX]);
+    end
+  end
+
+  // ==========================================================================
+  // PROPERTIES
+  // ==========================================================================
+`ifdef FORMAL
+  token_choice_a :
+  assert property (@(posedge clk_i) !rst_ni || !token_fire || token_ok);
+  history_fits_a :
+  assert property (@(posedge clk_i) !rst_ni || history_fits);
+
+  assign failures_o = 0;
+`else
+  int unsigned failures = 0;
+
+  assign failures_o = failures;
+
+  token_choice_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_fire |-> token_ok)
+  else begin
+    failures++;
+    $error("kz_cam_choice_chk: token at position %0d is not the longest nearest match (d %0d len %0d)",
+           out_position_q, best_distance, best_length);
+  end
+  history_fits_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) history_fits)
+  else begin
+    failures++;
+    $error("kz_cam_choice_chk: input ran %0d bytes ahead of the tokens", ahead);
+  end
+`endif
+
+endmodule
