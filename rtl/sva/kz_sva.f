@@ -1,4 +1,5 @@
 rtl/sva/kz_axis_slice_chk.sv
+rtl/sva/kz_cam_chk.sv
 rtl/sva/kz_decomp_chk.sv
 rtl/sva/kz_fifo_chk.sv
 rtl/sva/kz_frame_build_chk.sv
