@@ -47,29 +47,41 @@ module kz_cam
   endfunction
 
   // ==========================================================================
-  // INPUT STAGE
+  // INPUT STAGES
   // ==========================================================================
-  logic     s1_valid_q;
-  kz_beat_t s1_beat_q;
-  logic     s1_go;
-  logic     s1_take;
+  // The input register looks up the stream context, so that the stage behind
+  // it decides from registers. A context that the stage behind updates in the
+  // same cycle is forwarded.
+  logic        s0_valid_q;
+  kz_beat_t    s0_beat_q;
+  logic        s0_move;
+  logic        s1_valid_q;
+  kz_beat_t    s1_beat_q;
+  kz_cam_ctx_t s1_ctx;  // context before the beat
+  logic        s1_go;
 
-  assign beat_ready_o = !s1_valid_q || s1_go;
-  assign s1_take      = beat_valid_i && beat_ready_o;
+  assign s0_move      = s0_valid_q && (!s1_valid_q || s1_go);
+  assign beat_ready_o = !s0_valid_q || s0_move;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
       s1_valid_q <= 1'b0;
-    end else if (s1_take || s1_go) begin
-      s1_valid_q <= s1_take;
+    end else begin
+      if (beat_ready_o) begin
+        s0_valid_q <= beat_valid_i;
+      end
+      if (s0_move || s1_go) begin
+        s1_valid_q <= s0_move;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_beat_q <= '0;
-    end else if (s1_take) begin
-      s1_beat_q <= beat_i;
+      s0_beat_q <= '0;
+    end else if (beat_ready_o && beat_valid_i) begin
+      s0_beat_q <= beat_i;
     end
   end
 
@@ -77,54 +89,64 @@ module kz_cam
   // STREAM CONTEXTS
   // ==========================================================================
   kz_cam_ctx_t [STREAM_COUNT-1:0] ctx_q;
-  kz_cam_ctx_t                    s1_ctx;
+  kz_cam_ctx_t                    s0_ctx;
+  kz_cam_ctx_t                    s1_ctx_next;
   kz_cam_ctx_t                    announce_ctx;
+  logic        [       CTX_W-1:0] s0_index;
   logic        [       CTX_W-1:0] s1_index;
   logic        [       CTX_W-1:0] announce_index;
   logic                           s1_data;
   logic                           s1_lz;
   logic                           s1_new_frame;
+  logic                           s1_ctx_write;
   logic        [     INDEX_W-1:0] s1_ring_last;
 
+  assign s0_index       = ctx_index(s0_beat_q.stream);
   assign s1_index       = ctx_index(s1_beat_q.stream);
   assign announce_index = ctx_index(announce_i.stream);
-  assign s1_ctx         = ctx_q[s1_index];
   assign announce_ctx   = ctx_q[announce_index];
   assign s1_data        = s1_valid_q && (s1_beat_q.kind == BEAT_DATA);
   assign s1_lz          = s1_data && is_lzss(s1_ctx.mode);
   assign s1_new_frame   = (s1_ctx.ring == '0) && !s1_ctx.full;
   assign s1_ring_last   = INDEX_W'((BANK_BYTES << s1_ctx.window) - 1);
 
-  for (genvar stream = 0; stream < STREAM_COUNT; stream++) begin : g_ctx
-    logic        ctx_en;
-    kz_cam_ctx_t ctx_d;
-
-    always_comb begin
-      ctx_en = 1'b0;
-      ctx_d  = ctx_q[stream];
-      if (s1_go && (s1_index == CTX_W'(stream))) begin
-        if (s1_beat_q.kind == BEAT_OPEN) begin
-          ctx_en      = 1'b1;
-          ctx_d       = '0;
-          ctx_d.mode  = s1_beat_q.info.mode;
-          ctx_d.window = s1_beat_q.info.window;
-        end else if (s1_lz) begin
-          ctx_en = 1'b1;
-          if (INDEX_W'(ctx_q[stream].ring) == s1_ring_last) begin
-            ctx_d.ring = '0;
-            ctx_d.full = 1'b1;
-          end else begin
-            ctx_d.ring = ctx_q[stream].ring + 1'b1;
-          end
-        end
+  always_comb begin
+    s1_ctx_next  = s1_ctx;
+    s1_ctx_write = 1'b0;
+    if (s1_valid_q && (s1_beat_q.kind == BEAT_OPEN)) begin
+      s1_ctx_next        = '0;
+      s1_ctx_next.mode   = s1_beat_q.info.mode;
+      s1_ctx_next.window = s1_beat_q.info.window;
+      s1_ctx_write       = 1'b1;
+    end else if (s1_lz) begin
+      s1_ctx_write = 1'b1;
+      if (INDEX_W'(s1_ctx.ring) == s1_ring_last) begin
+        s1_ctx_next.ring = '0;
+        s1_ctx_next.full = 1'b1;
+      end else begin
+        s1_ctx_next.ring = s1_ctx.ring + 1'b1;
       end
     end
+  end
 
+  assign s0_ctx = (s1_go && s1_ctx_write && (s1_index == s0_index)) ? s1_ctx_next : ctx_q[s0_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_beat_q <= '0;
+      s1_ctx    <= '0;
+    end else if (s0_move) begin
+      s1_beat_q <= s0_beat_q;
+      s1_ctx    <= s0_ctx;
+    end
+  end
+
+  for (genvar stream = 0; stream < STREAM_COUNT; stream++) begin : g_ctx
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ctx_q[stream] <= '0;
-      end else if (ctx_en) begin
-        ctx_q[stream] <= ctx_d;
+      end else if (s1_go && s1_ctx_write && (s1_index == CTX_W'(stream))) begin
+        ctx_q[stream] <= s1_ctx_next;
       end
     end
   end
@@ -135,18 +157,18 @@ module kz_cam
   // The active set serves the stream being coded and the shadow set holds or
   // loads another stream's history. A stream's first byte in the match stage
   // swaps them. A frame at position 0 takes the shadow set without a load.
-  logic [SETS-1:0]               set_valid_q;
-  logic [SETS-1:0][STREAM_W-1:0] set_stream_q;
-  logic                          active_q;
-  logic                          shadow;
-  logic                          active_hit;
-  logic                          shadow_hit;
-  logic                          load_done;
-  logic                          s1_need;
-  logic                          s1_ready;
-  logic                          s1_swap;
-  logic                          credit_ok;
-  logic [     OUT_COUNT_W-1:0]   out_count;
+  logic [       SETS-1:0]               set_valid_q;
+  logic [       SETS-1:0][STREAM_W-1:0] set_stream_q;
+  logic                                 active_q;
+  logic                                 shadow;
+  logic                                 active_hit;
+  logic                                 shadow_hit;
+  logic                                 load_done;
+  logic                                 s1_need;
+  logic                                 s1_ready;
+  logic                                 s1_swap;
+  logic                                 credit_ok;
+  logic [OUT_COUNT_W-1:0]               out_count;
 
   assign shadow     = !active_q;
   assign active_hit = set_valid_q[active_q] && (set_stream_q[active_q] == s1_beat_q.stream);
@@ -160,36 +182,36 @@ module kz_cam
   // Loads: a missing history is loaded on demand while the byte waits. The
   // announced stream is loaded ahead, and that load is kept until a data
   // beat of its stream passes, because the announce moves on before then.
-  logic                load_start;
-  logic [STREAM_W-1:0] load_stream;
-  logic [   BANKS-1:0] load_banks;
-  logic                demand;
-  logic                prefetch;
-  logic                held_q;
-  kz_window_e          load_window;
-  logic [INDEX_W-1:0]  load_ring;
-  logic                load_full;
+  logic                      load_start;
+  logic       [STREAM_W-1:0] load_stream;
+  logic       [   BANKS-1:0] load_banks;
+  logic                      demand;
+  logic                      prefetch;
+  logic                      held_q;
+  kz_window_e                load_window;
+  logic       [ INDEX_W-1:0] load_ring;
+  logic                      load_full;
 
   assign demand = s1_need && !s1_new_frame && !shadow_hit;
-  assign prefetch = !s1_need && !held_q && announce_i.valid
-                 && is_lzss(announce_ctx.mode)
-                 && ((announce_ctx.ring != '0) || announce_ctx.full)
-                 && !(set_valid_q[active_q] && (set_stream_q[active_q] == announce_i.stream))
-                 && !(set_valid_q[shadow] && (set_stream_q[shadow] == announce_i.stream));
+  assign prefetch = !s1_need && !held_q && announce_i.valid && is_lzss(
+      announce_ctx.mode
+  ) && ((announce_ctx.ring != '0) || announce_ctx.full) &&
+      !(set_valid_q[active_q] && (set_stream_q[active_q] == announce_i.stream)) &&
+      !(set_valid_q[shadow] && (set_stream_q[shadow] == announce_i.stream));
 
   // A swap that takes the shadow set for a new frame cancels any load.
-  assign load_start  = demand || prefetch || (s1_swap && !(shadow_hit && load_done));
+  assign load_start = demand || prefetch || (s1_swap && !(shadow_hit && load_done));
   assign load_stream = (demand || s1_swap) ? s1_beat_q.stream : announce_i.stream;
   assign load_window = (demand || s1_swap) ? s1_ctx.window : announce_ctx.window;
-  assign load_ring   = INDEX_W'((demand || s1_swap) ? s1_ctx.ring : announce_ctx.ring);
-  assign load_full   = (demand || s1_swap) ? s1_ctx.full : announce_ctx.full;
+  assign load_ring = INDEX_W'((demand || s1_swap) ? s1_ctx.ring : announce_ctx.ring);
+  assign load_full = (demand || s1_swap) ? s1_ctx.full : announce_ctx.full;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_bank
     logic in_window;
     logic written;
 
-    assign in_window = window_banks(load_window)[bank];
-    assign written   = load_full || (32'(load_ring) > bank * BANK_BYTES);
+    assign in_window = window_banks(load_window) [bank];
+    assign written = load_full || (32'(load_ring) > bank * BANK_BYTES);
     assign load_banks[bank] = !s1_swap && in_window && written;
   end
 
@@ -219,23 +241,29 @@ module kz_cam
   // ==========================================================================
   // MATCH STAGE
   // ==========================================================================
-  logic                  s2_valid_q;
-  logic                  s2_lz_q;
-  kz_beat_t              s2_beat_q;
-  logic [   INDEX_W-1:0] s2_ring_q;
-  logic                  s2_full_q;
-  kz_window_e            s2_window_q;
-  logic                  s2_set_q;
-  logic [   BANKS-1:0]   bank_enable_q;
-  logic [   BANKS-1:0]   bank_enable;
-  logic [   BANKS-1:0]   lane_load;
-  logic                  active_next;
+  logic                        s2_valid_q;
+  logic                        s2_lz_q;
+  kz_beat_t                    s2_beat_q;
+  logic       [   INDEX_W-1:0] s2_ring_q;
+  kz_window_e                  s2_window_q;
+  logic                        s2_set_q;
+  logic       [     BANKS-1:0] bank_enable_q;
+  logic       [     BANKS-1:0] bank_enable;
+  logic       [     BANKS-1:0] lane_load;
+  logic                        active_next;
+  logic       [WINDOW_MAX-1:0] lane_written;
 
   assign active_next = s1_swap ? shadow : active_q;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_lane
-    assign lane_load[bank] = s1_go && s1_lz && window_banks(s1_ctx.window)[bank];
+    assign lane_load[bank] = s1_go && s1_lz && window_banks(s1_ctx.window) [bank];
   end
+
+  // Positions not yet written in this frame never match.
+  for (genvar index = 0; index < WINDOW_MAX - 1; index++) begin : g_written
+    assign lane_written[index] = s1_ctx.full || (INDEX_W'(index) < INDEX_W'(s1_ctx.ring));
+  end
+  assign lane_written[WINDOW_MAX-1] = s1_ctx.full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,13 +281,11 @@ module kz_cam
     if (!rst_ni) begin
       s2_beat_q   <= '0;
       s2_ring_q   <= '0;
-      s2_full_q   <= 1'b0;
       s2_window_q <= WINDOW_128;
       s2_set_q    <= 1'b0;
     end else if (s1_go) begin
       s2_beat_q   <= s1_beat_q;
       s2_ring_q   <= INDEX_W'(s1_ctx.ring);
-      s2_full_q   <= s1_ctx.full;
       s2_window_q <= s1_ctx.window;
       s2_set_q    <= active_next;
     end
@@ -270,12 +296,13 @@ module kz_cam
   // ==========================================================================
   // BANKS AND HISTORY
   // ==========================================================================
-  logic [BANKS-1:0][BANK_BYTES-1:0]     bank_match;
-  logic [BANKS-1:0]                     hist_load_wr;
-  logic [BANKS-1:0][HIST_WORD_W-1:0]         hist_load_word;
-  logic [BANKS-1:0][8*HIST_BYTES-1:0]   hist_load_data;
-  logic                                 hist_idle;
-  logic [BANK_INDEX_W-1:0]              ring_index;
+  logic [       BANKS-1:0][  BANK_BYTES-1:0] bank_match;
+  logic [       BANKS-1:0][  BANK_BYTES-1:0] bank_start;
+  logic [       BANKS-1:0]                   hist_load_wr;
+  logic [       BANKS-1:0][ HIST_WORD_W-1:0] hist_load_word;
+  logic [       BANKS-1:0][8*HIST_BYTES-1:0] hist_load_data;
+  logic                                      hist_idle;
+  logic [BANK_INDEX_W-1:0]                   ring_index;
 
   assign ring_index = BANK_INDEX_W'(s2_ring_q);
 
@@ -284,21 +311,23 @@ module kz_cam
         .BANK_BYTES(BANK_BYTES),
         .HIST_BYTES(HIST_BYTES)
     ) u_bank (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .lane_load_i (lane_load[bank]),
-        .lane_byte_i (s1_beat_q.data),
-        .lane_set_i  (active_next),
-        .compare_en_i(bank_enable[bank]),
-        .match_o     (bank_match[bank]),
-        .ring_wr_i   (s2_lz_q && (32'(s2_ring_q >> BANK_INDEX_W) == bank)),
-        .ring_set_i  (s2_set_q),
-        .ring_index_i(ring_index),
-        .ring_byte_i (s2_beat_q.data),
-        .load_wr_i   (hist_load_wr[bank]),
-        .load_set_i  (shadow),
-        .load_word_i (hist_load_word[bank]),
-        .load_data_i (hist_load_data[bank])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .lane_load_i   (lane_load[bank]),
+        .lane_byte_i   (s1_beat_q.data),
+        .lane_set_i    (active_next),
+        .lane_written_i(lane_written[bank*BANK_BYTES+:BANK_BYTES]),
+        .compare_en_i  (bank_enable[bank]),
+        .match_o       (bank_match[bank]),
+        .start_o       (bank_start[bank]),
+        .ring_wr_i     (s2_lz_q && (32'(s2_ring_q >> BANK_INDEX_W) == bank)),
+        .ring_set_i    (s2_set_q),
+        .ring_index_i  (ring_index),
+        .ring_byte_i   (s2_beat_q.data),
+        .load_wr_i     (hist_load_wr[bank]),
+        .load_set_i    (shadow),
+        .load_word_i   (hist_load_word[bank]),
+        .load_data_i   (hist_load_data[bank])
     );
   end
 
@@ -328,11 +357,11 @@ module kz_cam
   // ==========================================================================
   // MATCH LOOP AND PRIORITY ENCODER
   // ==========================================================================
-  kz_cam_tokens_t              s2_tokens;
-  logic                        pe_load;
-  logic [WINDOW_MAX-1:0]       pe_vector;
-  logic [   INDEX_W-1:0]       pe_ptr;
-  logic [    DIST_W-1:0]       dist_m1;
+  kz_cam_tokens_t                  s2_tokens;
+  logic                            pe_load;
+  logic           [WINDOW_MAX-1:0] pe_vector;
+  logic           [   INDEX_W-1:0] pe_ptr;
+  logic           [    DIST_W-1:0] dist_m1;
 
   kz_cam_match #(
       .BANK_BYTES(BANK_BYTES)
@@ -345,9 +374,9 @@ module kz_cam
       .last_i     (s2_beat_q.rec_last),
       .window_i   (s2_window_q),
       .ring_i     (s2_ring_q),
-      .full_i     (s2_full_q),
       .bank_en_i  (bank_enable),
       .match_i    (bank_match),
+      .start_i    (bank_start),
       .tokens_o   (s2_tokens),
       .pe_load_o  (pe_load),
       .pe_vector_o(pe_vector),
@@ -426,7 +455,7 @@ module kz_cam
       .count_o     (out_count)
   );
 
-  assign power_idle_o = !s1_valid_q && !s2_valid_q && !d1_valid_q && !d2_valid_q
+  assign power_idle_o = !s0_valid_q && !s1_valid_q && !s2_valid_q && !d1_valid_q && !d2_valid_q
                      && (out_count == '0) && hist_idle;
 
 endmodule

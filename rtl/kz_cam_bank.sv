@@ -3,26 +3,30 @@ module kz_cam_bank #(
     parameter int unsigned BANK_BYTES = 128,
     parameter int unsigned HIST_BYTES = 8,
     parameter int unsigned INDEX_W = $clog2(BANK_BYTES),
-    parameter int unsigned HIST_WORD_W = (BANK_BYTES > HIST_BYTES) ? $clog2(BANK_BYTES / HIST_BYTES) : 1
+    parameter int unsigned HIST_WORD_W = (BANK_BYTES > HIST_BYTES) ? $clog2(
+        BANK_BYTES / HIST_BYTES
+    ) : 1
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // compare lane, loaded in the cycle before the bank compares
-    input  logic                       lane_load_i,
-    input  logic [                7:0] lane_byte_i,
-    input  logic                       lane_set_i,
-    input  logic                       compare_en_i,
-    output logic [     BANK_BYTES-1:0] match_o,
+    input  logic                    lane_load_i,
+    input  logic [             7:0] lane_byte_i,
+    input  logic                    lane_set_i,
+    input  logic [  BANK_BYTES-1:0] lane_written_i,
+    input  logic                    compare_en_i,
+    output logic [  BANK_BYTES-1:0] match_o,
+    output logic [  BANK_BYTES-1:0] start_o,
     // ring write of the coded byte
-    input  logic                       ring_wr_i,
-    input  logic                       ring_set_i,
-    input  logic [        INDEX_W-1:0] ring_index_i,
-    input  logic [                7:0] ring_byte_i,
+    input  logic                    ring_wr_i,
+    input  logic                    ring_set_i,
+    input  logic [     INDEX_W-1:0] ring_index_i,
+    input  logic [             7:0] ring_byte_i,
     // history word loaded into the shadow set
-    input  logic                       load_wr_i,
-    input  logic                       load_set_i,
-    input  logic [         HIST_WORD_W-1:0] load_word_i,
-    input  logic [8*HIST_BYTES-1:0]    load_data_i
+    input  logic                    load_wr_i,
+    input  logic                    load_set_i,
+    input  logic [ HIST_WORD_W-1:0] load_word_i,
+    input  logic [8*HIST_BYTES-1:0] load_data_i
 );
 
   localparam int unsigned SETS = 2;
@@ -32,16 +36,21 @@ module kz_cam_bank #(
   // ==========================================================================
   // The lane holds its byte and set select while the bank is idle, so that the
   // comparators of a bank outside the window do not toggle.
-  logic [7:0] lane_byte_q;
-  logic       lane_set_q;
+  // The written mask marks the bytes that this frame has written before the
+  // byte, so that only they can start a match.
+  logic [           7:0] lane_byte_q;
+  logic                  lane_set_q;
+  logic [BANK_BYTES-1:0] lane_written_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_byte_q <= '0;
-      lane_set_q  <= 1'b0;
+      lane_byte_q    <= '0;
+      lane_set_q     <= 1'b0;
+      lane_written_q <= '0;
     end else if (lane_load_i) begin
-      lane_byte_q <= lane_byte_i;
-      lane_set_q  <= lane_set_i;
+      lane_byte_q    <= lane_byte_i;
+      lane_set_q     <= lane_set_i;
+      lane_written_q <= lane_written_i;
     end
   end
 
@@ -97,6 +106,7 @@ module kz_cam_bank #(
 
     assign window_byte    = lane_set_q ? set_bytes_q[1][index] : set_bytes_q[0][index];
     assign match_o[index] = compare_en_i && (window_byte == lane_byte_q);
+    assign start_o[index] = match_o[index] && lane_written_q[index];
   end
 
 endmodule

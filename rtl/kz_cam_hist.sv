@@ -12,25 +12,25 @@ module kz_cam_hist
     parameter int unsigned HIST_WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1,
     parameter int unsigned CTX_W = (STREAM_COUNT > 1) ? $clog2(STREAM_COUNT) : 1
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // coded bytes of the active stream
-    input  logic                                     byte_valid_i,
-    input  logic [        CTX_W-1:0]                 byte_stream_i,
-    input  logic [      INDEX_W-1:0]                 byte_index_i,
-    input  logic [                7:0]               byte_i,
-    input  logic                                     open_valid_i,
-    input  logic [        CTX_W-1:0]                 open_stream_i,
-    input  logic                                     flush_i,  // active stream changes at this edge
+    input logic byte_valid_i,
+    input logic [CTX_W-1:0] byte_stream_i,
+    input logic [INDEX_W-1:0] byte_index_i,
+    input logic [7:0] byte_i,
+    input logic open_valid_i,
+    input logic [CTX_W-1:0] open_stream_i,
+    input logic flush_i,  // active stream changes at this edge
     // shadow set load
-    input  logic                                     load_start_i,
-    input  logic [        CTX_W-1:0]                 load_stream_i,
-    input  logic [        BANKS-1:0]                 load_banks_i,
-    output logic [        BANKS-1:0]                 load_wr_o,
-    output logic [        BANKS-1:0][   HIST_WORD_W-1:0]  load_word_o,
-    output logic [        BANKS-1:0][8*HIST_BYTES-1:0] load_data_o,
-    output logic                                     load_done_o,
-    output logic                                     idle_o
+    input logic load_start_i,
+    input logic [CTX_W-1:0] load_stream_i,
+    input logic [BANKS-1:0] load_banks_i,
+    output logic [BANKS-1:0] load_wr_o,
+    output logic [BANKS-1:0][HIST_WORD_W-1:0] load_word_o,
+    output logic [BANKS-1:0][8*HIST_BYTES-1:0] load_data_o,
+    output logic load_done_o,
+    output logic idle_o
 );
 
   localparam int unsigned LANE_W = (HIST_BYTES > 1) ? $clog2(HIST_BYTES) : 1;
@@ -41,29 +41,29 @@ module kz_cam_hist
   localparam int unsigned RAM_WIDTH = 8 * HIST_BYTES;
 
   function automatic logic [RAM_ADDR_W-1:0] ram_addr(input logic [CTX_W-1:0] stream,
-                                                      input logic [HIST_WORD_W-1:0] word);
+                                                     input logic [HIST_WORD_W-1:0] word);
     return RAM_ADDR_W'(32'(stream) * WORDS + 32'(word));
   endfunction
 
   // ==========================================================================
   // PARTIAL WORD
   // ==========================================================================
-  logic [HIST_BYTES-1:0][7:0] acc_data_q;
-  logic [HIST_BYTES-1:0]      acc_mask_q;
-  logic [     CTX_W-1:0]      acc_stream_q;
-  logic [    BANK_W-1:0]      acc_bank_q;
-  logic [    HIST_WORD_W-1:0]      acc_word_q;
+  logic [ HIST_BYTES-1:0][7:0] acc_data_q;
+  logic [ HIST_BYTES-1:0]      acc_mask_q;
+  logic [      CTX_W-1:0]      acc_stream_q;
+  logic [     BANK_W-1:0]      acc_bank_q;
+  logic [HIST_WORD_W-1:0]      acc_word_q;
 
-  logic [HIST_BYTES-1:0][7:0] acc_data_d;
-  logic [HIST_BYTES-1:0]      acc_mask_d;
-  logic [     CTX_W-1:0]      acc_stream_d;
-  logic [    BANK_W-1:0]      acc_bank_d;
-  logic [    HIST_WORD_W-1:0]      acc_word_d;
-  logic [    BANK_W-1:0]      byte_bank;
-  logic [    HIST_WORD_W-1:0]      byte_word;
-  logic [    LANE_W-1:0]      byte_lane;
-  logic                       word_full;
-  logic                       write_d;
+  logic [ HIST_BYTES-1:0][7:0] acc_data_d;
+  logic [ HIST_BYTES-1:0]      acc_mask_d;
+  logic [      CTX_W-1:0]      acc_stream_d;
+  logic [     BANK_W-1:0]      acc_bank_d;
+  logic [HIST_WORD_W-1:0]      acc_word_d;
+  logic [     BANK_W-1:0]      byte_bank;
+  logic [HIST_WORD_W-1:0]      byte_word;
+  logic [     LANE_W-1:0]      byte_lane;
+  logic                        word_full;
+  logic                        write_d;
 
   assign byte_bank = BANK_W'(byte_index_i >> BANK_INDEX_W);
   assign byte_word = HIST_WORD_W'((byte_index_i % INDEX_W'(BANK_BYTES)) / INDEX_W'(HIST_BYTES));
@@ -71,8 +71,8 @@ module kz_cam_hist
   assign word_full = byte_valid_i && (32'(byte_lane) == HIST_BYTES - 1);
 
   always_comb begin
-    acc_data_d   = acc_data_q;
-    acc_mask_d   = acc_mask_q;
+    acc_data_d = acc_data_q;
+    acc_mask_d = acc_mask_q;
     // A reopened frame drops the partial word of its last frame.
     if (open_valid_i && (open_stream_i == acc_stream_q)) begin
       acc_mask_d = '0;
@@ -150,14 +150,14 @@ module kz_cam_hist
   // ==========================================================================
   // Each bank reads its words in every cycle that the write-through leaves
   // free. A new start drops the read issued in the same cycle.
-  logic [     CTX_W-1:0]             load_stream_q;
-  logic [     BANKS-1:0]             need_q;
-  logic [     BANKS-1:0][HIST_WORD_W-1:0] word_q;
-  logic [     BANKS-1:0]             pending_q;
-  logic [     BANKS-1:0][HIST_WORD_W-1:0] pending_word_q;
-  logic [     BANKS-1:0]             ram_write;
-  logic [     BANKS-1:0]             ram_read;
-  logic [     BANKS-1:0][RAM_WIDTH-1:0] ram_rdata;
+  logic [CTX_W-1:0]                  load_stream_q;
+  logic [BANKS-1:0]                  need_q;
+  logic [BANKS-1:0][HIST_WORD_W-1:0] word_q;
+  logic [BANKS-1:0]                  pending_q;
+  logic [BANKS-1:0][HIST_WORD_W-1:0] pending_word_q;
+  logic [BANKS-1:0]                  ram_write;
+  logic [BANKS-1:0]                  ram_read;
+  logic [BANKS-1:0][  RAM_WIDTH-1:0] ram_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,8 +168,8 @@ module kz_cam_hist
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic                  last_word;
-    logic [RAM_WIDTH-1:0]  ram_wmask;
+    logic                 last_word;
+    logic [RAM_WIDTH-1:0] ram_wmask;
 
     assign ram_write[bank] = wr_valid_q && (wr_bank_q == BANK_W'(bank));
     assign ram_read[bank]  = need_q[bank] && !ram_write[bank];

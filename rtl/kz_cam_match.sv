@@ -7,21 +7,21 @@ module kz_cam_match
     parameter int unsigned WINDOW_MAX = BANKS * BANK_BYTES,
     parameter int unsigned INDEX_W = $clog2(WINDOW_MAX)
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           valid_i,
-    input  logic           [          7:0] byte_i,
-    input  logic                           first_i,
-    input  logic                           last_i,
-    input  kz_window_e                     window_i,
-    input  logic           [INDEX_W-1:0]   ring_i,
-    input  logic                           full_i,
-    input  logic           [  BANKS-1:0]   bank_en_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            valid_i,
+    input  logic           [           7:0] byte_i,
+    input  logic                            first_i,
+    input  logic                            last_i,
+    input  kz_window_e                      window_i,
+    input  logic           [   INDEX_W-1:0] ring_i,
+    input  logic           [     BANKS-1:0] bank_en_i,
     input  logic           [WINDOW_MAX-1:0] match_i,
-    output kz_cam_tokens_t                 tokens_o,
-    output logic                           pe_load_o,
+    input  logic           [WINDOW_MAX-1:0] start_i,
+    output kz_cam_tokens_t                  tokens_o,
+    output logic                            pe_load_o,
     output logic           [WINDOW_MAX-1:0] pe_vector_o,
-    output logic           [INDEX_W-1:0]   pe_ptr_o
+    output logic           [   INDEX_W-1:0] pe_ptr_o
 );
 
   localparam logic [LEN_FULL_W-1:0] LEN_MAX = LEN_FULL_W'(MATCH_MAX);
@@ -31,18 +31,11 @@ module kz_cam_match
   // WINDOW MASKS
   // ==========================================================================
   logic [WINDOW_MAX-1:0] window_mask;
-  logic [WINDOW_MAX-1:0] written_mask;
   logic [   INDEX_W-1:0] window_last;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_window_mask
     assign window_mask[bank*BANK_BYTES+:BANK_BYTES] = {BANK_BYTES{bank_en_i[bank]}};
   end
-
-  // Positions not yet written in this frame never match.
-  for (genvar index = 0; index < WINDOW_MAX - 1; index++) begin : g_written
-    assign written_mask[index] = full_i || (INDEX_W'(index) < ring_i);
-  end
-  assign written_mask[WINDOW_MAX-1] = full_i;
 
   assign window_last = INDEX_W'((BANK_BYTES << window_i) - 1);
 
@@ -65,7 +58,7 @@ module kz_cam_match
   assign alive_shift      = {alive_q[WINDOW_MAX-2:0], alive_q[window_last]};
   assign start_prev_shift = {start_prev_q[WINDOW_MAX-2:0], start_prev_q[window_last]};
 
-  assign start_here       = match_i & written_mask;
+  assign start_here       = start_i;
   assign start_before     = start_prev_shift & match_i;
   assign extend           = pending ? (alive_shift & match_i) : start_here;
 

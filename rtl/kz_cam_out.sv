@@ -3,17 +3,17 @@ module kz_cam_out
   import kz_pkg::*;
   import kz_cam_pkg::*;
 #(
-    parameter int unsigned DEPTH = 12,
+    parameter int unsigned DEPTH   = 12,
     parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       valid_i,
-    input  kz_cam_stage_t              entry_i,
-    input  logic          [DIST_W-1:0] dist_m1_i,
-    output kz_beat_t                   beat_o,
-    output logic                       beat_valid_o,
-    input  logic                       beat_ready_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        valid_i,
+    input  kz_cam_stage_t               entry_i,
+    input  logic          [ DIST_W-1:0] dist_m1_i,
+    output kz_beat_t                    beat_o,
+    output logic                        beat_valid_o,
+    input  logic                        beat_ready_i,
     output logic          [COUNT_W-1:0] count_o
 );
 
@@ -33,12 +33,12 @@ module kz_cam_out
       source_beat[source].stream = entry_i.stream;
     end
 
-    source_valid[0]             = entry_i.tokens.match;
-    source_beat[0].is_match     = 1'b1;
-    source_beat[0].dist_m1      = dist_m1_i;
-    source_beat[0].len_m3       = entry_i.tokens.len_m3;
-    source_beat[0].rec_first    = entry_i.tokens.match_first;
-    source_beat[0].rec_last     = entry_i.tokens.match_last;
+    source_valid[0]          = entry_i.tokens.match;
+    source_beat[0].is_match  = 1'b1;
+    source_beat[0].dist_m1   = dist_m1_i;
+    source_beat[0].len_m3    = entry_i.tokens.len_m3;
+    source_beat[0].rec_first = entry_i.tokens.match_first;
+    source_beat[0].rec_last  = entry_i.tokens.match_last;
 
     // literals of the bytes at q - 2, q - 1 and q
     for (int unsigned source = 1; source < SOURCES; source++) begin
@@ -49,7 +49,7 @@ module kz_cam_out
     source_beat[SOURCES-1].rec_last = entry_i.tokens.lit_last;
 
     if (entry_i.passes) begin
-      source_valid   = '0;
+      source_valid = '0;
       source_valid[0] = 1'b1;
       source_beat[0] = entry_i.beat;
     end
@@ -61,7 +61,7 @@ module kz_cam_out
 
   // Present sources are packed into consecutive slots in their order.
   kz_beat_t [TOKENS_MAX-1:0] slot_beat;
-  logic     [       2:0]     slot_count;
+  logic     [           2:0] slot_count;
 
   always_comb begin
     slot_beat  = '0;
@@ -77,14 +77,13 @@ module kz_cam_out
   // ==========================================================================
   // QUEUE
   // ==========================================================================
-  kz_beat_t                mem_q     [DEPTH];
-  logic     [  PTR_W-1:0]  wr_ptr_q;
-  logic     [  PTR_W-1:0]  rd_ptr_q;
-  logic     [COUNT_W-1:0]  count_q;
-  logic                    pop;
+  kz_beat_t               mem_q    [DEPTH];
+  logic     [  PTR_W-1:0] wr_ptr_q;
+  logic     [  PTR_W-1:0] rd_ptr_q;
+  logic     [COUNT_W-1:0] count_q;
+  logic                   pop;
 
-  function automatic logic [PTR_W-1:0] ptr_add(input logic [PTR_W-1:0] ptr,
-                                               input logic [2:0] step);
+  function automatic logic [PTR_W-1:0] ptr_add(input logic [PTR_W-1:0] ptr, input logic [2:0] step);
     logic [PTR_W:0] sum;
     sum = {1'b0, ptr} + (PTR_W + 1)'(step);
     return (sum >= (PTR_W + 1)'(DEPTH)) ? PTR_W'(sum - (PTR_W + 1)'(DEPTH)) : PTR_W'(sum);

@@ -11,8 +11,8 @@ package kz_cam_pkg;
   typedef struct packed {
     kz_mode_e   mode;
     kz_window_e window;
-    logic       full;  // frame position at least the window size
-    logic [8:0] ring;  // frame position modulo the window size
+    logic       full;    // frame position at least the window size
+    logic [8:0] ring;    // frame position modulo the window size
   } kz_cam_ctx_t;
 
   // Tokens decided by one byte at position q: an optional match of the
@@ -22,10 +22,10 @@ package kz_cam_pkg;
     logic [LEN_W-1:0]           len_m3;
     logic                       match_first;
     logic                       match_last;
-    logic [TOKENS_MAX-1:0]      lit;  // bit 0 for q, bit 2 for q - 2
+    logic [TOKENS_MAX-1:0]      lit;          // bit 0 for q, bit 2 for q - 2
     logic [TOKENS_MAX-1:0][7:0] lit_byte;
     logic [TOKENS_MAX-1:0]      lit_first;
-    logic                       lit_last;  // of the literal at q
+    logic                       lit_last;     // of the literal at q
   } kz_cam_tokens_t;
 
   // Stage entry after the match loop: a token bundle or a beat that passes

@@ -7,13 +7,13 @@ module kz_cam_prio
     parameter int unsigned WINDOW_MAX = BANKS * BANK_BYTES,
     parameter int unsigned INDEX_W = $clog2(WINDOW_MAX)
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    load_i,
-    input  logic [  WINDOW_MAX-1:0] vector_i,
-    input  logic [     INDEX_W-1:0] ptr_i,
-    input  kz_window_e              window_i,
-    output logic [      DIST_W-1:0] dist_m1_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        load_i,
+    input  logic       [WINDOW_MAX-1:0] vector_i,
+    input  logic       [   INDEX_W-1:0] ptr_i,
+    input  kz_window_e                  window_i,
+    output logic       [    DIST_W-1:0] dist_m1_o
 );
 
   localparam int unsigned GROUP = (BANK_BYTES > 16) ? 16 : BANK_BYTES;
@@ -95,12 +95,12 @@ module kz_cam_prio
     assign far_any_d[group]  = |far_bits;
   end
 
-  logic [GROUPS-1:0]            near_any_q;
-  logic [GROUPS-1:0][BIT_W-1:0] near_bit_q;
-  logic [GROUPS-1:0]            far_any_q;
-  logic [GROUPS-1:0][BIT_W-1:0] far_bit_q;
-  logic [   INDEX_W-1:0]        stage2_ptr_q;
-  logic [   INDEX_W-1:0]        stage2_last_q;
+  logic [ GROUPS-1:0]            near_any_q;
+  logic [ GROUPS-1:0][BIT_W-1:0] near_bit_q;
+  logic [ GROUPS-1:0]            far_any_q;
+  logic [ GROUPS-1:0][BIT_W-1:0] far_bit_q;
+  logic [INDEX_W-1:0]            stage2_ptr_q;
+  logic [INDEX_W-1:0]            stage2_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,7 +143,7 @@ module kz_cam_prio
 
   assign index     = (near_any_q != '0) ? {near_group, near_bit_q[near_group]}
                                         : {far_group, far_bit_q[far_group]};
-  assign dist_m1   = (stage2_ptr_q - index - 1'b1) & stage2_last_q;
+  assign dist_m1 = (stage2_ptr_q - index - 1'b1) & stage2_last_q;
   assign dist_m1_o = DIST_W'(dist_m1);
 
 endmodule

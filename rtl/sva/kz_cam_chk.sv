@@ -5,31 +5,31 @@ module kz_cam_chk
     parameter int unsigned BANK_BYTES = 128,
     parameter int unsigned OUT_DEPTH  = 12
 ) (
-    input logic                                   clk_i,
+    input logic                                               clk_i,
     // The reset is sampled by disable iff here and is asynchronous in the design.
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                   rst_ni,
+    input logic                                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input kz_beat_t                               beat_i,
-    input logic                                   beat_valid_i,
-    input logic                                   beat_ready_o,
-    input kz_beat_t                               beat_o,
-    input logic                                   beat_valid_o,
-    input logic                                   beat_ready_i,
-    input logic                                   power_idle_o,
-    input logic       [                    3:0]   bank_enable,
-    input logic       [                    3:0]   lane_load,
-    input logic                                   s2_lz_q,
-    input kz_window_e                             s2_window_q,
-    input logic       [                    1:0]   set_valid_q,
+    input kz_beat_t                                           beat_i,
+    input logic                                               beat_valid_i,
+    input logic                                               beat_ready_o,
+    input kz_beat_t                                           beat_o,
+    input logic                                               beat_valid_o,
+    input logic                                               beat_ready_i,
+    input logic                                               power_idle_o,
+    input logic       [                    3:0]               bank_enable,
+    input logic       [                    3:0]               lane_load,
+    input logic                                               s2_lz_q,
+    input kz_window_e                                         s2_window_q,
+    input logic       [                    1:0]               set_valid_q,
     input logic       [                    1:0][STREAM_W-1:0] set_stream_q,
-    input logic                                   s1_swap,
-    input logic                                   s1_new_frame,
-    input logic                                   shadow_hit,
-    input logic                                   load_done,
-    input logic       [$clog2(OUT_DEPTH+1)-1:0]   out_count,
-    input logic       [                    3:0]   ram_read,
-    input logic       [                    3:0]   ram_write
+    input logic                                               s1_swap,
+    input logic                                               s1_new_frame,
+    input logic                                               shadow_hit,
+    input logic                                               load_done,
+    input logic       [$clog2(OUT_DEPTH+1)-1:0]               out_count,
+    input logic       [                    3:0]               ram_read,
+    input logic       [                    3:0]               ram_write
 );
 
   localparam int unsigned BANKS = 4;
@@ -55,7 +55,9 @@ module kz_cam_chk
   // HANDSHAKES
   // ==========================================================================
   a_controls_known :
-  assert property (!$isunknown({beat_valid_i, beat_ready_o, beat_valid_o, power_idle_o, bank_enable}))
+  assert property (!$isunknown(
+      {beat_valid_i, beat_ready_o, beat_valid_o, power_idle_o, bank_enable}
+  ))
   else $error("kz_cam: unknown control");
 
   a_in_held :
@@ -83,10 +85,10 @@ module kz_cam_chk
   // ==========================================================================
   // The upstream unit keeps an LZSS segment whole: nothing of another stream
   // and no OPEN or CLOSE arrives before its last byte.
-  kz_mode_e [STREAMS-1:0] mode_in_q;
-  logic                   in_segment_q;
-  logic [STREAM_W-1:0]    in_segment_stream_q;
-  logic                   in_lz;
+  kz_mode_e [ STREAMS-1:0] mode_in_q;
+  logic                    in_segment_q;
+  logic     [STREAM_W-1:0] in_segment_stream_q;
+  logic                    in_lz;
 
   assign in_lz = (beat_i.kind == BEAT_DATA) && is_lzss(mode_in_q[beat_i.stream]);
 
@@ -117,26 +119,26 @@ module kz_cam_chk
   // have covered exactly the LZSS bytes that came in before it. Segment
   // lengths are kept in input order, so that every token is checked against
   // the segment it codes.
-  kz_beat_t                             pass_beat_q    [TRACK_DEPTH];
-  logic     [                   31:0]   pass_bytes_q   [TRACK_DEPTH];
-  logic     [    RECORD_LEN_W-1:0]      segment_len_q  [TRACK_DEPTH];
-  logic     [         TRACK_W-1:0]      pass_wr_q;
-  logic     [         TRACK_W-1:0]      pass_rd_q;
-  logic     [         TRACK_W-1:0]      segment_wr_q;
-  logic     [         TRACK_W-1:0]      segment_rd_q;
-  logic     [                   31:0]   bytes_in_q;
-  logic     [                   31:0]   bytes_out_q;
-  logic     [    RECORD_LEN_W-1:0]      segment_in_q;
-  logic     [    RECORD_LEN_W-1:0]      segment_out_q;
-  kz_mode_e [         STREAMS-1:0]      mode_out_q;
-  kz_window_e [       STREAMS-1:0]      window_out_q;
-  logic     [         STREAMS-1:0][12:0] position_out_q;
+  kz_beat_t                            pass_beat_q    [TRACK_DEPTH];
+  logic       [            31:0]       pass_bytes_q   [TRACK_DEPTH];
+  logic       [RECORD_LEN_W-1:0]       segment_len_q  [TRACK_DEPTH];
+  logic       [     TRACK_W-1:0]       pass_wr_q;
+  logic       [     TRACK_W-1:0]       pass_rd_q;
+  logic       [     TRACK_W-1:0]       segment_wr_q;
+  logic       [     TRACK_W-1:0]       segment_rd_q;
+  logic       [            31:0]       bytes_in_q;
+  logic       [            31:0]       bytes_out_q;
+  logic       [RECORD_LEN_W-1:0]       segment_in_q;
+  logic       [RECORD_LEN_W-1:0]       segment_out_q;
+  kz_mode_e   [     STREAMS-1:0]       mode_out_q;
+  kz_window_e [     STREAMS-1:0]       window_out_q;
+  logic       [     STREAMS-1:0][12:0] position_out_q;
 
-  logic                    out_token;
-  logic [             5:0] token_bytes;
-  logic [RECORD_LEN_W-1:0] segment_after;
-  logic [            12:0] position;
-  logic [             9:0] window_bytes;
+  logic                                out_token;
+  logic       [             5:0]       token_bytes;
+  logic       [RECORD_LEN_W-1:0]       segment_after;
+  logic       [            12:0]       position;
+  logic       [             9:0]       window_bytes;
 
   assign out_token     = (beat_o.kind == BEAT_DATA) && is_lzss(mode_out_q[beat_o.stream]);
   assign token_bytes   = beat_o.is_match ? 6'(beat_o.len_m3) + 6'd3 : 6'd1;
@@ -150,8 +152,12 @@ module kz_cam_chk
 
   a_no_token_lost :
   assert property (take_out && !out_token |-> bytes_out_q == pass_bytes_q[pass_rd_q])
-  else $error("kz_cam: tokens cover %0d bytes before a passing beat, %0d came in", bytes_out_q,
-              pass_bytes_q[pass_rd_q]);
+  else
+    $error(
+        "kz_cam: tokens cover %0d bytes before a passing beat, %0d came in",
+        bytes_out_q,
+        pass_bytes_q[pass_rd_q]
+    );
 
   a_no_extra_beat :
   assert property (take_out && !out_token |-> pass_rd_q != pass_wr_q)
@@ -187,14 +193,17 @@ module kz_cam_chk
   else $error("kz_cam: match with literal data");
 
   a_distance_window :
-  assert property (take_out && out_token && beat_o.is_match
-                   |-> 10'(beat_o.dist_m1) < window_bytes)
+  assert property (take_out && out_token && beat_o.is_match |-> 10'(beat_o.dist_m1) < window_bytes)
   else $error("kz_cam: distance %0d over the window", beat_o.dist_m1 + 1);
 
   a_distance_position :
   assert property (take_out && out_token && beat_o.is_match |-> 13'(beat_o.dist_m1) < position)
-  else $error("kz_cam: distance %0d reaches before the frame at position %0d",
-              beat_o.dist_m1 + 1, position);
+  else
+    $error(
+        "kz_cam: distance %0d reaches before the frame at position %0d",
+        beat_o.dist_m1 + 1,
+        position
+    );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
