@@ -191,13 +191,19 @@ module kz_cam
   kz_window_e                load_window;
   logic       [ INDEX_W-1:0] load_ring;
   logic                      load_full;
+  logic                      announce_lz;
+  logic                      announce_history;
+  logic                      announce_held;
+  logic       [   BANKS-1:0] load_window_banks;
+
+  assign announce_lz = is_lzss(announce_ctx.mode);
+  assign announce_history = announce_i.valid && announce_lz
+                         && ((announce_ctx.ring != '0) || announce_ctx.full);
+  assign announce_held = (set_valid_q[active_q] && (set_stream_q[active_q] == announce_i.stream))
+                      || (set_valid_q[shadow] && (set_stream_q[shadow] == announce_i.stream));
 
   assign demand = s1_need && !s1_new_frame && !shadow_hit;
-  assign prefetch = !s1_need && !held_q && announce_i.valid && is_lzss(
-      announce_ctx.mode
-  ) && ((announce_ctx.ring != '0) || announce_ctx.full) &&
-      !(set_valid_q[active_q] && (set_stream_q[active_q] == announce_i.stream)) &&
-      !(set_valid_q[shadow] && (set_stream_q[shadow] == announce_i.stream));
+  assign prefetch = !s1_need && !held_q && announce_history && !announce_held;
 
   // A swap that takes the shadow set for a new frame cancels any load.
   assign load_start = demand || prefetch || (s1_swap && !(shadow_hit && load_done));
@@ -206,11 +212,13 @@ module kz_cam
   assign load_ring = INDEX_W'((demand || s1_swap) ? s1_ctx.ring : announce_ctx.ring);
   assign load_full = (demand || s1_swap) ? s1_ctx.full : announce_ctx.full;
 
+  assign load_window_banks = window_banks(load_window);
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_bank
     logic in_window;
     logic written;
 
-    assign in_window = window_banks(load_window) [bank];
+    assign in_window = load_window_banks[bank];
     assign written = load_full || (32'(load_ring) > bank * BANK_BYTES);
     assign load_banks[bank] = !s1_swap && in_window && written;
   end
@@ -255,9 +263,7 @@ module kz_cam
 
   assign active_next = s1_swap ? shadow : active_q;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_lane
-    assign lane_load[bank] = s1_go && s1_lz && window_banks(s1_ctx.window) [bank];
-  end
+  assign lane_load   = (s1_go && s1_lz) ? window_banks(s1_ctx.window) : '0;
 
   // Positions not yet written in this frame never match.
   for (genvar index = 0; index < WINDOW_MAX - 1; index++) begin : g_written
