@@ -270,6 +270,35 @@ model:
 	exit $$status
 
 # ==============================================================================
+# FORMAL PROOFS
+# ==============================================================================
+# Not part of ci yet. Each proof runs in its own folder and passes only when
+# SymbiYosys ends it with PASS, so a failed, undecided or timed-out proof fails.
+FORMAL := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_TIMEOUT ?= 7200
+
+.PHONY: formal
+formal:
+	@test -n "$(FORMAL)" || { echo "no proofs in dv/formal"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	@status=0; \
+	for proof in $(FORMAL); do \
+	  name=$$(basename $$proof .sby); \
+	  log=$(FORMAL_DIR)/$$name.log; \
+	  echo "== $$name"; \
+	  start=$$(date +%s); \
+	  timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$proof > $$log 2>&1; \
+	  result=$$?; \
+	  grep -E 'summary:|DONE' $$log | sed -e 's/^SBY [0-9:]* \[[^]]*\] //'; \
+	  echo "$$name: exit $$result after $$(( $$(date +%s) - start )) s"; \
+	  if [ $$result -ne 0 ] || ! grep -q 'DONE (PASS' $$log; then \
+	    status=1; echo "proof $$name failed, see $$log"; \
+	  fi; \
+	done; \
+	exit $$status
+
+# ==============================================================================
 # MUTANTS
 # ==============================================================================
 # The rows of the mutant table are deliberate test bugs. Each one is applied to

@@ -4,7 +4,8 @@ module kz_cam_choice_chk
 #(
     parameter int unsigned BANK_BYTES = 4,
     parameter int unsigned HISTORY = 128,  // coded bytes kept, a power of two
-    parameter int unsigned SYMBOL_W = 8  // low byte bits kept and compared
+    parameter int unsigned SYMBOL_W = 8,  // low byte bits kept and compared
+    parameter int unsigned POSITION_W = 16  // running byte position, wraps
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -19,7 +20,6 @@ module kz_cam_choice_chk
 
   localparam int unsigned WINDOW_MAX = BANK_BYTES << 2;
   localparam int unsigned SPAN = WINDOW_MAX + MATCH_MAX;
-  localparam int unsigned POSITION_W = 16;
   localparam int unsigned HISTORY_W = $clog2(HISTORY);
 
   typedef logic [POSITION_W-1:0] position_t;
@@ -114,7 +114,7 @@ module kz_cam_choice_chk
   assign window_bytes = POSITION_W'(BANK_BYTES) << out_window_q;
   assign frame_bytes  = out_position_q - out_start_q;
   assign ahead        = in_count_q - out_position_q;
-  assign history_fits = ahead <= POSITION_W'(HISTORY - SPAN);
+  assign history_fits = ahead <= POSITION_W'(HISTORY - WINDOW_MAX);
 
   always_comb begin
     for (int unsigned index = 0; index < SPAN; index++) begin
@@ -183,8 +183,17 @@ module kz_cam_choice_chk
   assign failures_o = 0;
 `else
   int unsigned failures = 0;
+  int unsigned tokens = 0;
 
   assign failures_o = failures;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && token_fire) tokens++;
+  end
+
+  final begin
+    if (tokens == 0) $error("kz_cam_choice_chk: no token was checked");
+  end
 
   token_choice_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) token_fire |-> token_ok)

@@ -29,8 +29,8 @@ module tb;
   initial begin
     wait (full_done === 1'b1 && small_done === 1'b1);
     if (full_errors == 0 && small_errors == 0) begin
-      $display("PASS cam: %0d tokens at full size, %0d at the proof size", u_full.tokens_checked,
-               u_small.tokens_checked);
+      $display("PASS cam: %0d tokens at full size, %0d at the proof size (%0d through the choice checker)",
+               u_full.tokens_checked, u_small.tokens_checked, u_small.g_choice.u_choice_chk.tokens);
     end else begin
       $error("FAIL cam: %0d errors at full size, %0d at the proof size", full_errors,
              small_errors);
