@@ -66,8 +66,8 @@ module kz_cam_hist
   logic                        write_d;
 
   assign byte_bank = BANK_W'(byte_index_i >> BANK_INDEX_W);
-  assign byte_word = HIST_WORD_W'((byte_index_i % INDEX_W'(BANK_BYTES)) / INDEX_W'(HIST_BYTES));
-  assign byte_lane = LANE_W'(byte_index_i % INDEX_W'(HIST_BYTES));
+  assign byte_word = HIST_WORD_W'((byte_index_i & INDEX_W'(BANK_BYTES - 1)) >> $clog2(HIST_BYTES));
+  assign byte_lane = LANE_W'(byte_index_i & INDEX_W'(HIST_BYTES - 1));
   assign word_full = byte_valid_i && (32'(byte_lane) == HIST_BYTES - 1);
 
   always_comb begin
