@@ -182,19 +182,20 @@ module kz_cam
   // Loads: a missing history is loaded on demand while the byte waits. The
   // announced stream is loaded ahead, and that load is kept until a data
   // beat of its stream passes, because the announce moves on before then.
-  logic                      load_start;
-  logic       [STREAM_W-1:0] load_stream;
-  logic       [   BANKS-1:0] load_banks;
-  logic                      demand;
-  logic                      prefetch;
-  logic                      held_q;
-  kz_window_e                load_window;
-  logic       [ INDEX_W-1:0] load_ring;
-  logic                      load_full;
-  logic                      announce_lz;
-  logic                      announce_history;
-  logic                      announce_held;
-  logic       [   BANKS-1:0] load_window_banks;
+  logic                                       load_start;
+  logic       [STREAM_W-1:0]                  load_stream;
+  logic       [   BANKS-1:0]                  load_banks;
+  logic                                       demand;
+  logic                                       prefetch;
+  logic                                       held_q;
+  kz_window_e                                 load_window;
+  logic       [ INDEX_W-1:0]                  load_ring;
+  logic                                       load_full;
+  logic                                       announce_lz;
+  logic                                       announce_history;
+  logic                                       announce_held;
+  logic       [   BANKS-1:0]                  load_window_banks;
+  logic       [   BANKS-1:0][HIST_WORD_W-1:0] load_last;
 
   assign announce_lz = is_lzss(announce_ctx.mode);
   assign announce_history = announce_i.valid && announce_lz
@@ -214,13 +215,24 @@ module kz_cam
 
   assign load_window_banks = window_banks(load_window);
 
+  // A bank loads its words up to the one that holds the frame's last byte.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_load_bank
-    logic in_window;
-    logic written;
+    logic                   in_window;
+    logic                   written;
+    logic                   bank_full;
+    logic [    INDEX_W-1:0] bank_bytes;
+    logic [HIST_WORD_W-1:0] bank_last;
 
     assign in_window = load_window_banks[bank];
     assign written = load_full || (32'(load_ring) > bank * BANK_BYTES);
+    assign bank_full = load_full || (32'(load_ring) >= (bank + 1) * BANK_BYTES);
+    assign bank_bytes = load_ring - INDEX_W'(bank * BANK_BYTES);
+    assign bank_last = bank_full ? HIST_WORD_W'(WORDS - 1)
+                                 : HIST_WORD_W'((bank_bytes - 1'b1) >> $clog2(
+        HIST_BYTES
+    ));
     assign load_banks[bank] = !s1_swap && in_window && written;
+    assign load_last[bank] = bank_last;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,6 +365,7 @@ module kz_cam
       .load_start_i (load_start),
       .load_stream_i(ctx_index(load_stream)),
       .load_banks_i (load_banks),
+      .load_last_i  (load_last),
       .load_wr_o    (hist_load_wr),
       .load_word_o  (hist_load_word),
       .load_data_o  (hist_load_data),

@@ -26,6 +26,7 @@ module kz_cam_hist
     input logic load_start_i,
     input logic [CTX_W-1:0] load_stream_i,
     input logic [BANKS-1:0] load_banks_i,
+    input logic [BANKS-1:0][HIST_WORD_W-1:0] load_last_i,  // last word of each bank
     output logic [BANKS-1:0] load_wr_o,
     output logic [BANKS-1:0][HIST_WORD_W-1:0] load_word_o,
     output logic [BANKS-1:0][8*HIST_BYTES-1:0] load_data_o,
@@ -151,6 +152,7 @@ module kz_cam_hist
   // Each bank reads its words in every cycle that the write-through leaves
   // free. A new start drops the read issued in the same cycle.
   logic [CTX_W-1:0]                  load_stream_q;
+  logic [BANKS-1:0][HIST_WORD_W-1:0] load_last_q;
   logic [BANKS-1:0]                  need_q;
   logic [BANKS-1:0][HIST_WORD_W-1:0] word_q;
   logic [BANKS-1:0]                  pending_q;
@@ -162,8 +164,10 @@ module kz_cam_hist
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_stream_q <= '0;
+      load_last_q   <= '0;
     end else if (load_start_i) begin
       load_stream_q <= load_stream_i;
+      load_last_q   <= load_last_i;
     end
   end
 
@@ -173,7 +177,7 @@ module kz_cam_hist
 
     assign ram_write[bank] = wr_valid_q && (wr_bank_q == BANK_W'(bank));
     assign ram_read[bank]  = need_q[bank] && !ram_write[bank];
-    assign last_word       = 32'(word_q[bank]) == WORDS - 1;
+    assign last_word       = word_q[bank] == load_last_q[bank];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
