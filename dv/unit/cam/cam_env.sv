@@ -166,6 +166,7 @@ module cam_env #(
 
   stream_t         streams    [STREAM_COUNT];
   kz_beat_t        beat_queue [$];
+  int unsigned     record_streams[$];  // records whose first beat is not taken yet
   item_t           expected   [$];
   phase_t          phase;
 
@@ -398,6 +399,7 @@ module cam_env #(
     item_t    item;
 
     if (bytes.size() == 0) return;
+    record_streams.push_back(stream);
     foreach (bytes[index]) begin
       beat           = '0;
       beat.kind      = BEAT_DATA;
@@ -509,6 +511,7 @@ module cam_env #(
   function automatic void clear_model();
     beat_queue.delete();
     expected.delete();
+    record_streams.delete();
     for (int unsigned index = 0; index < STREAM_COUNT; index++) begin
       streams[index].open      = 1'b0;
       streams[index].frame     = null;
@@ -533,6 +536,7 @@ module cam_env #(
       if (in_valid && in_ready) begin
         void'(beat_queue.pop_front());
         if (in_beat.kind == BEAT_DATA) in_bytes++;
+        if (in_beat.kind == BEAT_DATA && in_beat.rec_first) void'(record_streams.pop_front());
         if (!in_started) in_first_cycle = cycle;
         in_started = 1'b1;
       end
@@ -548,14 +552,16 @@ module cam_env #(
     end
   end
 
-  // The hint names the stream at the head of the link, or is off or wrong.
+  // As from the ingest, the hint names the stream of the next record whose
+  // first beat has not been taken, for the whole of the record before it.
+  // It can also be off or wrong.
   always @(posedge clk) begin
     announce <= '0;
     unique case (phase.announce_mode)
       ANNOUNCE_ON: begin
-        if (beat_queue.size() > 1) begin
+        if (record_streams.size() != 0) begin
           announce.valid  <= 1'b1;
-          announce.stream <= beat_queue[1].stream;
+          announce.stream <= STREAM_W'(record_streams[0]);
         end
       end
       ANNOUNCE_NOISE: begin
