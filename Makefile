@@ -26,7 +26,7 @@ include tools/tools.mk
 RTL_HEAD := rtl/kz_pkg.sv rtl/kz_crc_tables_pkg.sv rtl/kz_ram_1p.sv rtl/kz_ram_2p.sv \
             rtl/kz_fifo.sv rtl/kz_axis_slice.sv rtl/kz_rst_sync.sv rtl/kz_icg.sv rtl/kz_crc32_d8.sv \
             rtl/kz_crc32_d64.sv
-RTL_UNITS := regs power ingest ts_enc frame_build hot tier read_port decomp
+RTL_UNITS := regs power ingest ts_enc cam frame_build hot tier read_port decomp
 unit_files = $(sort $(filter %_pkg.sv,$(wildcard rtl/kz_$(1)*.sv))) \
              $(sort $(filter-out %_pkg.sv,$(wildcard rtl/kz_$(1)*.sv)))
 RTL_FILES = $(RTL_HEAD) $(foreach unit,$(RTL_UNITS),$(call unit_files,$(unit))) rtl/kz_top.sv
@@ -298,6 +298,35 @@ model:
 	    && $(CC) -std=c11 -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread \
 	    && timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$$name 2>&1 | tee $(MODEL_DIR)/$$name.log \
 	    || { status=1; echo "model $$name failed"; }; \
+	done; \
+	exit $$status
+
+# ==============================================================================
+# FORMAL PROOFS
+# ==============================================================================
+# Not part of ci yet. Each proof runs in its own folder and passes only when
+# SymbiYosys ends it with PASS, so a failed, undecided or timed-out proof fails.
+FORMAL := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_TIMEOUT ?= 7200
+
+.PHONY: formal
+formal:
+	@test -n "$(FORMAL)" || { echo "no proofs in dv/formal"; exit 1; }
+	@mkdir -p $(FORMAL_DIR)
+	@status=0; \
+	for proof in $(FORMAL); do \
+	  name=$$(basename $$proof .sby); \
+	  log=$(FORMAL_DIR)/$$name.log; \
+	  echo "== $$name"; \
+	  start=$$(date +%s); \
+	  timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$proof > $$log 2>&1; \
+	  result=$$?; \
+	  grep -E 'summary:|DONE' $$log | sed -e 's/^SBY [0-9:]* \[[^]]*\] //'; \
+	  echo "$$name: exit $$result after $$(( $$(date +%s) - start )) s"; \
+	  if [ $$result -ne 0 ] || ! grep -q 'DONE (PASS' $$log; then \
+	    status=1; echo "proof $$name failed, see $$log"; \
+	  fi; \
 	done; \
 	exit $$status
 

@@ -21,6 +21,13 @@ rtl/kz_ts_enc_pkg.sv
 rtl/kz_ts_enc.sv
 rtl/kz_ts_enc_ctx.sv
 rtl/kz_ts_enc_out.sv
+rtl/kz_cam_pkg.sv
+rtl/kz_cam.sv
+rtl/kz_cam_bank.sv
+rtl/kz_cam_hist.sv
+rtl/kz_cam_match.sv
+rtl/kz_cam_out.sv
+rtl/kz_cam_prio.sv
 rtl/kz_frame_build_pkg.sv
 rtl/kz_frame_build.sv
 rtl/kz_frame_build_close.sv
