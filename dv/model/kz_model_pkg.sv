@@ -462,14 +462,27 @@ package kz_model_pkg;
     static function string decode(kz_bytes_t payload, int unsigned count, bit [31:0] first_ts,
                                   bit [31:0] start_delta, int unsigned stream,
                                   output kz_record records[$]);
+      int unsigned ts_bits;
+      int unsigned value_bits;
+      return parse(payload, count, first_ts, start_delta, stream, records, ts_bits, value_bits);
+    endfunction
+
+    // Decode that also counts the bits of the timestamp codes and of the value codes
+    static function string parse(kz_bytes_t payload, int unsigned count, bit [31:0] first_ts,
+                                 bit [31:0] start_delta, int unsigned stream,
+                                 output kz_record records[$], output int unsigned ts_bits,
+                                 output int unsigned value_bits);
       kz_bit_reader reader = new(payload);
       bit [31:0] delta, ref_t, prev_t, prev_r, prev_v;
       bit [31:0] t, v, r, z, field;
       int unsigned width;
       int unsigned ones;
+      int unsigned mark;
       bit [31:0] flag;
 
       records = {};
+      ts_bits = 0;
+      value_bits = 0;
       delta   = start_delta;
       ref_t   = first_ts - delta;
       prev_t  = ref_t;
@@ -478,6 +491,7 @@ package kz_model_pkg;
 
       for (int unsigned i = 0; i < count; i++) begin
         // Timestamp prefix
+        mark = reader.position;
         ones = 0;
         do begin
           if (!reader.get(flag, 1)) return $sformatf("payload ends in record %0d timestamp", i);
@@ -498,8 +512,10 @@ package kz_model_pkg;
           );
         t = ref_t + delta + r;
         advance(ref_t, delta, prev_t, prev_r, t, r);
+        ts_bits += reader.position - mark;
 
         // Value
+        mark = reader.position;
         if (!reader.get(flag, 2)) return $sformatf("payload ends in record %0d value", i);
         width = (flag[1:0] == 2'b00) ? 0 : 4 << flag[1:0];
         if (!reader.get(z, width)) return $sformatf("payload ends in record %0d value", i);
@@ -507,6 +523,7 @@ package kz_model_pkg;
           return $sformatf("record %0d value zigzag %08h coded in a %0d-bit field", i, z, width);
         v = prev_v + unzigzag(z);
         prev_v = v;
+        value_bits += reader.position - mark;
         records.push_back(kz_record::make_ts(stream, t, v));
       end
 

@@ -116,6 +116,26 @@ module kz_tb;
       .irq_o          (ctl.irq)
   );
 
+  // FRAME MONITOR
+  // Observes the hot tier's write port and the tier table's commit port by hierarchical reference
+  kz_tb_frame_probe u_frames (
+      .clk_i           (clk),
+      .rst_ni          (ctl.rst_n),
+      .alloc_valid_i   (u_dut.u_hot.alloc_valid_i),
+      .alloc_ready_i   (u_dut.u_hot.alloc_ready_o),
+      .alloc_page_i    (u_dut.u_hot.alloc_page_o),
+      .alloc_has_prev_i(u_dut.u_hot.alloc_has_prev_i),
+      .alloc_prev_i    (u_dut.u_hot.alloc_prev_i),
+      .wr_valid_i      (u_dut.u_hot.wr_valid_i),
+      .wr_i            (u_dut.u_hot.wr_i),
+      .free_valid_i    (u_dut.u_hot.free_valid_i),
+      .free_ready_i    (u_dut.u_hot.free_ready_o),
+      .free_i          (u_dut.u_hot.free_i),
+      .commit_valid_i  (u_dut.u_tier.commit_valid_i),
+      .commit_ready_i  (u_dut.u_tier.commit_ready_o),
+      .commit_i        (u_dut.u_tier.commit_i)
+  );
+
   // IDLE INPUTS AT TIME ZERO
   initial begin
     ctl.rst_n    = 1'b1;

@@ -11,6 +11,7 @@ package kz_tb_pkg;
   localparam int unsigned SLOTS = 16;
   localparam int unsigned BUFFER_CHUNKS = 64;
   localparam int unsigned CHUNK_BYTES = 32;
+  localparam int unsigned HOT_PAGES = 256;
   localparam int unsigned CLOSE_SLACK = 300;  // cycles a close may take after its epoch end
   localparam int unsigned Q_ANSWER_EDGES = 4;  // three cycles after QREQn changes, sampled one later
   localparam real RATE_TARGET = 0.95;
@@ -117,6 +118,23 @@ package kz_tb_pkg;
   localparam int unsigned PORT_W = 3;
   localparam int unsigned PORT_APB = 4;
 
+  // filled by the CAM probe while cam_counting is set: comparator banks enabled per cycle
+  bit cam_counting = 0;
+  longint unsigned cam_cycles = 0;
+  longint unsigned cam_bank_cycles = 0;  // sum over cycles of the banks enabled
+  int unsigned cam_banks = 0;
+  int unsigned cam_most = 0;  // most banks enabled in one cycle
+  int unsigned cam_unknown = 0;
+
+  function automatic void cam_count(int unsigned banks, int unsigned enabled, bit unknown);
+    cam_banks = banks;
+    if (!cam_counting) return;
+    cam_cycles++;
+    cam_bank_cycles += enabled;
+    if (enabled > cam_most) cam_most = enabled;
+    if (unknown) cam_unknown++;
+  endfunction
+
   // REPORTING
   function automatic void tb_fail(string message);
     tb_errors++;
@@ -190,6 +208,8 @@ package kz_tb_pkg;
     kz_record record;
     int unsigned gap;  // idle cycles before the first beat
     int unsigned frame_limit;  // FRAME_LIMIT in force when it was sent
+    bit [31:0] mode_cfg;  // MODE of its stream when it was sent
+    bit [31:0] mode_alt;  // a MODE written while it waited, which its frame may take instead
     bit done;
     bit aborted;
     longint unsigned first_cycle;
@@ -318,6 +338,7 @@ package kz_tb_pkg;
     bit active;
     int unsigned idle_percent;  // chance of an idle cycle between beats
     int unsigned frame_limit = 4096;
+    bit [31:0] mode_cfg[STREAMS];
     kz_axis_item queue[$];
     kz_axis_item current;
     int unsigned beat;
@@ -336,10 +357,13 @@ package kz_tb_pkg;
 
     function new(virtual kz_axis_if vif);
       this.vif = vif;
+      foreach (mode_cfg[s]) mode_cfg[s] = 32'h10;
     endfunction
 
     function void send(kz_axis_item item);
       item.frame_limit = frame_limit;
+      item.mode_cfg = mode_cfg[item.stream];
+      item.mode_alt = item.mode_cfg;
       queue.push_back(item);
     endfunction
 
@@ -1033,9 +1057,15 @@ package kz_tb_pkg;
   endclass
 
   // SCOREBOARD
+  typedef class kz_frame_monitor;
+  typedef class kz_frame_seen;
+
   class kz_scoreboard;
+    kz_frame_monitor frames;
     kz_record expected[STREAMS][$];  // records that must reach frames, in arrival order
     int unsigned expected_limit[STREAMS][$];  // FRAME_LIMIT when each record was sent
+    bit [31:0] expected_mode[STREAMS][$];  // MODE when each record was sent
+    bit [31:0] expected_alt[STREAMS][$];  // the other MODE its frame may take
     int unsigned next_record[STREAMS];  // first record not yet found in a frame
     bit [13:0] next_seq[STREAMS];  // next frame to check
     bit lenient[STREAMS];  // records may vanish (drop oldest); counted instead
@@ -1055,6 +1085,8 @@ package kz_tb_pkg;
       foreach (expected[s]) begin
         expected[s].delete();
         expected_limit[s].delete();
+        expected_mode[s].delete();
+        expected_alt[s].delete();
         next_record[s] = 0;
         next_seq[s] = 0;
         lenient[s] = 0;
@@ -1094,6 +1126,8 @@ package kz_tb_pkg;
         default: begin
           expected[item.stream].push_back(item.record);
           expected_limit[item.stream].push_back(item.frame_limit);
+          expected_mode[item.stream].push_back(item.mode_cfg);
+          expected_alt[item.stream].push_back(item.mode_alt);
         end
       endcase
     endfunction
@@ -1157,8 +1191,16 @@ package kz_tb_pkg;
       end
 
       if (position == bytes.size()) begin
-        void'(frame.encode());
-        model_entry = kz_tier_entry_model::from_frame(frame, MODEL_HOT, seen.location);
+        kz_frame_seen written = frames == null ? null : frames.find(stream, seq);
+        if (written == null) begin
+          tb_fail($sformatf("%s: the frame monitor saw no commit of this frame", where));
+          void'(frame.encode());
+          model_entry = kz_tier_entry_model::from_frame(frame, MODEL_HOT, seen.location);
+        end else begin
+          if (written.model.data != frame.data)
+            tb_fail($sformatf("%s: the bytes read back are not the records of its commit", where));
+          model_entry = kz_tier_entry_model::from_frame(written.model, MODEL_HOT, seen.location);
+        end
         if (model_entry.pack() != entry)
           tb_fail($sformatf("%s: entry 0x%016h, model 0x%016h", where, entry, model_entry.pack()));
         if (seen.pages == 1 && seen.first_page() != seen.last_page())
@@ -1198,6 +1240,8 @@ package kz_tb_pkg;
     endfunction
   endclass
 
+`include "kz_tb_frames.svh"
+
   // ENVIRONMENT
   class kz_env;
     virtual kz_ctl_if ctl;
@@ -1207,6 +1251,7 @@ package kz_tb_pkg;
     kz_cold_memory cold;
     kz_q_driver q;
     kz_scoreboard sb;
+    kz_frame_monitor frames;
 
     bit [31:0] mode_shadow[STREAMS];
     int unsigned frame_limit = 4096;
@@ -1224,6 +1269,9 @@ package kz_tb_pkg;
       cold = new(cold_vif);
       q = new(q_vif);
       sb = new();
+      frames = new(sb);
+      sb.frames = frames;
+      tb_frames = frames;
       foreach (mode_shadow[s]) mode_shadow[s] = 32'h10;
     endfunction
 
@@ -1275,7 +1323,9 @@ package kz_tb_pkg;
       foreach (first_accept_seen[i]) first_accept_seen[i] = 0;
       source.completed.delete();
       sb.clear();
+      frames.clear();
       foreach (mode_shadow[s]) mode_shadow[s] = 32'h10;
+      foreach (source.mode_cfg[s]) source.mode_cfg[s] = 32'h10;
       frame_limit = 4096;
       source.frame_limit = 4096;
       hot_high = 160;
@@ -1370,6 +1420,7 @@ package kz_tb_pkg;
       bit [31:0] value = {27'b0, window, mode, enable};
       reg_write(ADDR_MODE + 12'(4 * stream), value);
       mode_shadow[stream] = value;
+      source.mode_cfg[stream] = value;
     endtask
 
     task set_frame_limit(int unsigned limit);
@@ -1792,6 +1843,8 @@ package kz_tb_pkg;
       check_counters();
       check_hot_usage();
       check_irq();
+      tb_check_equal(frames.commits, sb.frames_checked, "frames committed against frames read back");
+      tb_note(frames.summary());
       if (expect_master_idle)
         tb_check(cold.active_cycles == 0, $sformatf(
                  "master port requested %0d cycles from cycle %0d, expected idle",
