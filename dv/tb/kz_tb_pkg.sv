@@ -1423,6 +1423,20 @@ package kz_tb_pkg;
       source.mode_cfg[stream] = value;
     endtask
 
+    // A MODE write that may meet the open of the stream's next frame: records already sent may
+    // enter a frame that takes either value
+    task set_mode_racing(int unsigned stream, bit enable, kz_model_mode_e mode = MODEL_RAW,
+                         bit [1:0] window = 2);
+      bit [31:0] value = {27'b0, window, mode, enable};
+      foreach (source.queue[i]) if (source.queue[i].stream == stream) source.queue[i].mode_alt = value;
+      if (source.current != null && source.current.stream == stream) source.current.mode_alt = value;
+      foreach (source.completed[i])
+        if (source.completed[i].stream == stream) source.completed[i].mode_alt = value;
+      for (int i = frames.next_record[stream]; i < sb.expected_alt[stream].size(); i++)
+        sb.expected_alt[stream][i] = value;
+      set_mode(stream, enable, mode, window);
+    endtask
+
     task set_frame_limit(int unsigned limit);
       reg_write(ADDR_FRAME_LIMIT, limit);
       frame_limit = limit;
@@ -2382,12 +2396,12 @@ package kz_tb_pkg;
       partial(2, 3);
       bad_keep(1, 12, 2, 4'b0010);
 
-      // disabled stream and modes not built
+      // disabled stream, and a time-series frame that takes only records of 8 bytes
       void'(dropped(3, 64, EXPECT_DROP_DISABLED));
-      void'(dropped(4, 64, EXPECT_DROP_MODE));
-      void'(dropped(6, 8, EXPECT_DROP_MODE));
+      void'(good(4, 64));
+      void'(good(6, 8));
       void'(dropped(6, 12, EXPECT_DROP_MODE));
-      void'(dropped(8, 8, EXPECT_DROP_MODE));
+      void'(good(8, 8));
       void'(good(1, 200));
       env.settle();
       check_status_mode(1, 1, MODEL_RAW, 2);
@@ -2405,13 +2419,17 @@ package kz_tb_pkg;
       env.settle();
       env.cycles(400);
       void'(dropped(1, 100, EXPECT_DROP_MODE));
-      void'(dropped(1, 8, EXPECT_DROP_MODE));
+      check_status_mode(1, 0, MODEL_RAW, 2);
+      void'(good(1, 8));
       void'(good(2, 60));
       env.settle();
-      check_status_mode(1, 0, MODEL_RAW, 2);
+      check_status_mode(1, 1, MODEL_TS, 1);
       check_status_mode(2, 1, MODEL_RAW, 1);
 
       // back to RAW: the next frame takes the next sequence, dropped records opened none
+      env.flush_stream(1);
+      env.settle();
+      env.cycles(400);
       env.set_mode(1, 1, MODEL_RAW, 0);
       void'(good(1, 90));
       env.settle();
@@ -2419,7 +2437,7 @@ package kz_tb_pkg;
       begin
         bit [31:0] status;
         env.stream_status(1, status);
-        tb_check_equal(status[21:8], 2, "stream 1 NEXT_SEQ after dropped records");
+        tb_check_equal(status[21:8], 3, "stream 1 NEXT_SEQ after dropped records");
       end
 
       // a stream disabled with no frame open
@@ -2939,6 +2957,7 @@ package kz_tb_pkg;
     // frame plan of each stream, with the drops at dispatch
     bit plan_open[STREAMS];
     int unsigned plan_bytes[STREAMS];
+    bit [1:0] plan_mode[STREAMS];  // mode of the open frame
     int unsigned plan_frames[STREAMS][$];  // raw lengths of the closed frames
 
     function new(string name, kz_env env);
@@ -2947,6 +2966,10 @@ package kz_tb_pkg;
 
     // Sends a record with the fate that the plan gives it under the MODE in force. MODE is written
     // only while the stream has nothing buffered, so the plan sees the value that dispatch sees.
+    function bit length_fits(bit [1:0] mode, int unsigned length);
+      return (mode != MODEL_TS && mode != MODEL_TS_LZSS) || length == MODEL_TS_RECORD;
+    endfunction
+
     function kz_axis_item planned(int unsigned stream, int unsigned length);
       bit [31:0] mode = env.mode_shadow[stream];
       kz_expect_e fate = EXPECT_PASS;
@@ -2954,16 +2977,27 @@ package kz_tb_pkg;
         if (plan_open[stream]) plan_frames[stream].push_back(plan_bytes[stream]);
         plan_open[stream] = 0;
         if (!mode[0]) fate = EXPECT_DROP_DISABLED;
-        else if (mode[2:1] != MODEL_RAW) fate = EXPECT_DROP_MODE;
+        else if (!length_fits(mode[2:1], length)) fate = EXPECT_DROP_MODE;
         else begin
           plan_open[stream]  = 1;
           plan_bytes[stream] = 0;
+          plan_mode[stream]  = mode[2:1];
         end
+      end else if (!length_fits(plan_mode[stream], length)) begin
+        fate = EXPECT_DROP_MODE;
       end
       if (fate != EXPECT_PASS) return dropped(stream, length, fate);
       plan_bytes[stream] += length;
       return good(stream, length);
     endfunction
+
+    // A flush with nothing buffered for the stream
+    task plan_flush(int unsigned stream);
+      env.flush_stream(stream);
+      env.settle();
+      if (plan_open[stream]) plan_frames[stream].push_back(plan_bytes[stream]);
+      plan_open[stream] = 0;
+    endtask
 
     task expect_stream(int unsigned stream, string when);
       bit [31:0] status;
@@ -3047,13 +3081,21 @@ package kz_tb_pkg;
       expect_counter(CNT_FRAMES_COMMITTED, 1, "after the close by a dropped record");
       expect_counter(CNT_DROP_DISABLED, 1, "after the close by a dropped record");
 
-      // with no frame open, records of a mode not built are dropped and open nothing
+      // with no frame open, records of the wrong size for TS are dropped and open nothing
+      env.set_mode(stream, 1, MODEL_TS, 2);
+      void'(planned(stream, 100));
+      void'(planned(stream, 12));
+      env.settle();
+      expect_stream(stream, "after TS records of the wrong size with no frame open");
+      expect_counter(CNT_DROP_MODE, 2, "after TS records of the wrong size with no frame open");
+
+      // LZSS takes them and opens the next frame
       env.set_mode(stream, 1, MODEL_LZSS, 2);
       void'(planned(stream, 100));
       void'(planned(stream, 12));
       env.settle();
-      expect_stream(stream, "after LZSS records with no frame open");
-      expect_counter(CNT_DROP_MODE, 2, "after LZSS records with no frame open");
+      expect_stream(stream, "after LZSS records");
+      plan_flush(stream);
 
       // back to RAW: the next frame takes the next sequence and is filled exactly
       env.set_mode(stream, 1, MODEL_RAW, 1);
@@ -3067,20 +3109,23 @@ package kz_tb_pkg;
       void'(planned(stream, 4));
       env.settle();
       expect_stream(stream, "after a TS record closed the full frame");
-      expect_counter(CNT_FRAMES_COMMITTED, 2, "after the second close by a dropped record");
+      expect_counter(CNT_FRAMES_COMMITTED, 3, "after the second close by a dropped record");
       expect_counter(CNT_DROP_MODE, 3, "after the second close by a dropped record");
 
       // random lengths under a MODE that changes between batches
       env.set_frame_limit(700);
       for (int batch = 0; batch < 12; batch++) begin
         int unsigned draw = $urandom_range(99);
-        if (draw < 50) env.set_mode(mixed, 1, MODEL_RAW, 2'($urandom_range(2)));
-        else if (draw < 75) env.set_mode(mixed, 0, MODEL_RAW, 2);
-        else env.set_mode(mixed, 1, MODEL_LZSS, 2);
+        if (draw < 40) env.set_mode(mixed, 1, MODEL_RAW, 2'($urandom_range(2)));
+        else if (draw < 60) env.set_mode(mixed, 0, MODEL_RAW, 2);
+        else if (draw < 80) env.set_mode(mixed, 1, MODEL_LZSS, 2'($urandom_range(2)));
+        else env.set_mode(mixed, 1, MODEL_TS, 2'($urandom_range(2)));
 
         // at most 14 frames, so that the 16 entries never come round
         count = $urandom_range(1, 6);
-        repeat (count) if (plan_frames[mixed].size() < 13) void'(planned(mixed, random_length()));
+        repeat (count)
+        if (plan_frames[mixed].size() < 13)
+          void'(planned(mixed, $urandom_range(99) < 50 ? MODEL_TS_RECORD : random_length()));
         env.settle();
         expect_stream(mixed, $sformatf("after batch %0d", batch));
       end
@@ -3693,6 +3738,8 @@ package kz_tb_pkg;
     endtask
   endclass
 
+`include "kz_tb_tests_modes.svh"
+
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
     kz_test_raw_random raw_random;
@@ -3792,6 +3839,8 @@ package kz_tb_pkg;
         return rate_read;
       end
       default: begin
+        kz_test mode_test = create_mode_test(name, env);
+        if (mode_test != null) return mode_test;
         if (name.len() >= 11 && name.substr(0, 10) == "random_init") begin
           random_init = new(name, env);
           return random_init;
