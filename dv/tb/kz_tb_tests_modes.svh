@@ -635,26 +635,26 @@
       bit [31:0] t;
       for (int s = 0; s < 6; s++) void'(add_stream(30 + s, s % 2 ? MODEL_TS_LZSS : MODEL_TS, 2'(s % 3), 0));
       configure();
-      env.set_frame_limit(16 * MODEL_TS_RECORD);
+      env.set_frame_limit(32 * MODEL_TS_RECORD);
 
       // a fixed period across the wrap, frames opening on both sides of it
-      sensor = new(rng.next(), 30, 16, 32'hFFFF_FF00, 0, 0);
-      repeat (40) void'(send(sensor.next()));
+      sensor = new(rng.next(), 30, 16, 32'hFFFF_FC00, 0, 0);
+      repeat (100) void'(send(sensor.next()));
 
       // jitter around the wrap
       sensor = new(rng.next(), 31, 1000, 32'hFFFF_0000, 300, 60);
       repeat (150) void'(send(sensor.next()));
 
       // escapes whose residual crosses the wrap, both ways
-      planner = new(32, 16, 32'hFFFF_FFF0);
+      planner = new(32, 32, 32'hFFFF_FFF0);
       repeat (3) void'(send(planner.next(4, 0)));
       void'(send(planner.next(32'h7FFF_FFFF, 1)));
       void'(send(planner.next(32'h8000_0000, 1)));
       void'(send(planner.next(32'h0000_1000, 2)));
       void'(send(planner.next(-32'sd5000, 3)));
-      repeat (12) void'(send(planner.next(0, 0)));
+      repeat (30) void'(send(planner.next(0, 0)));
       void'(send(planner.next(32'hFFFF_0000, 0)));
-      repeat (6) void'(send(planner.next(0, 0)));
+      repeat (20) void'(send(planner.next(0, 0)));
 
       // going back in time: a negative period, then equal timestamps
       t = 32'h0000_0100;
@@ -665,13 +665,13 @@
       repeat (20) void'(send(kz_record::make_ts(33, t, 32'd9)));
 
       // random order of timestamps
-      for (int i = 0; i < 48; i++) void'(send(kz_record::make_ts(34, rng.next(), rng.next())));
+      for (int i = 0; i < 80; i++) void'(send(kz_record::make_ts(34, rng.next(), rng.next())));
 
       // a period that changes, one frame after another
       t = 32'hFFFF_FFFF - 200;
-      for (int i = 0; i < 64; i++) begin
+      for (int i = 0; i < 100; i++) begin
         void'(send(kz_record::make_ts(35, t, 32'(i))));
-        t += (i < 20) ? 3 : ((i < 40) ? 11 : 2);
+        t += (i < 30) ? 3 : ((i < 60) ? 11 : 2);
       end
 
       env.settle();
@@ -1101,6 +1101,7 @@
       int unsigned sizes[3] = '{128, 256, 512};
       int unsigned records_each = 2048;
       real worst = 0.0;
+      watchdog_cycles = tb_cycle + 8_000_000;
 
       foreach (sizes[z]) begin
         kz_sensor_gen sensors[7];
