@@ -1,4 +1,37 @@
   // FRAME MONITOR
+  // LZSS tokens of a payload, for fault reports and for the checks that a test reached its case
+  class kz_lzss_token;
+    int unsigned position;  // input offset of the token
+    int unsigned length;  // 1 for a literal
+    int unsigned distance;  // 0 for a literal
+  endclass
+
+  function automatic void lzss_tokens(input kz_bytes_t payload, output kz_lzss_token tokens[$]);
+    int unsigned index = 0;
+    int unsigned position = 0;
+    tokens.delete();
+    while (index < payload.size()) begin
+      bit [7:0] flags = payload[index];
+      index++;
+      for (int t = 0; t < 8 && index < payload.size(); t++) begin
+        kz_lzss_token token = new();
+        token.position = position;
+        if (flags[t] && index + 1 < payload.size()) begin
+          bit [15:0] code = {payload[index+1], payload[index]};
+          token.length = 32'(code[13:9]) + MODEL_MATCH_MIN;
+          token.distance = 32'(code[8:0]) + 1;
+          index += 2;
+        end else begin
+          token.length = 1;
+          token.distance = 0;
+          index++;
+        end
+        position += token.length;
+        tokens.push_back(token);
+      end
+    end
+  endfunction
+
   // A frame as the hot tier holds it at its commit, with the model's frame for the same records
   class kz_frame_seen;
     kz_frame model;
@@ -230,7 +263,6 @@
       string error = kz_frame::decode(frame.image, decoded);
       int unsigned index = next_record[stream];
       int unsigned position = 0;
-      int unsigned total = 0;
 
       frame.records.delete();
       if (error == "") begin
@@ -250,7 +282,7 @@
             end
             fail($sformatf("%s: decoded offset %0d does not hold record %0d of the log", where,
                            position, index));
-            return 0;
+            return by_length(stream, raw_len, frame);
           end
           if (frame.records.size() == 0) frame.first_record = index;
           frame.records.push_back(record);
@@ -259,16 +291,32 @@
         end
       end else begin
         fail($sformatf("%s does not decode: %s", where, error));
-        if (sb.lenient[stream]) return 0;
-        frame.first_record = index;
-        while (total < raw_len && index < sb.expected[stream].size()) begin
-          frame.records.push_back(sb.expected[stream][index]);
-          total += sb.expected[stream][index].length();
-          index++;
-        end
-        if (total != raw_len) return 0;
+        return by_length(stream, raw_len, frame);
       end
       if (frame.records.size() == 0) return 0;
+      frame.record_count = frame.records.size();
+      next_record[stream] = index;
+      return 1;
+    endfunction
+
+    // The records from the stream's cursor that make up the entry's raw length, so that a frame
+    // whose bytes are wrong is still compared and later frames stay in step
+    function bit by_length(int unsigned stream, int unsigned raw_len, kz_frame_seen frame);
+      int unsigned index = next_record[stream];
+      int unsigned total = 0;
+      frame.records.delete();
+      if (sb.lenient[stream]) return 0;
+      frame.first_record = index;
+      while (total < raw_len && index < sb.expected[stream].size()) begin
+        frame.records.push_back(sb.expected[stream][index]);
+        total += sb.expected[stream][index].length();
+        index++;
+      end
+      if (total != raw_len || frame.records.size() == 0) begin
+        fail($sformatf("stream %0d: records from %0d of the log make %0d bytes, not the raw length %0d",
+                       stream, next_record[stream], total, raw_len));
+        return 0;
+      end
       frame.record_count = frame.records.size();
       next_record[stream] = index;
       return 1;
@@ -314,6 +362,8 @@
       for (int i = MODEL_HEADER_BYTES; i < want.size() || i < frame.image.size(); i++) begin
         if (i >= want.size() || i >= frame.image.size() || frame.image[i] != want[i]) begin
           text = {text, $sformatf(" payload from byte %0d", i - MODEL_HEADER_BYTES)};
+          if (frame.model.mode == MODEL_LZSS || frame.model.mode == MODEL_TS_LZSS)
+            text = {text, token_diff(frame.image, want)};
           break;
         end
       end
@@ -322,6 +372,29 @@
         fail($sformatf("%s (%0d records, mode %0d window %0d) differs from the model:%s", where,
                        frame.record_count, frame.model.mode, frame.model.window, text));
       end
+    endfunction
+
+    // The first LZSS token where the design and the model part
+    function string token_diff(kz_bytes_t seen_image, kz_bytes_t want_image);
+      kz_bytes_t seen_payload, want_payload;
+      kz_lzss_token seen_tokens[$], want_tokens[$];
+      for (int i = MODEL_HEADER_BYTES; i < seen_image.size(); i++)
+        seen_payload.push_back(seen_image[i]);
+      for (int i = MODEL_HEADER_BYTES; i < want_image.size(); i++)
+        want_payload.push_back(want_image[i]);
+      lzss_tokens(seen_payload, seen_tokens);
+      lzss_tokens(want_payload, want_tokens);
+      for (int t = 0; t < want_tokens.size(); t++) begin
+        if (t >= seen_tokens.size())
+          return $sformatf(", the design's tokens end at token %0d", t);
+        if (seen_tokens[t].length != want_tokens[t].length ||
+            seen_tokens[t].distance != want_tokens[t].distance)
+          return $sformatf(
+              ", token %0d at input offset %0d: design length %0d distance %0d, model length %0d distance %0d",
+              t, want_tokens[t].position, seen_tokens[t].length, seen_tokens[t].distance,
+              want_tokens[t].length, want_tokens[t].distance);
+      end
+      return "";
     endfunction
 
     // Timestamp and value code bits of the hardware's payload

@@ -1,38 +1,5 @@
   // CODING MODE TESTS
 
-  // LZSS tokens of a payload, for the checks that a test reached its case
-  class kz_lzss_token;
-    int unsigned position;  // input offset of the token
-    int unsigned length;  // 1 for a literal
-    int unsigned distance;  // 0 for a literal
-  endclass
-
-  function automatic void lzss_tokens(input kz_bytes_t payload, output kz_lzss_token tokens[$]);
-    int unsigned index = 0;
-    int unsigned position = 0;
-    tokens.delete();
-    while (index < payload.size()) begin
-      bit [7:0] flags = payload[index];
-      index++;
-      for (int t = 0; t < 8 && index < payload.size(); t++) begin
-        kz_lzss_token token = new();
-        token.position = position;
-        if (flags[t] && index + 1 < payload.size()) begin
-          bit [15:0] code = {payload[index+1], payload[index]};
-          token.length = 32'(code[13:9]) + MODEL_MATCH_MIN;
-          token.distance = 32'(code[8:0]) + 1;
-          index += 2;
-        end else begin
-          token.length = 1;
-          token.distance = 0;
-          index++;
-        end
-        position += token.length;
-        tokens.push_back(token);
-      end
-    end
-  endfunction
-
   // Time-series records whose residuals are chosen: the planner follows the coder's state rules,
   // so record k gets exactly the residual asked for unless it opens a frame
   class kz_ts_planner;
@@ -467,8 +434,8 @@
         records.push_back(periodic(pattern, 77));
         pattern = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35};
         records.push_back(periodic(pattern, 203));
-        records.push_back(run_of(8'h41, 3));
         records.push_back(run_of(8'h41, 4));
+        records.push_back(run_of(8'h41, 5));
         frame_case(stream, records);
 
         // distance exactly W, then W + 1, in bytes with no other repeat
