@@ -53,9 +53,13 @@ The scoreboard holds the three invariants of the requirements in every test.
 - Every OKAY read beat carries the original record bytes of its frame and
   offset, and every SLVERR beat is one that the specification makes SLVERR.
 - Every frame that the hardware writes matches the model bit for bit,
-  header and CRC included, in every mode and window. Frames are compared
-  where they leave the block on the cold port and, before migration
-  exists, by a monitor on the frame builder's page writes (*planned*).
+  header and CRC included, in every mode and window. A passive monitor
+  keeps a shadow of the pages that the frame builder writes into the hot
+  tier and, at every commit to the tier table, rebuilds the frame from its
+  page chain. It checks the header, the payload and the tier entry against
+  the model's frame of the same records, and the CRC field against zlib
+  over the payload. It runs in every test. Frames are also compared where
+  they leave the block on the cold port.
 - Every committed frame is owned by exactly one tier, and no frame is lost
   or duplicated across commit, migration, fault, requeue and eviction. The
   check reads the tier entries through ``DIR_INDEX`` and compares the cold
@@ -140,7 +144,36 @@ Tests
    q_deny                  Q-Channel requests with and without traffic           deny handshake, ``Q_DENIES``, ``Q_DENY``
    rate_write              RAW records at full rate                              write rate against 0.95 bytes per cycle
    rate_read               sequential 1 KiB bursts over hot RAW frames           read rate against 0.95 bytes per cycle
+   modes_random            16 streams in every mode and window, interleaved,     every frame bit for bit, CRC by zlib, bytes,
+                           record errors, reads, a reset in traffic              counters, each mode and window seen
+   lzss_windows            LZSS at each window on text, binary, repetitive       frames bit for bit, repeats at 200 and 400
+                           data and blocks repeated at 200 and 400 bytes         bytes matched only inside the window
+   lzss_matches            runs, short periods, distances ``W`` and ``W + 1``,   longest and nearest choice, cut at record
+                           ties, length 34, records that continue a match        end, each case reached in the tokens
+   ts_codes                residuals and zigzag values at every class edge       codes, grid kept, moved and re-anchored,
+                                                                                 every class coded
+   ts_wrap                 timestamps across 2^32, escapes across the wrap,      escape at the wrap, context across frames
+                           negative and random steps, equal timestamps
+   ts_lzss_segments        TS+LZSS records whose codes repeat                    no match past a segment, a match cut at a
+                                                                                 segment end
+   mode_change             ``MODE`` writes while frames are open and while       frame keeps its mode and window, checks use
+                           records arrive                                        that mode, ``STREAM_STATUS``
+   mode_size               TS and TS+LZSS records of the wrong size, open and    ``DROP_MODE``, no open by a drop, frames
+                           closed frames                                         around the drops bit for bit
+   rate_lzss               text-like logs at window 512, one stream, then a      LZSS input rate (Targets)
+                           stream switch every 80-byte record
+   rate_decode             sequential 1 KiB bursts over hot LZSS, TS and         decode rate per mode (Targets), bytes
+                           TS+LZSS frames
+   ts_bits                 fixed-period streams with jitter, frames of 128,      bits per timestamp parsed from the payloads
+                           256 and 512 records                                   the design wrote (Targets)
+   cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
    ======================  ====================================================  ==============================================
+
+The mode tests fail until the time-series encoder, the CAM, the token
+packer and the decoder are merged, and are listed in
+``dv/known_issues.list`` until then, as are ``malformed`` and
+``dispatch_drop``, which check the dispatch rules of the release that
+builds every mode.
 
 The tests below are planned. Each joins the list when the unit it needs
 passes its own tests.
@@ -150,22 +183,9 @@ passes its own tests.
    ======================  ====================================================  ==============================================
    test                    drives                                                checks
    ======================  ====================================================  ==============================================
-   modes_random            64 streams in random modes and windows, interleaved   every frame bit for bit, CRC by zlib, bytes
-   lzss_windows            LZSS at each window on text, binary, repetitive data  frames bit for bit, match choice
-   lzss_matches            overlapping runs, distances ``W`` and ``W + 1``,      longest and nearest choice, cut at record
-                           ties, length 34, a partial last group                 end, unused flag bits zero
-   ts_codes                residuals and zigzag values at every class edge       codes, grid kept, moved and re-anchored
-   ts_wrap                 timestamps across 2^32, non-monotonic timestamps      escape at the wrap, context across frames
-   ts_lzss_segments        TS+LZSS records whose repeats cross segment ends      no match past a segment, pad byte segment
-   mode_change             ``MODE`` writes while frames open and at an open      frame keeps its mode, checks use that mode
    pressure_modes          pressure closes with LZSS and TS+LZSS frames          close tail reserved, no deadlock
-   rate_lzss               text-like logs at window 512, one stream, then a      LZSS input rate (Targets)
-                           stream switch every 80-byte record
-   rate_decode             sequential bursts over hot frames of every mode       decode rate (Targets), bytes
    read_interleave         two readers interleaving bursts of two frames         bytes, rate printed with no target
-   ts_bits                 fixed-period streams with jitter (Targets)            bits per timestamp (Targets)
    idle_activity           traffic, then ingest idle with no migration due       enabled flop bits per cycle (Targets)
-   cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
    ======================  ====================================================  ==============================================
 
 .. table:: Planned tests of the tiers
@@ -248,7 +268,7 @@ first cycle after the sweep.
    DR-8   ``q_full_hot``
    DR-9   ``overflow_drop``
    DR-10  ``cold_prefetch``
-   DR-11  ``malformed``, ``mode_change``
+   DR-11  ``malformed``, ``mode_change``, ``mode_size``
    DR-12  ``malformed``
    DR-13  ``pressure``, ``urgent_migration``, regs unit test
    DR-14  ``cold_stale_tag``, ``cold_errors``

@@ -1080,6 +1080,8 @@ package kz_tb_pkg;
     int unsigned records_in_frames;
     int unsigned read_error_bursts;
     bit cfg_error_seen;
+    int unsigned cold_frames;  // found COLD at read-back
+    int unsigned gone_frames;  // found neither in its entry nor readable
 
     function void clear();
       foreach (expected[s]) begin
@@ -1100,6 +1102,8 @@ package kz_tb_pkg;
       records_in_frames = 0;
       read_error_bursts = 0;
       cfg_error_seen = 0;
+      cold_frames = 0;
+      gone_frames = 0;
       frame_limit = 4096;
     endfunction
 
@@ -1139,6 +1143,38 @@ package kz_tb_pkg;
       return 1;
     endfunction
 
+    // States in which a frame holds its hot pages and is read from them
+    static function bit hot_pages(kz_model_state_e state);
+      return state == MODEL_HOT || state == MODEL_MIGRATING || state == MODEL_FAULTED;
+    endfunction
+
+    // A frame that migration took before it was read: its bytes were checked at its commit, so its
+    // records are taken from the monitor's frame
+    function void check_unread(int unsigned stream, bit [13:0] seq, kz_frame_seen written,
+                               bit cold);
+      int unsigned index = next_record[stream];
+      string where = $sformatf("stream %0d frame %0d, not read back", stream, seq);
+      foreach (written.records[i]) begin
+        while (index < expected[stream].size() && expected[stream][index] != written.records[i] &&
+               lenient[stream]) begin
+          skipped[stream]++;
+          index++;
+        end
+        if (index >= expected[stream].size() || expected[stream][index] != written.records[i]) begin
+          tb_fail($sformatf("%s: its record %0d is not the next of the stream's log", where, i));
+          break;
+        end
+        index++;
+      end
+      if (cold) cold_frames++;
+      else gone_frames++;
+      records_in_frames += written.records.size();
+      frame_lengths[stream].push_back(written.model.data.size());
+      frames_checked++;
+      next_record[stream] = index;
+      next_seq[stream]++;
+    endfunction
+
     // A committed frame read back: whole records of the log, in order, and an entry that matches the model
     function void check_frame(int unsigned stream, bit [13:0] seq, bit [63:0] entry,
                               byte unsigned bytes[$]);
@@ -1152,8 +1188,8 @@ package kz_tb_pkg;
 
       if (!seen.unpack(entry))
         tb_fail($sformatf("%s: entry 0x%016h has reserved bits set", where, entry));
-      tb_check(seen.state == MODEL_HOT, $sformatf(
-               "%s: entry state %0d, expected HOT", where, seen.state));
+      tb_check(hot_pages(seen.state), $sformatf(
+               "%s: entry state %0d, expected HOT, MIGRATING or FAULTED", where, seen.state));
       tb_check(seen.seq == seq, $sformatf("%s: entry holds sequence %0d", where, seen.seq));
       tb_check(bytes.size() == seen.raw_len, $sformatf(
                "%s: %0d bytes read for a raw length of %0d", where, bytes.size(), seen.raw_len));
@@ -1199,7 +1235,7 @@ package kz_tb_pkg;
         end else begin
           if (written.model.data != frame.data)
             tb_fail($sformatf("%s: the bytes read back are not the records of its commit", where));
-          model_entry = kz_tier_entry_model::from_frame(written.model, MODEL_HOT, seen.location);
+          model_entry = kz_tier_entry_model::from_frame(written.model, seen.state, seen.location);
         end
         if (model_entry.pack() != entry)
           tb_fail($sformatf("%s: entry 0x%016h, model 0x%016h", where, entry, model_entry.pack()));
@@ -1780,10 +1816,27 @@ package kz_tb_pkg;
         bit [63:0] entry;
         bit [13:0] seq = sb.next_seq[stream];
         byte unsigned bytes[$];
+        kz_frame_seen written;
         dir_entry(stream, seq, entry);
-        if (entry[2:0] != MODEL_HOT || entry[16:3] != seq) break;
-        read_frame(stream, seq, entry[29:17], pattern, bytes);
-        sb.check_frame(stream, seq, entry, bytes);
+        if (kz_scoreboard::hot_pages(kz_model_state_e'(entry[2:0])) && entry[16:3] == seq) begin
+          read_frame(stream, seq, entry[29:17], pattern, bytes);
+          sb.check_frame(stream, seq, entry, bytes);
+          continue;
+        end
+
+        // COLD frames answer SLVERR in this release
+        written = frames.find(stream, seq);
+        if (written == null || written.model == null || tb_cycle - written.cycle < 100) break;
+        if (entry[2:0] == MODEL_COLD && entry[16:3] == seq) begin
+          kz_read_burst burst = kz_read_burst::make(read_address(stream, seq, 0), 0);
+          bit have[$];
+          host.read(burst);
+          host.wait_burst(burst);
+          check_burst(burst, 0, 0, bytes, have);
+          sb.check_unread(stream, seq, written, 1);
+        end else begin
+          sb.check_unread(stream, seq, written, 0);
+        end
       end
     endtask
 
@@ -1795,8 +1848,13 @@ package kz_tb_pkg;
       sb.expected_count[CNT_READ_ERRORS] = sb.read_error_bursts;
       sb.expected_count[CNT_Q_ACCEPTS] = q.accepts;
       sb.expected_count[CNT_Q_DENIES] = q.denies;
+      sb.expected_count[CNT_FRAMES_MIGRATED] = sb.cold_frames;
       for (int i = 0; i < COUNTERS; i++) begin
         kz_counter_e index = kz_counter_e'(i);
+        // A frame that left its entry went COLD first and may have been evicted, which these
+        // tests do not follow
+        if (sb.gone_frames != 0 && (index == CNT_FRAMES_MIGRATED || index == CNT_EVICTIONS))
+          continue;
         counter(index, value);
         tb_check_equal(value, sb.expected_count[i], $sformatf("counter %s", index.name()));
       end
@@ -1819,6 +1877,10 @@ package kz_tb_pkg;
       if (sb.cfg_error_seen) known_bits[IRQ_CFG_ERROR] = 0;
       // Used pages only grow without migration, so the final count decides HOT_HIGH
       expected_bits[IRQ_HOT_HIGH] = sb.committed_pages >= hot_high;
+      if (sb.cold_frames + sb.gone_frames != 0) begin
+        known_bits[IRQ_HOT_HIGH] = 0;
+        if (sb.gone_frames != 0) known_bits[IRQ_EVICTION] = 0;
+      end
       reg_read(ADDR_IRQ_STATUS, status);
       if ((status & known_bits) != (expected_bits & known_bits))
         tb_fail(
@@ -1839,10 +1901,23 @@ package kz_tb_pkg;
       tb_check_equal(status, 0, "IRQ_STATUS after writing back its bits");
     endtask
 
+    // Used pages are those of the entries that hold hot pages, whose page counts check_frame
+    // compared with the model
     task check_hot_usage();
       bit [31:0] usage;
+      int unsigned pages = 0;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (!sb.used[s]) continue;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          bit [63:0] entry;
+          dir_entry(s, slot, entry);
+          if (kz_scoreboard::hot_pages(kz_model_state_e'(entry[2:0]))) pages += entry[34:30];
+        end
+      end
+      if (sb.cold_frames + sb.gone_frames == 0)
+        tb_check_equal(pages, sb.committed_pages, "pages of the HOT entries against the frames read");
       reg_read(ADDR_HOT_USAGE, usage);
-      tb_check_equal(usage[8:0], sb.committed_pages, "HOT_USAGE used pages");
+      tb_check_equal(usage[8:0], pages, "HOT_USAGE used pages");
       tb_check_equal(usage[24:16], 0, "HOT_USAGE reserved pages with no frame open");
     endtask
 
@@ -1859,7 +1934,7 @@ package kz_tb_pkg;
       check_irq();
       tb_check_equal(frames.commits, sb.frames_checked, "frames committed against frames read back");
       tb_note(frames.summary());
-      if (expect_master_idle)
+      if (expect_master_idle && sb.cold_frames + sb.gone_frames == 0)
         tb_check(cold.active_cycles == 0, $sformatf(
                  "master port requested %0d cycles from cycle %0d, expected idle",
                  cold.active_cycles,
