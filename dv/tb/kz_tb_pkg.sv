@@ -281,6 +281,11 @@ package kz_tb_pkg;
       return 0;
     endfunction
 
+    function bit any_okay();
+      foreach (resp[i]) if (resp[i] == RESP_OKAY) return 1;
+      return 0;
+    endfunction
+
     function string to_string();
       return $sformatf(
           "AR id %0d addr 0x%08h (stream %0d seq %0d offset %0d) len %0d size %0d burst %0d",
@@ -1083,6 +1088,14 @@ package kz_tb_pkg;
     int unsigned cold_frames;  // found COLD at read-back
     int unsigned gone_frames;  // found neither in its entry nor readable
 
+    // where the committed frames are at the end of a test, from the tier entries
+    int unsigned census_hot_pages;  // pages of the entries that hold hot pages
+    int unsigned census_migrated;  // frames that went COLD since
+    int unsigned census_evicted;  // frames whose entry is EMPTY
+    int unsigned census_retired;  // frames whose entry holds a later frame
+    int unsigned census_moving;  // entries MIGRATING or FAULTED
+    int unsigned census_freed_pages;  // pages of the frames that went COLD
+
     function void clear();
       foreach (expected[s]) begin
         expected[s].delete();
@@ -1293,6 +1306,8 @@ package kz_tb_pkg;
     int unsigned frame_limit = 4096;
     int unsigned hot_high = 160;
     bit dir_busy;
+    bit last_read_cold;
+    bit last_read_have[$];
     bit expect_master_idle = 1;
     bit sweep_done;
 
@@ -1780,17 +1795,38 @@ package kz_tb_pkg;
     endtask
 
     // Reads a frame's [0, raw_len) through the slave and fills any byte that the plan skipped
+    // With may_go_cold set, the frame may go COLD during the read: from the first burst whose every
+    // beat is SLVERR although it starts inside the frame, every burst must be all SLVERR and the
+    // entry must read COLD afterwards. last_read_cold then says so, and the bytes are partial.
     task read_frame(input int unsigned stream, input bit [13:0] seq, input int unsigned raw_len,
-                    input kz_read_pattern_e pattern, output byte unsigned bytes[$]);
+                    input kz_read_pattern_e pattern, output byte unsigned bytes[$],
+                    input bit may_go_cold = 0);
       kz_read_burst bursts[$];
       bit have[$];
+      int cold_from = -1;
       bytes.delete();
+      last_read_cold = 0;
       for (int i = 0; i < 4096; i++) begin
         bytes.push_back(0);
         have.push_back(0);
       end
       plan_reads(stream, seq, raw_len, pattern, bursts);
       issue_and_wait(bursts);
+      if (may_go_cold)
+        foreach (bursts[i])
+          if (cold_from < 0 && bursts[i].burst == BURST_INCR && bursts[i].size <= 2 &&
+              bursts[i].addr[11:0] + (1 << bursts[i].size) <= raw_len && !bursts[i].any_okay())
+            cold_from = i;
+      if (cold_from >= 0) begin
+        bit [63:0] entry;
+        dir_entry(stream, seq, entry);
+        if (entry[2:0] == MODEL_COLD && entry[16:3] == seq) begin
+          last_read_cold = 1;
+          foreach (bursts[i]) check_burst(bursts[i], i < cold_from, raw_len, bytes, have);
+          last_read_have = have;
+          return;
+        end
+      end
       foreach (bursts[i]) check_burst(bursts[i], 1, raw_len, bytes, have);
 
       // fill the gaps byte by byte
@@ -1819,8 +1855,25 @@ package kz_tb_pkg;
         kz_frame_seen written;
         dir_entry(stream, seq, entry);
         if (kz_scoreboard::hot_pages(kz_model_state_e'(entry[2:0])) && entry[16:3] == seq) begin
-          read_frame(stream, seq, entry[29:17], pattern, bytes);
-          sb.check_frame(stream, seq, entry, bytes);
+          read_frame(stream, seq, entry[29:17], pattern, bytes, 1);
+          if (!last_read_cold) begin
+            sb.check_frame(stream, seq, entry, bytes);
+            continue;
+          end
+
+          // migrated while it was read: the bytes that came back against the committed frame
+          written = frames.find(stream, seq);
+          if (written == null || written.model == null) begin
+            tb_fail($sformatf("stream %0d frame %0d went COLD with no commit seen", stream, seq));
+            break;
+          end
+          for (int i = 0; i < written.model.data.size(); i++)
+            if (last_read_have[i] && bytes[i] != written.model.data[i]) begin
+              tb_fail($sformatf("stream %0d frame %0d: byte %0d reads 0x%02h, committed 0x%02h",
+                                stream, seq, i, bytes[i], written.model.data[i]));
+              break;
+            end
+          sb.check_unread(stream, seq, written, 1);
           continue;
         end
 
@@ -1848,13 +1901,13 @@ package kz_tb_pkg;
       sb.expected_count[CNT_READ_ERRORS] = sb.read_error_bursts;
       sb.expected_count[CNT_Q_ACCEPTS] = q.accepts;
       sb.expected_count[CNT_Q_DENIES] = q.denies;
-      sb.expected_count[CNT_FRAMES_MIGRATED] = sb.cold_frames;
+      sb.expected_count[CNT_FRAMES_MIGRATED] = sb.census_migrated;
+      sb.expected_count[CNT_EVICTIONS] = sb.census_evicted;
       for (int i = 0; i < COUNTERS; i++) begin
         kz_counter_e index = kz_counter_e'(i);
-        // A frame that left its entry went COLD first and may have been evicted, which these
-        // tests do not follow
-        if (sb.gone_frames != 0 && (index == CNT_FRAMES_MIGRATED || index == CNT_EVICTIONS))
-          continue;
+        // A retired frame may have been evicted before its entry was reused, which the entries
+        // no longer show
+        if (sb.census_retired != 0 && index == CNT_EVICTIONS) continue;
         counter(index, value);
         tb_check_equal(value, sb.expected_count[i], $sformatf("counter %s", index.name()));
       end
@@ -1877,10 +1930,9 @@ package kz_tb_pkg;
       if (sb.cfg_error_seen) known_bits[IRQ_CFG_ERROR] = 0;
       // Used pages only grow without migration, so the final count decides HOT_HIGH
       expected_bits[IRQ_HOT_HIGH] = sb.committed_pages >= hot_high;
-      if (sb.cold_frames + sb.gone_frames != 0) begin
-        known_bits[IRQ_HOT_HIGH] = 0;
-        if (sb.gone_frames != 0) known_bits[IRQ_EVICTION] = 0;
-      end
+      expected_bits[IRQ_EVICTION] = sb.census_evicted != 0;
+      if (sb.census_migrated + sb.census_moving != 0) known_bits[IRQ_HOT_HIGH] = 0;
+      if (sb.census_retired != 0) known_bits[IRQ_EVICTION] = 0;
       reg_read(ADDR_IRQ_STATUS, status);
       if ((status & known_bits) != (expected_bits & known_bits))
         tb_fail(
@@ -1901,23 +1953,51 @@ package kz_tb_pkg;
       tb_check_equal(status, 0, "IRQ_STATUS after writing back its bits");
     endtask
 
+    // Every committed frame against its entry at the end of a test. A frame that no longer holds
+    // hot pages in its own entry went COLD once, since a commit retires only an EMPTY or COLD
+    // entry and only a COLD entry is evicted.
+    task census();
+      sb.census_hot_pages = 0;
+      sb.census_migrated = 0;
+      sb.census_evicted = 0;
+      sb.census_retired = 0;
+      sb.census_moving = 0;
+      sb.census_freed_pages = 0;
+      for (int s = 0; s < STREAMS; s++) begin
+        bit [63:0] entries[SLOTS];
+        if (!sb.used[s] && frames.frames[s].size() == 0) continue;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          dir_entry(s, slot, entries[slot]);
+          if (kz_scoreboard::hot_pages(kz_model_state_e'(entries[slot][2:0])))
+            sb.census_hot_pages += entries[slot][34:30];
+          if (entries[slot][2:0] == MODEL_MIGRATING || entries[slot][2:0] == MODEL_FAULTED)
+            sb.census_moving++;
+        end
+        for (int f = 0; f < frames.frames[s].size(); f++) begin
+          kz_frame_seen written = frames.frames[s][f];
+          bit [63:0] entry;
+          if (written.model == null) continue;
+          entry = entries[written.model.seq[3:0]];
+          if (entry[16:3] == written.model.seq &&
+              kz_scoreboard::hot_pages(kz_model_state_e'(entry[2:0])))
+            continue;
+          sb.census_migrated++;
+          sb.census_freed_pages += written.pages;
+          if (entry[2:0] == MODEL_EMPTY && f + SLOTS >= frames.frames[s].size()) sb.census_evicted++;
+          else if (entry[16:3] != written.model.seq) sb.census_retired++;
+        end
+      end
+    endtask
+
     // Used pages are those of the entries that hold hot pages, whose page counts check_frame
     // compared with the model
     task check_hot_usage();
       bit [31:0] usage;
-      int unsigned pages = 0;
-      for (int s = 0; s < STREAMS; s++) begin
-        if (!sb.used[s]) continue;
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          bit [63:0] entry;
-          dir_entry(s, slot, entry);
-          if (kz_scoreboard::hot_pages(kz_model_state_e'(entry[2:0]))) pages += entry[34:30];
-        end
-      end
-      if (sb.cold_frames + sb.gone_frames == 0)
-        tb_check_equal(pages, sb.committed_pages, "pages of the HOT entries against the frames read");
+      if (sb.census_migrated == 0)
+        tb_check_equal(sb.census_hot_pages, sb.committed_pages,
+                       "pages of the HOT entries against the frames read");
       reg_read(ADDR_HOT_USAGE, usage);
-      tb_check_equal(usage[8:0], pages, "HOT_USAGE used pages");
+      tb_check_equal(usage[8:0], sb.census_hot_pages, "HOT_USAGE used pages");
       tb_check_equal(usage[24:16], 0, "HOT_USAGE reserved pages with no frame open");
     endtask
 
@@ -1929,12 +2009,13 @@ package kz_tb_pkg;
         check_stream(s, pattern);
         sb.close_stream(s);
       end
+      census();
       check_counters();
       check_hot_usage();
       check_irq();
       tb_check_equal(frames.commits, sb.frames_checked, "frames committed against frames read back");
       tb_note(frames.summary());
-      if (expect_master_idle && sb.cold_frames + sb.gone_frames == 0)
+      if (expect_master_idle && sb.census_migrated + sb.census_moving == 0)
         tb_check(cold.active_cycles == 0, $sformatf(
                  "master port requested %0d cycles from cycle %0d, expected idle",
                  cold.active_cycles,
@@ -2970,10 +3051,12 @@ package kz_tb_pkg;
       tb_check_equal(committed, 1, "frames closed by pressure");
       env.stream_status(waiting, status);
       tb_check(status[0] == 1, "the waiting records never opened their frame");
+      // an urgent migration may already have freed the closed frame's pages
+      env.census();
       env.reg_read(ADDR_HOT_USAGE, usage);
       tb_check_equal(usage[8:0] + usage[24:16], (full_streams - 1) * kz_frame_plan::reserve_pages(
                      28 + 4072) + kz_tier_entry_model::pages_for(4072
-                     ) + kz_frame_plan::reserve_pages(28 + 2 * 232),
+                     ) + kz_frame_plan::reserve_pages(28 + 2 * 232) - env.sb.census_freed_pages,
                      "HOT_USAGE used plus reserved after the pressure close");
       env.final_check(READ_SEQUENTIAL);
     endtask
