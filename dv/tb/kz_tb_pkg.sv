@@ -1795,9 +1795,10 @@ package kz_tb_pkg;
     endtask
 
     // Reads a frame's [0, raw_len) through the slave and fills any byte that the plan skipped
-    // With may_go_cold set, the frame may go COLD during the read: from the first burst whose every
-    // beat is SLVERR although it starts inside the frame, every burst must be all SLVERR and the
-    // entry must read COLD afterwards. last_read_cold then says so, and the bytes are partial.
+    // With may_go_cold set, the frame may go COLD during the read, and may even be evicted or
+    // retired: from the first burst whose every beat is SLVERR although it starts inside the frame,
+    // every burst must be all SLVERR and the entry must no longer hold the frame's hot pages
+    // afterwards. last_read_cold then says so, and the bytes are partial.
     task read_frame(input int unsigned stream, input bit [13:0] seq, input int unsigned raw_len,
                     input kz_read_pattern_e pattern, output byte unsigned bytes[$],
                     input bit may_go_cold = 0);
@@ -1820,7 +1821,7 @@ package kz_tb_pkg;
       if (cold_from >= 0) begin
         bit [63:0] entry;
         dir_entry(stream, seq, entry);
-        if (entry[2:0] == MODEL_COLD && entry[16:3] == seq) begin
+        if (!kz_scoreboard::hot_pages(kz_model_state_e'(entry[2:0])) || entry[16:3] != seq) begin
           last_read_cold = 1;
           foreach (bursts[i]) check_burst(bursts[i], i < cold_from, raw_len, bytes, have);
           last_read_have = have;
