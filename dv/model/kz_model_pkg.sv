@@ -920,7 +920,8 @@ package kz_model_pkg;
 
     // Returns 0 for reserved bits set or an undefined state, and still loads the fields.
     function bit unpack(bit [63:0] word);
-      state    = kz_model_state_e'(word[2:0]);
+      bit [2:0] state_bits = word[2:0];
+      state    = kz_model_state_e'(state_bits);
       seq      = word[16:3];
       raw_len  = word[29:17];
       pages    = word[34:30];

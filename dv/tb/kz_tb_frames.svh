@@ -159,6 +159,7 @@
       int unsigned payload_len, total;
       string where;
       bit [31:0] config_word;
+      bit [1:0] mode_bits;
 
       commits++;
       if (first_commit_cycle == 0) first_commit_cycle = tb_cycle;
@@ -220,9 +221,11 @@
         frames[stream].push_back(frame);
         return;
       end
+      // Cast from a variable of the mode's width: Verilator does not mask a part-select cast to an
+      // enum
       config_word = pick_config(stream, frame);
-      frame.model = new(stream, kz_model_mode_e'(config_word[2:1]), config_word[4:3],
-                        next_seq[stream]);
+      mode_bits = config_word[2:1];
+      frame.model = new(stream, kz_model_mode_e'(mode_bits), config_word[4:3], next_seq[stream]);
       foreach (frame.records[i]) frame.model.add_record(frame.records[i]);
       compare_image(frame, where);
       begin

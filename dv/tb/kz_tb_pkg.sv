@@ -1157,7 +1157,7 @@ package kz_tb_pkg;
     endfunction
 
     // States in which a frame holds its hot pages and is read from them
-    static function bit hot_pages(kz_model_state_e state);
+    static function bit hot_pages(bit [2:0] state);
       return state == MODEL_HOT || state == MODEL_MIGRATING || state == MODEL_FAULTED;
     endfunction
 
@@ -1821,7 +1821,7 @@ package kz_tb_pkg;
       if (cold_from >= 0) begin
         bit [63:0] entry;
         dir_entry(stream, seq, entry);
-        if (!kz_scoreboard::hot_pages(kz_model_state_e'(entry[2:0])) || entry[16:3] != seq) begin
+        if (!kz_scoreboard::hot_pages(entry[2:0]) || entry[16:3] != seq) begin
           last_read_cold = 1;
           foreach (bursts[i]) check_burst(bursts[i], i < cold_from, raw_len, bytes, have);
           last_read_have = have;
@@ -1855,7 +1855,7 @@ package kz_tb_pkg;
         byte unsigned bytes[$];
         kz_frame_seen written;
         dir_entry(stream, seq, entry);
-        if (kz_scoreboard::hot_pages(kz_model_state_e'(entry[2:0])) && entry[16:3] == seq) begin
+        if (kz_scoreboard::hot_pages(entry[2:0]) && entry[16:3] == seq) begin
           read_frame(stream, seq, entry[29:17], pattern, bytes, 1);
           if (!last_read_cold) begin
             sb.check_frame(stream, seq, entry, bytes);
@@ -1969,7 +1969,7 @@ package kz_tb_pkg;
         if (!sb.used[s] && frames.frames[s].size() == 0) continue;
         for (int slot = 0; slot < SLOTS; slot++) begin
           dir_entry(s, slot, entries[slot]);
-          if (kz_scoreboard::hot_pages(kz_model_state_e'(entries[slot][2:0])))
+          if (kz_scoreboard::hot_pages(entries[slot][2:0]))
             sb.census_hot_pages += entries[slot][34:30];
           if (entries[slot][2:0] == MODEL_MIGRATING || entries[slot][2:0] == MODEL_FAULTED)
             sb.census_moving++;
@@ -1980,7 +1980,7 @@ package kz_tb_pkg;
           if (written.model == null) continue;
           entry = entries[written.model.seq[3:0]];
           if (entry[16:3] == written.model.seq &&
-              kz_scoreboard::hot_pages(kz_model_state_e'(entry[2:0])))
+              kz_scoreboard::hot_pages(entry[2:0]))
             continue;
           sb.census_migrated++;
           sb.census_freed_pages += written.pages;
