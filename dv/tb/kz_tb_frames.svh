@@ -325,12 +325,13 @@
       return 1;
     endfunction
 
-    // MODE of the frame's first record; where a MODE write raced the open, either value
+    // MODE of the frame's first record; where MODE writes raced the open, any value written while
+    // that record waited
     function bit [31:0] pick_config(int unsigned stream, kz_frame_seen frame);
       bit [31:0] first = sb.expected_mode[stream][frame.first_record];
-      bit [31:0] other = sb.expected_alt[stream][frame.first_record];
-      if (frame.mode == first[2:1] && frame.window == first[4:3]) return first;
-      if (frame.mode == other[2:1] && frame.window == other[4:3]) return other;
+      bit [31:0] allowed = sb.expected_allowed[stream][frame.first_record];
+      bit [4:0] seen = {frame.window, frame.mode, 1'b1};
+      if (allowed[seen]) return {27'b0, seen};
       return first;
     endfunction
 

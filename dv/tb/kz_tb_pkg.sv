@@ -209,7 +209,7 @@ package kz_tb_pkg;
     int unsigned gap;  // idle cycles before the first beat
     int unsigned frame_limit;  // FRAME_LIMIT in force when it was sent
     bit [31:0] mode_cfg;  // MODE of its stream when it was sent
-    bit [31:0] mode_alt;  // a MODE written while it waited, which its frame may take instead
+    bit [31:0] mode_allowed;  // one bit per MODE value [4:0] that its frame may take
     bit done;
     bit aborted;
     longint unsigned first_cycle;
@@ -368,7 +368,7 @@ package kz_tb_pkg;
     function void send(kz_axis_item item);
       item.frame_limit = frame_limit;
       item.mode_cfg = mode_cfg[item.stream];
-      item.mode_alt = item.mode_cfg;
+      item.mode_allowed = 32'h1 << item.mode_cfg[4:0];
       queue.push_back(item);
     endfunction
 
@@ -1070,7 +1070,7 @@ package kz_tb_pkg;
     kz_record expected[STREAMS][$];  // records that must reach frames, in arrival order
     int unsigned expected_limit[STREAMS][$];  // FRAME_LIMIT when each record was sent
     bit [31:0] expected_mode[STREAMS][$];  // MODE when each record was sent
-    bit [31:0] expected_alt[STREAMS][$];  // the other MODE its frame may take
+    bit [31:0] expected_allowed[STREAMS][$];  // every MODE its frame may take, one bit per value
     int unsigned next_record[STREAMS];  // first record not yet found in a frame
     bit [13:0] next_seq[STREAMS];  // next frame to check
     bit lenient[STREAMS];  // records may vanish (drop oldest); counted instead
@@ -1101,7 +1101,7 @@ package kz_tb_pkg;
         expected[s].delete();
         expected_limit[s].delete();
         expected_mode[s].delete();
-        expected_alt[s].delete();
+        expected_allowed[s].delete();
         next_record[s] = 0;
         next_seq[s] = 0;
         lenient[s] = 0;
@@ -1144,7 +1144,7 @@ package kz_tb_pkg;
           expected[item.stream].push_back(item.record);
           expected_limit[item.stream].push_back(item.frame_limit);
           expected_mode[item.stream].push_back(item.mode_cfg);
-          expected_alt[item.stream].push_back(item.mode_alt);
+          expected_allowed[item.stream].push_back(item.mode_allowed);
         end
       endcase
     endfunction
@@ -1479,12 +1479,15 @@ package kz_tb_pkg;
     task set_mode_racing(int unsigned stream, bit enable, kz_model_mode_e mode = MODEL_RAW,
                          bit [1:0] window = 2);
       bit [31:0] value = {27'b0, window, mode, enable};
-      foreach (source.queue[i]) if (source.queue[i].stream == stream) source.queue[i].mode_alt = value;
-      if (source.current != null && source.current.stream == stream) source.current.mode_alt = value;
+      bit [31:0] allowed = 32'h1 << value[4:0];
+      foreach (source.queue[i])
+        if (source.queue[i].stream == stream) source.queue[i].mode_allowed |= allowed;
+      if (source.current != null && source.current.stream == stream)
+        source.current.mode_allowed |= allowed;
       foreach (source.completed[i])
-        if (source.completed[i].stream == stream) source.completed[i].mode_alt = value;
-      for (int i = frames.next_record[stream]; i < sb.expected_alt[stream].size(); i++)
-        sb.expected_alt[stream][i] = value;
+        if (source.completed[i].stream == stream) source.completed[i].mode_allowed |= allowed;
+      for (int i = frames.next_record[stream]; i < sb.expected_allowed[stream].size(); i++)
+        sb.expected_allowed[stream][i] |= allowed;
       set_mode(stream, enable, mode, window);
     endtask
 
