@@ -873,7 +873,8 @@
           if (i % 5 == 4)
             void'(send(make_record(8 + s, wrong[(i / 5) % wrong.size()]), 0, EXPECT_DROP_MODE));
         end
-        void'(send(make_record(10, i % 2 ? 8 : rng.range(4, 256))));
+        // few enough LZSS bytes that the stream stays within its 16 entries
+        if (i % 4 == 0) void'(send(make_record(10, i % 8 ? 8 : rng.range(4, 60))));
       end
       env.settle();
       env.final_check(READ_SEQUENTIAL);
