@@ -2386,7 +2386,9 @@ package kz_tb_pkg;
   endclass
 
   // overflow_backpressure and overflow_drop: the dispatching record waits for space that a flush
-  // returns. One committed frame sits in the hot queue, so no pressure close frees the space first.
+  // returns. Committed frames sit in the hot queue, so no pressure close frees the space first. The
+  // cold port is held, so that migration frees no page: it can take at most 8 one-page frames with
+  // their bursts waiting, and leaves the rest in the queue.
   class kz_test_overflow extends kz_test;
     bit drop_policy;
 
@@ -2397,7 +2399,7 @@ package kz_tb_pkg;
 
     virtual task body();
       int unsigned stalled = 30;
-      int unsigned filler = 20;
+      int unsigned fillers = 10;
       int unsigned streams[$];
       kz_axis_item burst_items[$];
       bit [31:0] overflow, usage, status;
@@ -2406,25 +2408,26 @@ package kz_tb_pkg;
       int unsigned held;
 
       for (int s = 0; s < 15; s++) streams.push_back(s);
-      streams.push_back(filler);
+      for (int f = 0; f < fillers; f++) streams.push_back(20 + f);
       streams.push_back(stalled);
       enable_streams(streams);
+      env.cold.ready_percent = 0;
 
-      // a committed frame of one page
-      void'(good(filler, 100));
+      // committed frames of one page
+      for (int f = 0; f < fillers; f++) void'(good(20 + f, 100));
       env.settle();
-      env.flush_stream(filler);
+      env.flush_all();
       env.settle();
 
-      // 14 open frames of 4,072 bytes (17 pages each) and one of 3,816 (16 pages): 255 pages held,
+      // 14 open frames of 4,072 bytes (17 pages each) and one of 1,636 (7 pages): 255 pages held,
       // and each frame returns one page when it commits
       for (int s = 0; s < 15; s++) begin
-        repeat (s < 14 ? 15 : 14) void'(good(s, 256));
-        void'(good(s, 232));
+        repeat (s < 14 ? 15 : 6) void'(good(s, 256));
+        void'(good(s, s < 14 ? 232 : 100));
       end
       env.settle();
-      held = 1 + 14 * kz_frame_plan::reserve_pages(28 + 4072) +
-          kz_frame_plan::reserve_pages(28 + 3816);
+      held = fillers + 14 * kz_frame_plan::reserve_pages(28 + 4072) +
+          kz_frame_plan::reserve_pages(28 + 1636);
       env.reg_read(ADDR_HOT_USAGE, usage);
       tb_check_equal(usage[8:0] + usage[24:16], held, "HOT_USAGE used plus reserved, filled");
 
@@ -2460,9 +2463,10 @@ package kz_tb_pkg;
         tb_check(accepted_in_hold < burst_items.size(),
                  "backpressure: the port kept taking records with dispatch stalled");
         tb_check(env.source.max_stall_run >= 4000, "backpressure: TREADY did not stay low");
-        // Up to two beats wait in the port's input register, which can start one more chunk.
-        tb_check(chunks == BUFFER_CHUNKS || chunks == BUFFER_CHUNKS + 1, $sformatf(
-                 "backpressure: %0d chunks held when TREADY fell, expected %0d or one more",
+        // Up to two beats wait in the port's input register. They can belong to two records, so
+        // each can start a chunk of its own.
+        tb_check(chunks >= BUFFER_CHUNKS && chunks <= BUFFER_CHUNKS + 2, $sformatf(
+                 "backpressure: %0d chunks held when TREADY fell, expected %0d to two more",
                  chunks,
                  BUFFER_CHUNKS
                  ));
@@ -2472,6 +2476,7 @@ package kz_tb_pkg;
       end
 
       // every open frame returns a page on commit, so the waiting records proceed
+      env.cold.ready_percent = 100;
       env.flush_all();
       env.wait_source_idle();
       env.settle();
@@ -3303,7 +3308,7 @@ package kz_tb_pkg;
   // behind them waits for space and can be dropped, and the announced one must survive. Only the
   // RAW side is checked; the LZSS history of the next record waits for the match finder.
   class kz_test_drop_announced extends kz_test;
-    int unsigned filler = 20;
+    int unsigned fillers = 10;
     int unsigned long_stream = 40;
     int unsigned announced_stream = 41;
     int unsigned waiting_stream = 42;
@@ -3348,31 +3353,34 @@ package kz_tb_pkg;
       longint unsigned start, open_cycle;
 
       for (int s = 0; s < 15; s++) streams.push_back(s);
-      streams.push_back(filler);
+      for (int f = 0; f < fillers; f++) streams.push_back(20 + f);
       streams.push_back(long_stream);
       streams.push_back(announced_stream);
       streams.push_back(waiting_stream);
       foreach (flood_streams[i]) streams.push_back(flood_streams[i]);
       enable_streams(streams);
 
-      // a committed frame in the hot queue, so that no pressure close frees space
-      void'(good(filler, 100));
+      // committed frames in the hot queue, so that no pressure close frees space; the cold port is
+      // held, so that migration frees no page and leaves some of them queued
+      env.cold.ready_percent = 0;
+      for (int f = 0; f < fillers; f++) void'(good(20 + f, 100));
       env.settle();
-      env.flush_stream(filler);
+      env.flush_all();
       env.settle();
 
-      // open frames of 4,072 bytes on 14 streams and of 3,328 on one hold 252 pages
+      // open frames of 4,072 bytes on 14 streams and of 1,124 on one hold 243 pages
       for (int s = 0; s < 15; s++) begin
         if (s < 14) begin
           repeat (15) void'(good(s, 256));
           void'(good(s, 232));
         end else begin
-          repeat (13) void'(good(s, 256));
+          repeat (4) void'(good(s, 256));
+          void'(good(s, 100));
         end
       end
       env.settle();
-      held = 1 + 14 * kz_frame_plan::reserve_pages(28 + 4072) +
-          kz_frame_plan::reserve_pages(28 + 3328);
+      held = fillers + 14 * kz_frame_plan::reserve_pages(28 + 4072) +
+          kz_frame_plan::reserve_pages(28 + 1124);
       env.reg_read(ADDR_HOT_USAGE, usage);
       tb_check_equal(usage[8:0] + usage[24:16], held, "HOT_USAGE used plus reserved, filled");
 
@@ -3415,6 +3423,7 @@ package kz_tb_pkg;
       foreach (flood_streams[i]) expect_status(flood_streams[i], 0, 0, "under the flood");
 
       // the open frames commit and return a page each, so the waiting records go on
+      env.cold.ready_percent = 100;
       env.flush_all();
       env.final_check(READ_SEQUENTIAL);
 
@@ -3433,7 +3442,7 @@ package kz_tb_pkg;
         if (!env.sb.used[s]) continue;
         for (int slot = 0; slot < SLOTS; slot++) begin
           env.dir_entry(s, slot, entry);
-          if (entry[2:0] == MODEL_HOT) directory_pages += entry[34:30];
+          if (kz_scoreboard::hot_pages(entry[2:0])) directory_pages += entry[34:30];
         end
       end
       env.reg_read(ADDR_HOT_USAGE, usage);
