@@ -12,8 +12,8 @@ module decomp_starts_in_reset (
   end
 endmodule
 
-// rd_header_q is written by every load before the grant or in-flight stage reads it
-module decomp_rd_header_unread (
+// rd_stale_q is written by every load before the grant or in-flight stage reads it
+module decomp_rd_stale_unread (
     input logic clk_i,
     input logic rst_ni,
     input logic load_header,
@@ -55,5 +55,5 @@ module decomp_job_error_unread (
 endmodule
 
 bind kz_decomp decomp_starts_in_reset u_starts_in_reset (.*);
-bind kz_decomp decomp_rd_header_unread u_rd_header_unread (.*);
 bind kz_decomp decomp_job_error_unread u_job_error_unread (.*);
+bind kz_decomp_fetch decomp_rd_stale_unread u_rd_stale_unread (.*);
