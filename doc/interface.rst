@@ -122,7 +122,6 @@ mode and window). The checks are:
 - a disabled stream drops the record (``DROP_DISABLED``),
 - RAW and LZSS take records of 4 to 256 bytes, TS and TS+LZSS take records
   of exactly 8 bytes, and any other length is dropped (``DROP_MODE``),
-- a mode that this release does not build is dropped (``DROP_MODE``),
 - a blocked stream drops the record (``DROP_BLOCKED``, see the tier table).
 
 The close decision comes first: a record that does not fit closes the
@@ -475,10 +474,27 @@ Every other beat is SLVERR with zero data:
 - every beat of a burst whose entry is EMPTY or holds another sequence,
 - every beat of a FIXED or WRAP burst, of the reserved burst type 3, or of
   ``ARSIZE`` above 2,
-- every beat of an LZSS, TS or TS+LZSS frame in this release, and of a
-  frame whose header disagrees with its entry,
+- every beat of a frame whose header disagrees with its entry: magic,
+  stream, sequence or raw length differ, the payload length of a RAW frame
+  is not the raw length, the payload length needs another page count than
+  the entry holds, an LZSS or TS+LZSS frame has window code 3, or a TS or
+  TS+LZSS frame has a raw length that is not a multiple of 8,
 - every beat of a COLD frame in this release, and later of a COLD frame
   whose fetch fails the header check, the CRC check or an AXI4 read error.
+
+A payload that breaks its format makes the first byte that cannot be
+decoded, and every later byte of the request, an error byte, so the beats
+that hold them answer SLVERR. In LZSS mode that byte is the first output
+byte of the faulty token: a match whose distance exceeds the bytes decoded
+so far or the window, a match with bits 15:14 set, a token that would run
+past the raw length, or a token cut short by the end of the payload or
+missing from it. Decoding stops at the raw length, so payload bytes after
+it are not checked. In the TS modes it is the first byte of the faulty
+record: a code that runs past the end of the coded bytes or is of a larger
+class than needed. A fault found after the last record's codes (nonzero
+padding, coded bytes left over, or an LZSS fault after the last needed
+byte in TS+LZSS) fails the frame's last record. A later request of the
+same frame that continues the decode gets only error bytes from there on.
 
 Every beat of a burst is sent, with ``RLAST`` on the last. A burst with at
 least one SLVERR beat counts once in ``READ_ERRORS`` and raises interrupt
@@ -573,8 +589,7 @@ sequence its next frame will take.
    0x080   REC_ACCEPTED      records taken whole at the port
    0x084   DROP_FORMAT       records dropped at arrival (TKEEP, length)
    0x088   DROP_TID          partial records dropped for a TID change
-   0x08C   DROP_MODE         records dropped for length against mode, or
-                             for a mode not built
+   0x08C   DROP_MODE         records dropped for length against mode
    0x090   DROP_DISABLED     records of a disabled stream
    0x094   DROP_OVERFLOW     records dropped by the drop-oldest policy
    0x098   DROP_BLOCKED      records of a blocked stream
