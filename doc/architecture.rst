@@ -32,9 +32,10 @@ Units
                      interrupts
    kz_ingest         AXIS slave, record checks, chunked buffer,          2P 512x32, context RAM
                      overflow policy, classifier, reservations
-   kz_ts_enc         timestamp and value codes, bit packing (later)      1P 64x64 x3
-   kz_cam            match finder with two window sets (later)           1P 1024x64 x4
-   kz_frame_build    word packing, CRC, pages, header, commit            1P 64x64 contexts
+   kz_ts_enc         timestamp and value codes, bit packing              1P 64x64 x3
+   kz_cam            match finder with two window sets                   1P 1024x64 x4
+   kz_frame_build    token groups, word packing, CRC, pages, header,     1P 64x64 x4
+                     commit
    kz_hot            four page banks, link table, free list,             1P 2048x64 x4
                      reservation counters, arbitration
    kz_tier           tier table, init sweep, hot queue, events           1P 1024x64
@@ -75,20 +76,80 @@ Each unit on the path keeps a per-stream context in SRAM and swaps it at a
 stream change. The frame builder keeps a frame's first and current page,
 write position, page count, CRC state and the bytes of a partial word.
 
+Time-series encoder
+~~~~~~~~~~~~~~~~~~~
+
+The encoder turns the 8-byte records of TS and TS+LZSS frames into jobs
+and codes each job in three stages. The first subtracts the residual and
+the value difference, the second picks the code classes and joins the
+timestamp and value codes, and the third shifts them behind the stream's
+pending bits and cuts off the whole bytes. Beats of RAW and LZSS frames
+pass through the same stages untouched, so the order of all beats is kept.
+The bytes of each record leave as one segment from a queue of four
+segments.
+
+A stream's state (reference, delta, previous timestamp, residual and value,
+the frame's start delta, the pending bits) is 179 bits in three 64x64
+RAMs. One stream is held in a working register set. The announce fills a
+second set, which is swapped in at the stream change once no job in the
+pipeline still updates the first, so back-to-back records of one stream
+never touch the RAMs. A missed announce costs a demand read of three
+cycles. A flag per stream marks the contexts written since reset, so the
+RAMs need no sweep.
+
+CAM match finder
+~~~~~~~~~~~~~~~~
+
+The window is 512 bytes of registers in four banks of 128. The byte at
+frame position p sits at index p mod W, so a 128-byte window lives in bank
+0 alone and nothing shifts. Positions not yet written in the frame are
+masked by a thermometer of the index.
+
+Bit j of the running match vector says that the latest byte matched window
+byte j and that the match through it is still alive. Each cycle the new
+byte is compared with every window byte, and the vector becomes the old
+vector moved up one index AND the compare. The OR of the vector tells
+whether the pending token grows. When it dies, a token of 3 bytes or more
+is a match and a shorter one a literal, and the next token starts at this
+byte, or after a 2-byte failure at the byte before, from the kept compare
+vector of that byte. The restart is taken in the same cycle, so no byte
+waits. The loop is compare, AND, a 512-input OR and the restart
+multiplexer. The vector of a decided match goes to a priority encoder in
+two stages (highest bit per group of 16 below and above the index, then
+the group), which gives the nearest distance, so tokens leave two cycles
+after their byte.
+
+Each stream's window is kept in four 1024x64 RAMs, one per bank, written
+through a word at a time. There are two window sets. While one serves the
+current stream, the other loads the announced stream's history in the RAM
+cycles that write-through leaves free, all banks of its window in
+parallel, and the two swap in one cycle. A 512-byte window loads in 18
+cycles. A bank outside the frame's window keeps its set clocks stopped by
+its own clock gate and its comparator inputs still, and ``bank_enable``
+shows the banks that compare in each cycle.
+
 Frame builder
 ~~~~~~~~~~~~~
 
-The frame builder packs bytes into 64-bit little-endian words and writes a
-word to the hot tier when it fills. The bytes of a partial word stay in the
-context at a stream change and are written when the word fills, or with a
-byte mask at CLOSE. The CRC-32 runs
-on whole payload words through the 64-bit network and on the remaining
-bytes through the 8-bit network. The first page is taken at OPEN and the
-payload starts at its byte 24, so payload words stay word-aligned in the
-page. A new page is taken and linked when the write position crosses a page
-boundary. At CLOSE the builder writes the three header words into the first
-page, commits the frame to the tier table and releases the frame's unused
-reservation.
+The frame builder keeps, per stream, a 22-byte buffer that starts at the
+first payload word not yet written. RAW and TS bytes join it as finished
+bytes. In LZSS and TS+LZSS frames a token is added at the buffer end, and
+the first token of a group leaves a byte free in front of it for the flag
+byte. The flag byte is filled in when the eighth token arrives or the frame
+closes, and only then do the group's bytes count as finished, so words
+leave in payload order and the CRC sees the bytes in order. Whenever eight
+finished bytes are at the front, one word is written to the hot tier and
+the buffer moves on by a word, so a group of up to 17 bytes drains in the
+cycle of its last token and the next two tokens. The CRC-32 runs on whole
+words through the 64-bit network and on the last 0 to 7 bytes through the
+8-bit network at CLOSE.
+
+The buffer, the group state, the position, the pages and the CRC make a
+255-bit context, held in two register sets and written back to four 64x64
+RAMs at a stream switch, so a partial group survives the switch. The first
+page is taken at OPEN and the payload starts at its byte 24. At CLOSE the
+builder writes the three header words into the first page, commits the
+frame to the tier table and releases the frame's unused reservation.
 
 Hot tier
 --------
@@ -119,16 +180,27 @@ Read path
 
 The read port takes up to four AR requests into a queue and serves them in
 order. While one burst streams, the next one is looked up, and each lookup
-pins its frame in the grant cycle. The two pins are compared by commits and,
-later, by frees and evictions. The read port asks the decompressor for the
-byte range of the burst below the raw length and assembles beats from its
-byte stream, one byte per cycle.
+pins its frame in the grant cycle. The two pins are compared by commits,
+frees and evictions. The read port asks the decompressor for the byte range
+of the burst below the raw length and assembles beats from its byte stream,
+one byte per cycle.
 
-The decompressor reads and checks the header, walks the chain to the page
-that holds the first wanted byte and streams bytes from prefetched words.
-Its resume state, tagged with the frame index, sequence and first page,
-lets a sequential burst continue where the last one stopped. An event for
-that frame clears it.
+The decompressor has four stages joined by two-entry queues, each at one
+byte per cycle. The fetch stage reads the header and walks the page chain
+into a four-word buffer, with the SRAM data landing in a register. The
+LZSS stage parses one token a cycle and takes a group's flag byte together
+with its first token, so flag bytes cost no output cycle. Its copy engine
+writes every output byte into its own 512-byte history in flops and reads
+a match from it one byte per cycle, so overlapping copies need no special
+case. The time-series stage fills a 64-bit bit accumulator with up to two
+bytes a cycle, decodes a record's timestamp and value codes in steps, and
+hands the eight bytes on while it decodes the next record. In TS+LZSS mode
+the LZSS output feeds the time-series stage. The top checks the header,
+drops decoded bytes before the requested offset and keeps the resume state,
+tagged with the frame index, sequence and first page, so a sequential burst
+continues where the last one stopped. RAW frames seek straight to the page
+that holds the first wanted byte. Tier events for the frame clear the
+resume state, also while a request waits on its way from the lookup.
 
 Budgets
 -------
@@ -162,6 +234,8 @@ Budgets
    cold staging buffers         RM_IHPSG13_1P_1024x64_c2_bm_bist   2
    cold allocation list         RM_IHPSG13_1P_1024x32_c2_bm_bist   1
    ingest buffer, 2 KiB         RM_IHPSG13_2P_512x32_c2_bm_bist    1
+   time-series contexts         RM_IHPSG13_1P_64x64_c2_bm_bist     3
+   frame builder contexts       RM_IHPSG13_1P_64x64_c2_bm_bist     4
    ===========================  =================================  =====
 
 Arrays of 4,096 bits or fewer are flops behind the same wrappers.
