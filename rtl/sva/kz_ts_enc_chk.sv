@@ -157,10 +157,13 @@ module kz_ts_enc_chk
   // ==========================================================================
   // WORKING CONTEXT AND FORWARDING
   // ==========================================================================
-  a_pipeline_on_working :
-  assert property ((x_ts |-> ctx_valid_q && x_stream == ctx_stream_q)
-                   and (c_ts |-> ctx_valid_q && c_stream == ctx_stream_q))
-  else $error("kz_ts_enc: a job in the pipeline is not of the working stream");
+  a_code_stage_on_working :
+  assert property (x_ts |-> ctx_valid_q && x_stream == ctx_stream_q)
+  else $error("kz_ts_enc: a job in the code stage is not of the working stream");
+
+  a_pack_stage_on_working :
+  assert property (c_ts |-> ctx_valid_q && c_stream == ctx_stream_q)
+  else $error("kz_ts_enc: a job in the packing stage is not of the working stream");
 
   a_issue_on_working :
   assert property (issue && head_kind != JOB_PASS |-> ctx_valid_q && head_stream == ctx_stream_q)

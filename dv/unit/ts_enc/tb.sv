@@ -579,14 +579,19 @@ module tb;
   // MEASUREMENT
   // ==========================================================================
   // In a measured phase the input offers a beat every cycle and the output is
-  // always ready. Counted from the first beat after the warm-up to the last
-  // beat before the closing tail of the phase.
+  // always ready, counted from the first beat after the warm-up to the last
+  // beat before the closing tail of the phase. With short codes the output
+  // never limits, so every cycle in which the input is held is a stall of the
+  // encoder itself, and the record bytes per cycle must reach 1 minus the
+  // share of OPEN and CLOSE beats. With 70-bit records the output limits by
+  // construction (up to 9 bytes out for 8 in), so the input may wait, but only
+  // in cycles in which the output sends a beat.
   int unsigned     in_beats;
   int unsigned     in_data;
   int unsigned     in_frame_beats;
   int unsigned     in_stalls;
   int unsigned     out_beats;
-  int unsigned     out_idle_cycles;
+  int unsigned     out_idle_cycles;  // output idle while the input is held
   longint unsigned window_cycles;
 
   task automatic count_link();
@@ -604,7 +609,7 @@ module tb;
             in_stalls++;
           end
           if (out_valid && out_ready) out_beats++;
-          else out_idle_cycles++;
+          else if (!beat_ready) out_idle_cycles++;
         end
       end
     end
