@@ -85,6 +85,18 @@ module kz_cam
     end
   end
 
+  // The hint is registered, so that no path from another unit reaches the
+  // context lookup.
+  kz_announce_t announce_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      announce_q <= '0;
+    end else begin
+      announce_q <= announce_i;
+    end
+  end
+
   // ==========================================================================
   // STREAM CONTEXTS
   // ==========================================================================
@@ -103,7 +115,7 @@ module kz_cam
 
   assign s0_index       = ctx_index(s0_beat_q.stream);
   assign s1_index       = ctx_index(s1_beat_q.stream);
-  assign announce_index = ctx_index(announce_i.stream);
+  assign announce_index = ctx_index(announce_q.stream);
   assign announce_ctx   = ctx_q[announce_index];
   assign s1_data        = s1_valid_q && (s1_beat_q.kind == BEAT_DATA);
   assign s1_lz          = s1_data && is_lzss(s1_ctx.mode);
@@ -198,17 +210,17 @@ module kz_cam
   logic       [   BANKS-1:0][HIST_WORD_W-1:0] load_last;
 
   assign announce_lz = is_lzss(announce_ctx.mode);
-  assign announce_history = announce_i.valid && announce_lz
+  assign announce_history = announce_q.valid && announce_lz
                          && ((announce_ctx.ring != '0) || announce_ctx.full);
-  assign announce_held = (set_valid_q[active_q] && (set_stream_q[active_q] == announce_i.stream))
-                      || (set_valid_q[shadow] && (set_stream_q[shadow] == announce_i.stream));
+  assign announce_held = (set_valid_q[active_q] && (set_stream_q[active_q] == announce_q.stream))
+                      || (set_valid_q[shadow] && (set_stream_q[shadow] == announce_q.stream));
 
   assign demand = s1_need && !s1_new_frame && !shadow_hit;
   assign prefetch = !s1_need && !held_q && announce_history && !announce_held;
 
   // A swap that takes the shadow set for a new frame cancels any load.
   assign load_start = demand || prefetch || (s1_swap && !(shadow_hit && load_done));
-  assign load_stream = (demand || s1_swap) ? s1_beat_q.stream : announce_i.stream;
+  assign load_stream = (demand || s1_swap) ? s1_beat_q.stream : announce_q.stream;
   assign load_window = (demand || s1_swap) ? s1_ctx.window : announce_ctx.window;
   assign load_ring = INDEX_W'((demand || s1_swap) ? s1_ctx.ring : announce_ctx.ring);
   assign load_full = (demand || s1_swap) ? s1_ctx.full : announce_ctx.full;
