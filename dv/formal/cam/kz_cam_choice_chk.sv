@@ -5,7 +5,8 @@ module kz_cam_choice_chk
     parameter int unsigned BANK_BYTES = 4,
     parameter int unsigned HISTORY = 128,  // coded bytes kept, a power of two
     parameter int unsigned SYMBOL_W = 8,  // low byte bits kept and compared
-    parameter int unsigned POSITION_W = 16  // running byte position, wraps
+    parameter int unsigned POSITION_W = 16,  // running byte position, wraps
+    parameter bit SYMBOLIC = 1'b0  // check the token at one free position only
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -29,17 +30,15 @@ module kz_cam_choice_chk
   endfunction
 
   // ==========================================================================
-  // INPUT HISTORY
+  // INPUT POSITION
   // ==========================================================================
-  // Every coded byte of every frame is kept by its running position, so the
-  // output side can look back a window and ahead a match from any token.
-  logic                               in_fire;
-  logic                               in_coded_q;
-  position_t                          in_count_q;
-  logic      [HISTORY-1:0][SYMBOL_W-1:0] symbol_q;
-  logic      [HISTORY-1:0]            last_q;
+  logic      in_fire;
+  logic      in_byte;
+  logic      in_coded_q;
+  position_t in_count_q;
 
   assign in_fire = beat_valid_i && beat_ready_o;
+  assign in_byte = in_fire && beat_i.kind == BEAT_DATA && in_coded_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -48,16 +47,9 @@ module kz_cam_choice_chk
     end else if (in_fire) begin
       if (beat_i.kind == BEAT_OPEN) begin
         in_coded_q <= coded(beat_i.info.mode);
-      end else if (beat_i.kind == BEAT_DATA && in_coded_q) begin
+      end else if (in_byte) begin
         in_count_q <= in_count_q + 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_fire && beat_i.kind == BEAT_DATA && in_coded_q) begin
-      symbol_q[in_count_q[HISTORY_W-1:0]] <= beat_i.data[SYMBOL_W-1:0];
-      last_q[in_count_q[HISTORY_W-1:0]]   <= beat_i.rec_last;
     end
   end
 
@@ -110,20 +102,67 @@ module kz_cam_choice_chk
   logic                               undecided;
   logic                               token_ok;
   logic                               history_fits;
+  logic                               checked;
 
   assign window_bytes = POSITION_W'(BANK_BYTES) << out_window_q;
   assign frame_bytes  = out_position_q - out_start_q;
   assign ahead        = in_count_q - out_position_q;
-  assign history_fits = ahead <= POSITION_W'(HISTORY - WINDOW_MAX);
+  assign history_fits = SYMBOLIC || ahead <= POSITION_W'(HISTORY - WINDOW_MAX);
 
-  always_comb begin
-    for (int unsigned index = 0; index < SPAN; index++) begin
-      position_t position;
-      position = out_position_q + POSITION_W'(index) - POSITION_W'(WINDOW_MAX);
-      span_symbol[index] = symbol_q[position[HISTORY_W-1:0]];
-      span_last[index] = last_q[position[HISTORY_W-1:0]];
-      span_known[index] = index < WINDOW_MAX || POSITION_W'(index - WINDOW_MAX) < ahead;
+  for (genvar index = 0; index < SPAN; index++) begin : g_known
+    if (index < WINDOW_MAX) begin : g_behind
+      assign span_known[index] = 1'b1;
+    end else begin : g_ahead
+      assign span_known[index] = POSITION_W'(index - WINDOW_MAX) < ahead;
     end
+  end
+
+  // Simulation keeps every coded byte by its running position and checks
+  // every token. The proof keeps only the bytes around one free position,
+  // captured as they go in, and checks the token that starts there; as the
+  // position is free, that covers every token.
+  if (SYMBOLIC) begin : g_symbolic
+    position_t check_position_q;  // never reset or written, so its value is free
+    logic [SPAN-1:0][SYMBOL_W-1:0] symbol_q;
+    logic [SPAN-1:0] last_q;
+
+    always_ff @(posedge clk_i) begin
+      check_position_q <= check_position_q;
+    end
+
+    for (genvar index = 0; index < SPAN; index++) begin : g_capture
+      always_ff @(posedge clk_i) begin
+        if (in_byte && in_count_q == check_position_q + POSITION_W'(index) - POSITION_W'(WINDOW_MAX)) begin
+          symbol_q[index] <= beat_i.data[SYMBOL_W-1:0];
+          last_q[index]   <= beat_i.rec_last;
+        end
+      end
+    end
+
+    assign span_symbol = symbol_q;
+    assign span_last   = last_q;
+    assign checked     = out_position_q == check_position_q;
+  end else begin : g_history
+    logic [HISTORY-1:0][SYMBOL_W-1:0] symbol_q;
+    logic [HISTORY-1:0] last_q;
+
+    always_ff @(posedge clk_i) begin
+      if (in_byte) begin
+        symbol_q[in_count_q[HISTORY_W-1:0]] <= beat_i.data[SYMBOL_W-1:0];
+        last_q[in_count_q[HISTORY_W-1:0]]   <= beat_i.rec_last;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned index = 0; index < SPAN; index++) begin
+        position_t position;
+        position = out_position_q + POSITION_W'(index) - POSITION_W'(WINDOW_MAX);
+        span_symbol[index] = symbol_q[position[HISTORY_W-1:0]];
+        span_last[index]   = last_q[position[HISTORY_W-1:0]];
+      end
+    end
+
+    assign checked = 1'b1;
   end
 
   always_comb begin
@@ -176,7 +215,7 @@ module kz_cam_choice_chk
   // ==========================================================================
 `ifdef FORMAL
   token_choice_a :
-  assert property (@(posedge clk_i) !rst_ni || !token_fire || token_ok);
+  assert property (@(posedge clk_i) !rst_ni || !(token_fire && checked) || token_ok);
   history_fits_a :
   assert property (@(posedge clk_i) !rst_ni || history_fits);
 
@@ -196,7 +235,7 @@ module kz_cam_choice_chk
   end
 
   token_choice_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) token_fire |-> token_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_fire && checked |-> token_ok)
   else begin
     failures++;
     $error("kz_cam_choice_chk: token at position %0d is not the longest nearest match (d %0d len %0d)",

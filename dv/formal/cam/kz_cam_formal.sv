@@ -11,7 +11,11 @@ module kz_cam_formal
 );
 
   localparam int unsigned BANK_BYTES = 4;
+`ifdef CAM_BIT1
+  localparam int unsigned SYMBOL_W = 1;
+`else
   localparam int unsigned SYMBOL_W = 2;
+`endif
 
   logic     beat_ready_o;
   kz_beat_t beat_o;
@@ -38,9 +42,9 @@ module kz_cam_formal
 
   kz_cam_choice_chk #(
       .BANK_BYTES(BANK_BYTES),
-      .HISTORY   (128),
       .SYMBOL_W  (SYMBOL_W),
-      .POSITION_W(8)
+      .POSITION_W(8),
+      .SYMBOLIC  (1'b1)
   ) u_choice_chk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -139,6 +143,17 @@ module kz_cam_formal
   assume property (@(posedge clk_i) !beat_valid_i || offer_ok);
   offer_held_a :
   assume property (@(posedge clk_i) !held_q || (beat_valid_i && beat_i == held_beat_q));
+
+`ifdef CAM_STEADY
+  steady_in_a :
+  assume property (@(posedge clk_i) !rst_ni || beat_valid_i);
+  steady_out_a :
+  assume property (@(posedge clk_i) beat_ready_i);
+`endif
+`ifdef CAM_WINDOW2
+  window_a :
+  assume property (@(posedge clk_i) !beat_valid_i || beat_i.kind != BEAT_OPEN || beat_i.info.window == WINDOW_512);
+`endif
 
   // ==========================================================================
   // OUTPUT HANDSHAKE
