@@ -167,6 +167,8 @@ Tests
    ts_bits                 fixed-period streams with jitter, frames of 128,      bits per timestamp parsed from the payloads
                            256 and 512 records                                   the design wrote (Targets)
    cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
+   pressure_modes          LZSS and TS+LZSS frames whose worst cases fill the    pressure close, waiting record goes on, the
+                           hot tier                                              frame it enters closed last, no deadlock
    ======================  ====================================================  ==============================================
 
 The mode tests fail until the time-series encoder, the CAM, the token
@@ -183,7 +185,6 @@ passes its own tests.
    ======================  ====================================================  ==============================================
    test                    drives                                                checks
    ======================  ====================================================  ==============================================
-   pressure_modes          pressure closes with LZSS and TS+LZSS frames          close tail reserved, no deadlock
    read_interleave         two readers interleaving bursts of two frames         bytes, rate printed with no target
    idle_activity           traffic, then ingest idle with no migration due       enabled flop bits per cycle (Targets)
    ======================  ====================================================  ==============================================

@@ -884,6 +884,72 @@
     endtask
   endclass
 
+  // pressure_modes: open LZSS and TS+LZSS frames whose worst-case reservations fill the hot tier, so
+  // that a record waits and a pressure close returns the unused part (DR-7). The data compress well,
+  // so one close frees enough, because no further close comes while a committed frame waits.
+  class kz_test_pressure_modes extends kz_mode_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bit [31:0] usage, committed, status;
+      int unsigned raw[$], worst[$];
+      int unsigned total = 0;
+      int unsigned trigger = 0;
+      bit waiting = 0;
+      longint unsigned start;
+      env.set_frame_limit(4096);
+      for (int s = 0; s < 17; s++) begin
+        void'(add_stream(s, s < 12 ? MODEL_LZSS : MODEL_TS_LZSS, 2'(s % 3), 0));
+        raw.push_back(0);
+        worst.push_back(0);
+      end
+      configure();
+
+      // records round robin until one cannot reserve, from the model's worst case
+      while (!waiting) begin
+        foreach (streams[i]) begin
+          kz_record record = streams[i].next();
+          int unsigned grown = (worst[i] == 0 ? 28 : worst[i]) +
+              kz_frame_plan::record_worst_bytes(streams[i].mode, record.length());
+          int unsigned pages = total - kz_frame_plan::reserve_pages(worst[i]) +
+              kz_frame_plan::reserve_pages(grown);
+          if (raw[i] + record.length() > 4000) continue;
+          void'(send(record));
+          if (pages > HOT_PAGES) begin
+            trigger = streams[i].stream;
+            waiting = 1;
+            break;
+          end
+          raw[i] += record.length();
+          worst[i] = grown;
+          total = pages;
+        end
+        start = tb_cycle;
+        while (env.source.queue.size() > 16 && tb_cycle - start < 100000) env.cycles(20);
+      end
+      env.reg_read(ADDR_HOT_USAGE, usage);
+      tb_note($sformatf("stream %0d waits with %0d pages used and %0d reserved, %0d predicted",
+                        trigger, usage[8:0], usage[24:16], total));
+
+      // the close frees the waiting record, and the frame it enters is not the one closed
+      start = tb_cycle;
+      while (!env.source.idle() && tb_cycle - start < 100000) env.cycles(100);
+      tb_check(env.source.idle(), "the waiting record did not go on within 100000 cycles");
+      env.settle();
+      env.counter(CNT_FRAMES_COMMITTED, committed);
+      env.stream_status(trigger, status);
+      tb_note($sformatf("%0d frames closed by pressure", committed));
+      tb_check(committed != 0, "no pressure close with the hot tier reserved");
+      tb_check(status[0] && status[21:8] == 1, $sformatf(
+               "stream %0d STREAM_STATUS 0x%08h: the frame the waiting record enters was closed",
+               trigger, status));
+      env.final_check(READ_SEQUENTIAL);
+      foreach (streams[i]) expect_frames(streams[i].stream, streams[i].mode, "pressure_modes");
+    endtask
+  endclass
+
   // TARGETS
 
   // rate_lzss: LZSS input rate at window 512 on text-like logs, one stream and then a stream
@@ -1188,6 +1254,7 @@
     kz_test_rate_decode rate_decode;
     kz_test_ts_bits ts_bits;
     kz_test_cam_quarter cam_quarter;
+    kz_test_pressure_modes pressure_modes;
     case (name)
       "modes_random": begin
         modes_random = new(name, env);
@@ -1236,6 +1303,10 @@
       "cam_quarter": begin
         cam_quarter = new(name, env);
         return cam_quarter;
+      end
+      "pressure_modes": begin
+        pressure_modes = new(name, env);
+        return pressure_modes;
       end
       default: return null;
     endcase
