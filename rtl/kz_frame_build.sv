@@ -324,14 +324,6 @@ module kz_frame_build
   // ==========================================================================
   // SET UPDATE
   // ==========================================================================
-
-  logic [SETS-1:0]               set_change;
-  // Only set 1 is compared for the registered hit, so set 0's lanes are unread.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SETS-1:0]               set_valid_next;
-  logic [SETS-1:0][STREAM_W-1:0] set_stream_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   for (genvar set = 0; set < SETS; set++) begin : g_set
     logic beat_write;
     logic load_write;
@@ -344,17 +336,14 @@ module kz_frame_build
     logic fresh_d;
     logic [STREAM_W-1:0] stream_d;
 
-    assign beat_write           = beat_step && (target == 1'(set));
-    assign load_write           = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
-    assign evict                = load_read && (victim == 1'(set));
-    assign clean                = writeback && (victim == 1'(set));
-    assign flags_en             = beat_write || load_write || evict || clean;
-    assign stream_en            = beat_write || load_write;
-    assign stream_d             = beat_write ? beat_q.stream : load_stream_q;
+    assign beat_write = beat_step && (target == 1'(set));
+    assign load_write = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
+    assign evict      = load_read && (victim == 1'(set));
+    assign clean      = writeback && (victim == 1'(set));
+    assign flags_en   = beat_write || load_write || evict || clean;
+    assign stream_en  = beat_write || load_write;
+    assign stream_d   = beat_write ? beat_q.stream : load_stream_q;
 
-    assign set_change[set]      = flags_en || stream_en;
-    assign set_valid_next[set]  = flags_en ? valid_d : set_valid_q[set];
-    assign set_stream_next[set] = stream_en ? stream_d : set_stream_q[set];
 
     always_comb begin
       valid_d = set_valid_q[set] && !evict;
@@ -430,14 +419,38 @@ module kz_frame_build
     end
   end
 
-  // hit of the beat in the stage next cycle
-  logic [STREAM_W-1:0] beat_stream_next;
+  // ==========================================================================
+  // HIT OF THE NEXT BEAT
+  // ==========================================================================
+  // Set 1 is compared as it will be in the next cycle, once for a new beat and
+  // once for the beat that stays, and beat_load picks one at the end. A new
+  // beat follows a step of the old one into its target set, if there was an
+  // old one. A beat that stays keeps its own set, and only a load can change
+  // set 1 under it. Neither case waits for the packer.
+  logic                load_lands;
+  logic                after_go_write;
+  logic                after_go_load;
+  logic                after_go_valid;
+  logic [STREAM_W-1:0] after_go_stream;
+  logic                staying_valid;
+  logic [STREAM_W-1:0] staying_stream;
   logic                hit_set_en;
   logic                hit_set_d;
 
-  assign beat_stream_next = beat_load ? beat_i.stream : beat_q.stream;
-  assign hit_set_en       = beat_load || (set_change != '0);
-  assign hit_set_d        = set_valid_next[1] && (set_stream_next[1] == beat_stream_next);
+  assign load_lands = load_pending_q && load_set_q;
+  assign after_go_write = beat_valid_q && target;
+  assign after_go_load = load_lands && !after_go_write;
+  assign after_go_valid  = after_go_write || after_go_load
+                        || (set_valid_q[1] && !(load_read && victim));
+  assign after_go_stream = after_go_write ? beat_q.stream
+                         : after_go_load ? load_stream_q : set_stream_q[1];
+
+  assign staying_valid = load_lands || (set_valid_q[1] && !(load_read && victim));
+  assign staying_stream = load_lands ? load_stream_q : set_stream_q[1];
+
+  assign hit_set_en = beat_load || load_pending_q || load_read;
+  assign hit_set_d       = beat_load ? after_go_valid && (after_go_stream == beat_i.stream)
+                         : staying_valid && (staying_stream == beat_q.stream);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
