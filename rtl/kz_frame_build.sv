@@ -177,6 +177,7 @@ module kz_frame_build
   ctx_t                                   ctx_victim;
   ctx_t                                   ctx_loaded;
 
+  logic [           SETS-1:0][      31:0] set_crc_q;
   logic [           SETS-1:0][      31:0] set_crc;
 
   always_comb begin
@@ -295,14 +296,14 @@ module kz_frame_build
   logic       [    31:0] crc_updated;
 
   kz_crc32_d64 u_crc (
-      .crc_i (set_ctx_q[crc_set_q].crc),
+      .crc_i (set_crc_q[crc_set_q]),
       .data_i(wr_q.data),
       .crc_o (crc_updated)
   );
 
   for (genvar set = 0; set < SETS; set++) begin : g_crc
     assign crc_owed[set] = crc_owed_q && (crc_set_q == 1'(set));
-    assign set_crc[set]  = crc_owed[set] ? crc_updated : set_ctx_q[set].crc;
+    assign set_crc[set]  = crc_owed[set] ? crc_updated : set_crc_q[set];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,26 +380,24 @@ module kz_frame_build
       end
     end
 
-    // The CRC of a set may still owe the word in the write register, so it is
-    // taken from set_crc whenever the context is kept.
-    logic ctx_en;
-    ctx_t ctx_d;
+    // The CRC sits in a register of its own, because a set that owes a word
+    // updates only its CRC. The context field of that name stays zero.
+    logic        ctx_en;
+    logic        crc_en;
+    ctx_t        ctx_d;
+    logic [31:0] crc_d;
 
-    assign ctx_en = (beat_write && !(beat_close && !close_drain)) || load_write || crc_owed[set];
+    assign ctx_en = (beat_write && !(beat_close && !close_drain)) || load_write;
+    assign crc_en = ctx_en || crc_owed[set];
 
     always_comb begin
-      ctx_d     = set_ctx_q[set];
-      ctx_d.crc = set_crc[set];
-      if (load_write) begin
-        ctx_d = ctx_loaded;
-      end else if (beat_write && beat_open) begin
-        ctx_d = ctx_open;
-      end else if (beat_write && !beat_close) begin
-        ctx_d     = pack_ctx;
-        ctx_d.crc = set_crc[set];
-      end else if (beat_write && close_drain) begin
-        ctx_d     = pack_ctx;
-        ctx_d.crc = set_crc[set];
+      ctx_d     = beat_write ? (beat_open ? ctx_open : pack_ctx) : ctx_loaded;
+      ctx_d.crc = '0;
+      crc_d     = set_crc[set];
+      if (beat_write && beat_open) begin
+        crc_d = CRC_INIT;
+      end else if (load_write) begin
+        crc_d = ctx_loaded.crc;
       end
     end
 
@@ -407,6 +406,14 @@ module kz_frame_build
         set_ctx_q[set] <= '0;
       end else if (ctx_en) begin
         set_ctx_q[set] <= ctx_d;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        set_crc_q[set] <= '0;
+      end else if (crc_en) begin
+        set_crc_q[set] <= crc_d;
       end
     end
   end
