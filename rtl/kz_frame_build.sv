@@ -234,8 +234,7 @@ module kz_frame_build
 
   // Only DATA and CLOSE read the context, and they always hit, so the hit
   // alone selects it. The select comes from a register that holds the hit of
-  // the beat in the stage, because the stream compare in front of the packer
-  // and the CRC network would not fit the cycle.
+  // the beat in the stage, to keep the stream compare off the packer's path.
   logic hit_set_q;
 
   assign ctx_cur = set_ctx_q[hit_set_q];

@@ -3,7 +3,7 @@ package kz_frame_build_pkg;
 
   import kz_pkg::*;
 
-  // The checker and the testbench read these sizes too.
+  // Sizes here serve the packer, the context store and the checker, so no one module uses them all.
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned BYTE_W = $clog2(WORD_BYTES);
   localparam int unsigned POS_W = FRAME_PAGES_W + $clog2(PAGE_BYTES);  // byte position in the frame
@@ -29,7 +29,7 @@ package kz_frame_build_pkg;
     logic [FILL_W-1:0]         ready;       // buffer bytes in final order, group start
     logic [FILL_W-1:0]         fill;        // buffer bytes in all
     logic [BUF_BYTES-1:0][7:0] bytes;
-    logic [31:0]               crc;         // over the words written
+    logic [31:0]               crc;         // written words, in the RAMs only
     logic [WPOS_W-1:0]         wpos;        // word of buffer byte 0
     logic [PAGE_W-1:0]         cur_page;
     logic [PAGE_W-1:0]         first_page;
