@@ -7,7 +7,7 @@ flatten
 opt_clean -purge
 
 [gate]
-read_slang -U SYNTHESIS rtl/kz_pkg.sv rtl/kz_frame_build_pkg.sv build/mutants/M25/rtl/kz_frame_build_pack.sv --top kz_frame_build_pack
+read_slang -U SYNTHESIS rtl/kz_pkg.sv rtl/kz_frame_build_pkg.sv build/mutants/M27/rtl/kz_frame_build_pack.sv --top kz_frame_build_pack
 prep -top kz_frame_build_pack
 flatten
 opt_clean -purge
