@@ -240,6 +240,7 @@ module kz_top
   // not yet among the idle inputs of the power unit
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                  ts_power_idle;
+  logic                                  cam_power_idle;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                  read_power_idle;
   logic                                  power_ingest_flush;
@@ -281,11 +282,6 @@ module kz_top
   assign migrate_tier_upd_valid = 1'b0;
   assign migrate_tier_upd_idx = '0;
   assign migrate_tier_upd_entry = '0;
-
-  // CAM: the encode path passes straight through.
-  assign cam_build_beat = ts_cam_beat;
-  assign cam_build_valid = ts_cam_valid;
-  assign cam_ts_ready = build_cam_ready;
 
   // ==========================================================================
   // UNITS
@@ -374,6 +370,19 @@ module kz_top
       .beat_valid_o(ts_cam_valid),
       .beat_ready_i(cam_ts_ready),
       .power_idle_o(ts_power_idle)
+  );
+
+  kz_cam u_cam (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .announce_i  (ingest_announce),
+      .beat_i      (ts_cam_beat),
+      .beat_valid_i(ts_cam_valid),
+      .beat_ready_o(cam_ts_ready),
+      .beat_o      (cam_build_beat),
+      .beat_valid_o(cam_build_valid),
+      .beat_ready_i(build_cam_ready),
+      .power_idle_o(cam_power_idle)
   );
 
   kz_frame_build u_frame_build (
