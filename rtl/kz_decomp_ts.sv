@@ -287,7 +287,19 @@ module kz_decomp_ts
   // ==========================================================================
   // STREAM STATE
   // ==========================================================================
-  logic reanchor;
+  logic        reanchor;
+  logic [16:0] gap_low;
+  logic [15:0] gap_high_borrow;
+  logic [15:0] gap_high;
+  logic [31:0] gap;
+
+  // The re-anchor delta t - prev_t is built from two halves. Both upper sums
+  // are formed at once and the lower half's borrow picks one, which keeps
+  // the step within the clock.
+  assign gap_low = {1'b1, t_q[15:0]} - {1'b0, prev_t_q[15:0]};
+  assign gap_high = t_q[31:16] - prev_t_q[31:16];
+  assign gap_high_borrow = t_q[31:16] + ~prev_t_q[31:16];
+  assign gap = {gap_low[16] ? gap_high : gap_high_borrow, gap_low[15:0]};
 
   assign reanchor = (class_q == CLASS_9) || (class_q == CLASS_12) || (class_q == CLASS_32)
                  || (delta_q == '0);
@@ -330,7 +342,7 @@ module kz_decomp_ts
       if (class_q == CLASS_ZERO) begin
         ref_q <= t_q;
       end else if (reanchor) begin
-        delta_q <= t_q - prev_t_q;
+        delta_q <= gap;
         ref_q   <= t_q;
       end else if (r_q != prev_r_q) begin
         ref_q <= ref_q + delta_q;
