@@ -26,7 +26,7 @@ include tools/tools.mk
 RTL_HEAD := rtl/kz_pkg.sv rtl/kz_crc_tables_pkg.sv rtl/kz_ram_1p.sv rtl/kz_ram_2p.sv \
             rtl/kz_fifo.sv rtl/kz_axis_slice.sv rtl/kz_rst_sync.sv rtl/kz_icg.sv rtl/kz_crc32_d8.sv \
             rtl/kz_crc32_d64.sv
-RTL_UNITS := regs power ingest frame_build hot tier read_port decomp
+RTL_UNITS := regs power ingest frame_build hot tier migrate read_port decomp
 unit_files = $(sort $(filter %_pkg.sv,$(wildcard rtl/kz_$(1)*.sv))) \
              $(sort $(filter-out %_pkg.sv,$(wildcard rtl/kz_$(1)*.sv)))
 RTL_FILES = $(RTL_HEAD) $(foreach unit,$(RTL_UNITS),$(call unit_files,$(unit))) rtl/kz_top.sv

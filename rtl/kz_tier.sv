@@ -39,12 +39,30 @@ module kz_tier
     input  kz_tier_entry_t migrate_upd_entry_i,
     output logic           migrate_upd_ready_o,
 
+    // Requeue, reads, eviction and free of migration. The inputs default to
+    // idle for benches that drive only the update port.
+    input  logic           migrate_push_i = 1'b0,
+    input  logic           migrate_read_valid_i = 1'b0,
+    input  kz_frame_idx_t  migrate_read_idx_i = '0,
+    output logic           migrate_read_ready_o,
+    output logic           migrate_read_rsp_valid_o,
+    output kz_tier_entry_t migrate_read_rsp_o,
+    input  logic           migrate_evict_valid_i = 1'b0,
+    input  kz_commit_t     migrate_evict_i = '0,
+    output logic           migrate_evict_ready_o,
+    output logic           migrate_evict_hit_o,
+    input  logic           migrate_free_valid_i = 1'b0,
+    input  kz_frame_idx_t  migrate_free_idx_i = '0,
+    output logic           migrate_free_ready_o,
+
     output kz_tier_evt_t evt_o
 );
 
   localparam int unsigned ENTRY_W = $bits(kz_tier_entry_t);
   localparam int unsigned QUEUE_COUNT_W = $clog2(HOT_QUEUE_DEPTH + 1);
   localparam kz_frame_idx_t INIT_LAST = kz_frame_idx_t'(FRAMES - 1);
+
+  kz_tier_entry_t ram_rdata;
 
   // ==========================================================================
   // INIT SWEEP
@@ -84,35 +102,61 @@ module kz_tier
 
   logic commit_pinned;
   logic upd_blocked;
+  logic evict_pinned;
+  logic free_pinned;
+  logic queue_in_ready;
 
   assign commit_pinned = pinned(pins_i, commit_i.idx);
-  assign upd_blocked = (migrate_upd_entry_i.state == TIER_EMPTY) && pinned(
+  assign upd_blocked = ((migrate_upd_entry_i.state == TIER_EMPTY) && pinned(
       pins_i, migrate_upd_idx_i
-  );
+  )) || (migrate_push_i && !queue_in_ready);
+  assign evict_pinned = pinned(pins_i, migrate_evict_i.idx);
+  assign free_pinned = pinned(pins_i, migrate_free_idx_i);
 
   // ==========================================================================
   // PORT ARBITER
   // ==========================================================================
   // A commit reads the old entry in one cycle and writes the new one in the
-  // next, so the port is taken by the write phase before any new grant.
+  // next, so the port is taken by the write phase before any new grant. An
+  // eviction reads, registers the old entry and writes EMPTY only if it still
+  // holds the COLD frame asked for, with the port held for all three cycles.
   logic          commit_write_q;
-  logic          queue_in_ready;
+  logic          evict_hold_q;
+  logic          evict_write_q;
   logic          port_free;
   logic          commit_read_grant;
+  logic          evict_req;
+  logic          upd_req;
+  logic          free_req;
+  logic          migrate_req;
+  logic          evict_grant;
   logic          upd_grant;
+  logic          free_grant;
+  logic          read_grant;
   logic          check_grant;
   logic          lookup_grant;
   logic          dir_grant;
   logic          dir_pending_q;
   kz_frame_idx_t dir_idx_q;
 
-  assign port_free = init_done_q && !commit_write_q;
+  assign port_free = init_done_q && !commit_write_q && !evict_hold_q && !evict_write_q;
   assign commit_read_grant = port_free && commit_valid_i && !commit_pinned && queue_in_ready;
-  assign upd_grant = port_free && !commit_read_grant && migrate_upd_valid_i && !upd_blocked;
-  assign check_grant = port_free && !commit_read_grant && !upd_grant && check_valid_i;
-  assign lookup_grant      = port_free && !commit_read_grant && !upd_grant && !check_valid_i
+
+  // migration: eviction, update, free, read
+  assign evict_req = migrate_evict_valid_i && !evict_pinned;
+  assign upd_req = migrate_upd_valid_i && !upd_blocked;
+  assign free_req = migrate_free_valid_i && !free_pinned;
+  assign migrate_req = evict_req || upd_req || free_req || migrate_read_valid_i;
+
+  assign evict_grant = port_free && !commit_read_grant && evict_req;
+  assign upd_grant = port_free && !commit_read_grant && !evict_req && upd_req;
+  assign free_grant = port_free && !commit_read_grant && !evict_req && !upd_req && free_req;
+  assign read_grant       = port_free && !commit_read_grant && !evict_req && !upd_req && !free_req
+                         && migrate_read_valid_i;
+  assign check_grant = port_free && !commit_read_grant && !migrate_req && check_valid_i;
+  assign lookup_grant      = port_free && !commit_read_grant && !migrate_req && !check_valid_i
                           && lookup_valid_i;
-  assign dir_grant         = port_free && !commit_read_grant && !upd_grant && !check_valid_i
+  assign dir_grant         = port_free && !commit_read_grant && !migrate_req && !check_valid_i
                           && !lookup_valid_i && dir_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -123,10 +167,43 @@ module kz_tier
     end
   end
 
-  assign commit_ready_o      = commit_write_q;
-  assign migrate_upd_ready_o = upd_grant;
-  assign check_ready_o       = check_grant;
-  assign lookup_ready_o      = lookup_grant;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_hold_q  <= 1'b0;
+      evict_write_q <= 1'b0;
+    end else if (evict_grant || evict_hold_q || evict_write_q) begin
+      evict_hold_q  <= evict_grant;
+      evict_write_q <= evict_hold_q;
+    end
+  end
+
+  // Old entry of the eviction, compared in the write phase
+  kz_tier_entry_t evict_old_q;
+  logic           evict_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_old_q <= '0;
+    end else if (evict_hold_q) begin
+      evict_old_q <= ram_rdata;
+    end
+  end
+
+  logic unused_evict;
+  assign unused_evict = ^{evict_old_q.spare, evict_old_q.pages, evict_old_q.raw_len};
+
+  assign evict_hit = evict_write_q && (evict_old_q.state == TIER_COLD)
+                  && (evict_old_q.seq == migrate_evict_i.entry.seq)
+                  && (evict_old_q.loc == migrate_evict_i.entry.loc);
+
+  assign commit_ready_o        = commit_write_q;
+  assign migrate_upd_ready_o   = upd_grant;
+  assign migrate_evict_ready_o = evict_write_q;
+  assign migrate_evict_hit_o   = evict_hit;
+  assign migrate_free_ready_o  = free_grant;
+  assign migrate_read_ready_o  = read_grant;
+  assign check_ready_o         = check_grant;
+  assign lookup_ready_o        = lookup_grant;
 
   // dir arrives as a pulse and waits here for the port
   logic dir_pending_en;
@@ -156,7 +233,6 @@ module kz_tier
   logic           ram_we;
   kz_frame_idx_t  ram_addr;
   kz_tier_entry_t ram_wdata;
-  kz_tier_entry_t ram_rdata;
 
   always_comb begin
     ram_cs    = 1'b1;
@@ -172,10 +248,18 @@ module kz_tier
       ram_wdata = commit_i.entry;
     end else if (commit_read_grant) begin
       ram_addr = commit_i.idx;
+    end else if (evict_write_q) begin
+      ram_we   = evict_hit;
+      ram_cs   = evict_hit;
+      ram_addr = migrate_evict_i.idx;
+    end else if (evict_grant) begin
+      ram_addr = migrate_evict_i.idx;
     end else if (upd_grant) begin
       ram_we    = 1'b1;
       ram_addr  = migrate_upd_idx_i;
       ram_wdata = migrate_upd_entry_i;
+    end else if (read_grant) begin
+      ram_addr = migrate_read_idx_i;
     end else if (check_grant) begin
       ram_addr = check_idx_i;
     end else if (lookup_grant) begin
@@ -206,22 +290,28 @@ module kz_tier
   logic check_rsp_q;
   logic lookup_rsp_q;
   logic dir_rsp_q;
+  logic read_rsp_q;
   logic rsp_en;
 
-  assign rsp_en = check_grant || lookup_grant || dir_grant || check_rsp_q || lookup_rsp_q
-               || dir_rsp_q;
+  assign rsp_en = check_grant || lookup_grant || dir_grant || read_grant || check_rsp_q
+               || lookup_rsp_q || dir_rsp_q || read_rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_rsp_q  <= 1'b0;
       lookup_rsp_q <= 1'b0;
       dir_rsp_q    <= 1'b0;
+      read_rsp_q   <= 1'b0;
     end else if (rsp_en) begin
       check_rsp_q  <= check_grant;
       lookup_rsp_q <= lookup_grant;
       dir_rsp_q    <= dir_grant;
+      read_rsp_q   <= read_grant;
     end
   end
+
+  assign migrate_read_rsp_valid_o = read_rsp_q;
+  assign migrate_read_rsp_o       = ram_rdata;
 
   assign check_rsp_valid_o  = check_rsp_q;
   assign check_rsp_o        = ram_rdata;
@@ -255,6 +345,14 @@ module kz_tier
       evt_d.valid = 1'b1;
       evt_d.kind  = TIER_EVT_EVICT;
       evt_d.idx   = migrate_upd_idx_i;
+    end else if (evict_hit) begin
+      evt_d.valid = 1'b1;
+      evt_d.kind  = TIER_EVT_EVICT;
+      evt_d.idx   = migrate_evict_i.idx;
+    end else if (free_grant) begin
+      evt_d.valid = 1'b1;
+      evt_d.kind  = TIER_EVT_FREE;
+      evt_d.idx   = migrate_free_idx_i;
     end
   end
 
@@ -273,9 +371,16 @@ module kz_tier
   // ==========================================================================
   // HOT-FRAME QUEUE
   // ==========================================================================
+  // Commits and requeues push. They never meet, because a requeue is an
+  // update, which the commit's write phase holds off.
   /* verilator lint_off UNUSEDSIGNAL */  // the depth shows in the checker only
   logic [QUEUE_COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                     queue_push;
+  kz_frame_idx_t            queue_push_idx;
+
+  assign queue_push     = commit_write_q || (upd_grant && migrate_push_i);
+  assign queue_push_idx = commit_write_q ? commit_i.idx : migrate_upd_idx_i;
 
   kz_fifo #(
       .WIDTH(FRAME_IDX_W),
@@ -283,9 +388,9 @@ module kz_tier
   ) u_hot_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (commit_write_q),
+      .in_valid_i (queue_push),
       .in_ready_o (queue_in_ready),
-      .in_data_i  (commit_i.idx),
+      .in_data_i  (queue_push_idx),
       .out_valid_o(migrate_head_valid_o),
       .out_ready_i(migrate_pop_i),
       .out_data_o (migrate_head_o),

@@ -22,6 +22,10 @@ rtl/kz_frame_build_close.sv
 rtl/kz_frame_build_pack.sv
 rtl/kz_hot.sv
 rtl/kz_tier.sv
+rtl/kz_migrate_pkg.sv
+rtl/kz_migrate.sv
+rtl/kz_migrate_axi.sv
+rtl/kz_migrate_list.sv
 rtl/kz_read_port.sv
 rtl/kz_decomp.sv
 rtl/kz_top.sv

@@ -44,8 +44,8 @@ module kz_top
     output logic                s_axi_rvalid_o,
     input  logic                s_axi_rready_i,
 
-    // Cold tier master, AXI4. Its response inputs are read by the migration
-    // and cold fetch units, which are not in this release.
+    // Cold tier master, AXI4. Its read responses are for the cold fetch
+    // unit, which is not in this release.
     /* verilator lint_off UNUSEDSIGNAL */
     output logic [  M_ID_W-1:0] m_axi_awid_o,
     output logic [M_ADDR_W-1:0] m_axi_awaddr_o,
@@ -167,8 +167,6 @@ module kz_top
   logic              [       WORD_W-1:0] hot_decomp_rdata;
   logic              [       PAGE_W-1:0] decomp_hot_link_page;
   logic              [       PAGE_W-1:0] hot_decomp_link_next;
-  // the migration client's returns are unused until migration exists
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                  migrate_hot_rd_valid;
   kz_hot_rd_t                            migrate_hot_rd;
   logic                                  hot_migrate_rd_ready;
@@ -179,7 +177,6 @@ module kz_top
   logic                                  migrate_hot_free_valid;
   kz_hot_free_t                          migrate_hot_free;
   logic                                  hot_migrate_free_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // tier table
   logic                                  build_tier_commit_valid;
@@ -203,9 +200,7 @@ module kz_top
   kz_tier_entry_t                        tier_regs_dir_rsp;
   kz_tier_evt_t                          tier_evt;
 
-  // migration boundary of the tier table and hot tier, read by the
-  // migration unit, which is not in this release
-  /* verilator lint_off UNUSEDSIGNAL */
+  // migration
   logic                                  tier_migrate_head_valid;
   kz_frame_idx_t                         tier_migrate_head;
   logic                                  migrate_tier_pop;
@@ -216,6 +211,25 @@ module kz_top
   logic                                  ingest_migrate_urgent;
   logic                                  ingest_migrate_drain_valid;
   kz_frame_idx_t                         ingest_migrate_drain_idx;
+  logic                                  migrate_tier_push;
+  logic                                  migrate_tier_read_valid;
+  kz_frame_idx_t                         migrate_tier_read_idx;
+  logic                                  tier_migrate_read_ready;
+  logic                                  tier_migrate_read_rsp_valid;
+  kz_tier_entry_t                        tier_migrate_read_rsp;
+  logic                                  migrate_tier_evict_valid;
+  kz_commit_t                            migrate_tier_evict;
+  logic                                  tier_migrate_evict_ready;
+  logic                                  tier_migrate_evict_hit;
+  logic                                  migrate_tier_free_valid;
+  kz_frame_idx_t                         migrate_tier_free_idx;
+  logic                                  tier_migrate_free_ready;
+  kz_count_t                             migrate_regs_count;
+  kz_irq_t                               migrate_regs_irq;
+  logic                                  power_migrate_hold;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the power controller once it stops the clock
+  logic                                  migrate_power_idle;
+  logic                                  migrate_power_bursts_idle;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // read path
@@ -241,25 +255,13 @@ module kz_top
   logic                                  power_ingest_flush;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
-                          | power_regs_count;
-  assign units_regs_irq = ingest_regs_irq | read_regs_irq | power_regs_irq;
+                          | power_regs_count | migrate_regs_count;
+  assign units_regs_irq = ingest_regs_irq | read_regs_irq | power_regs_irq | migrate_regs_irq;
 
   // ==========================================================================
   // BOUNDARY OF UNITS NOT IN THIS RELEASE
   // ==========================================================================
-  // Migration and cold fetch: the master port stays idle and the hot tier's
-  // migration client and free port are unused.
-  assign m_axi_awid_o = '0;
-  assign m_axi_awaddr_o = '0;
-  assign m_axi_awlen_o = '0;
-  assign m_axi_awsize_o = '0;
-  assign m_axi_awburst_o = '0;
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_wdata_o = '0;
-  assign m_axi_wstrb_o = '0;
-  assign m_axi_wlast_o = 1'b0;
-  assign m_axi_wvalid_o = 1'b0;
-  assign m_axi_bready_o = 1'b1;
+  // Cold fetch: the master's read channels stay idle.
   assign m_axi_arid_o = '0;
   assign m_axi_araddr_o = '0;
   assign m_axi_arlen_o = '0;
@@ -268,15 +270,9 @@ module kz_top
   assign m_axi_arvalid_o = 1'b0;
   assign m_axi_rready_o = 1'b1;
 
-  assign migrate_hot_rd_valid = 1'b0;
-  assign migrate_hot_rd = '0;
-  assign migrate_hot_link_page = '0;
-  assign migrate_hot_free_valid = 1'b0;
-  assign migrate_hot_free = '0;
-  assign migrate_tier_pop = 1'b0;
-  assign migrate_tier_upd_valid = 1'b0;
-  assign migrate_tier_upd_idx = '0;
-  assign migrate_tier_upd_entry = '0;
+
+  // Power control: migration is never held in this release.
+  assign power_migrate_hold = 1'b0;
 
   // Time-series encoder and CAM: the encode path passes straight through.
   assign ts_cam_beat = ingest_ts_beat;
@@ -451,7 +447,84 @@ module kz_top
       .migrate_upd_idx_i   (migrate_tier_upd_idx),
       .migrate_upd_entry_i (migrate_tier_upd_entry),
       .migrate_upd_ready_o (tier_migrate_upd_ready),
+      .migrate_push_i      (migrate_tier_push),
+      .migrate_read_valid_i(migrate_tier_read_valid),
+      .migrate_read_idx_i  (migrate_tier_read_idx),
+      .migrate_read_ready_o(tier_migrate_read_ready),
+      .migrate_read_rsp_valid_o(tier_migrate_read_rsp_valid),
+      .migrate_read_rsp_o  (tier_migrate_read_rsp),
+      .migrate_evict_valid_i(migrate_tier_evict_valid),
+      .migrate_evict_i     (migrate_tier_evict),
+      .migrate_evict_ready_o(tier_migrate_evict_ready),
+      .migrate_evict_hit_o (tier_migrate_evict_hit),
+      .migrate_free_valid_i(migrate_tier_free_valid),
+      .migrate_free_idx_i  (migrate_tier_free_idx),
+      .migrate_free_ready_o(tier_migrate_free_ready),
       .evt_o               (tier_evt)
+  );
+
+  kz_migrate u_migrate (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .cfg_i                (regs_cfg),
+      .cmd_i                (regs_cmd),
+      .hot_used_pages_i     (hot_used_pages),
+      .urgent_i             (ingest_migrate_urgent),
+      .drain_valid_i        (ingest_migrate_drain_valid),
+      .drain_idx_i          (ingest_migrate_drain_idx),
+      .hold_i               (power_migrate_hold),
+      .tier_head_valid_i    (tier_migrate_head_valid),
+      .tier_head_i          (tier_migrate_head),
+      .tier_pop_o           (migrate_tier_pop),
+      .tier_upd_valid_o     (migrate_tier_upd_valid),
+      .tier_upd_idx_o       (migrate_tier_upd_idx),
+      .tier_upd_entry_o     (migrate_tier_upd_entry),
+      .tier_push_o          (migrate_tier_push),
+      .tier_upd_ready_i     (tier_migrate_upd_ready),
+      .tier_read_valid_o    (migrate_tier_read_valid),
+      .tier_read_idx_o      (migrate_tier_read_idx),
+      .tier_read_ready_i    (tier_migrate_read_ready),
+      .tier_read_rsp_valid_i(tier_migrate_read_rsp_valid),
+      .tier_read_rsp_i      (tier_migrate_read_rsp),
+      .tier_evict_valid_o   (migrate_tier_evict_valid),
+      .tier_evict_o         (migrate_tier_evict),
+      .tier_evict_ready_i   (tier_migrate_evict_ready),
+      .tier_evict_hit_i     (tier_migrate_evict_hit),
+      .tier_free_valid_o    (migrate_tier_free_valid),
+      .tier_free_idx_o      (migrate_tier_free_idx),
+      .tier_free_ready_i    (tier_migrate_free_ready),
+      .tier_evt_i           (tier_evt),
+      .hot_rd_valid_o       (migrate_hot_rd_valid),
+      .hot_rd_o             (migrate_hot_rd),
+      .hot_rd_ready_i       (hot_migrate_rd_ready),
+      .hot_rdata_valid_i    (hot_migrate_rdata_valid),
+      .hot_rdata_i          (hot_migrate_rdata),
+      .hot_link_page_o      (migrate_hot_link_page),
+      .hot_link_next_i      (hot_migrate_link_next),
+      .hot_free_valid_o     (migrate_hot_free_valid),
+      .hot_free_o           (migrate_hot_free),
+      .hot_free_ready_i     (hot_migrate_free_ready),
+      .pins_i               (read_pins),
+      .m_axi_awid_o         (m_axi_awid_o),
+      .m_axi_awaddr_o       (m_axi_awaddr_o),
+      .m_axi_awlen_o        (m_axi_awlen_o),
+      .m_axi_awsize_o       (m_axi_awsize_o),
+      .m_axi_awburst_o      (m_axi_awburst_o),
+      .m_axi_awvalid_o      (m_axi_awvalid_o),
+      .m_axi_awready_i      (m_axi_awready_i),
+      .m_axi_wdata_o        (m_axi_wdata_o),
+      .m_axi_wstrb_o        (m_axi_wstrb_o),
+      .m_axi_wlast_o        (m_axi_wlast_o),
+      .m_axi_wvalid_o       (m_axi_wvalid_o),
+      .m_axi_wready_i       (m_axi_wready_i),
+      .m_axi_bid_i          (m_axi_bid_i),
+      .m_axi_bresp_i        (m_axi_bresp_i),
+      .m_axi_bvalid_i       (m_axi_bvalid_i),
+      .m_axi_bready_o       (m_axi_bready_o),
+      .power_idle_o         (migrate_power_idle),
+      .bursts_idle_o        (migrate_power_bursts_idle),
+      .count_o              (migrate_regs_count),
+      .irq_o                (migrate_regs_irq)
   );
 
   kz_read_port u_read_port (

@@ -4,6 +4,7 @@ rtl/sva/kz_fifo_chk.sv
 rtl/sva/kz_frame_build_chk.sv
 rtl/sva/kz_hot_chk.sv
 rtl/sva/kz_ingest_chk.sv
+rtl/sva/kz_migrate_chk.sv
 rtl/sva/kz_power_chk.sv
 rtl/sva/kz_read_port_chk.sv
 rtl/sva/kz_regs_chk.sv

@@ -24,6 +24,24 @@ module kz_tier_chk
     input kz_frame_idx_t        migrate_upd_idx_i,
     input kz_tier_entry_t       migrate_upd_entry_i,
     input logic                 migrate_upd_ready_o,
+    input logic                 migrate_push_i,
+    input logic                 migrate_read_valid_i,
+    input kz_frame_idx_t        migrate_read_idx_i,
+    input logic                 migrate_read_ready_o,
+    input logic                 migrate_read_rsp_valid_o,
+    input logic                 migrate_evict_valid_i,
+    input kz_commit_t           migrate_evict_i,
+    input logic                 migrate_evict_ready_o,
+    input logic                 migrate_evict_hit_o,
+    input logic                 migrate_free_valid_i,
+    input kz_frame_idx_t        migrate_free_idx_i,
+    input logic                 migrate_free_ready_o,
+    input logic                 evict_grant,
+    input logic                 evict_hold_q,
+    input logic                 evict_write_q,
+    /* verilator lint_off UNUSEDSIGNAL */  // state, sequence and location are compared
+    input kz_tier_entry_t       evict_old_q,
+    /* verilator lint_on UNUSEDSIGNAL */
     input kz_tier_evt_t         evt_o,
     input logic                 commit_write_q,
     input logic                 commit_read_grant,
@@ -42,12 +60,20 @@ module kz_tier_chk
   kz_frame_idx_t last_commit_idx;
   logic          last_upd_write;
   kz_frame_idx_t last_upd_idx;
+  logic          last_evict_hit;
+  kz_frame_idx_t last_evict_idx;
+  logic          last_free;
+  kz_frame_idx_t last_free_idx;
 
   always_ff @(posedge clk_i) begin
     last_commit_write <= commit_write_q;
     last_commit_idx   <= commit_i.idx;
     last_upd_write    <= migrate_upd_ready_o;
     last_upd_idx      <= migrate_upd_idx_i;
+    last_evict_hit    <= migrate_evict_hit_o;
+    last_evict_idx    <= migrate_evict_i.idx;
+    last_free         <= migrate_free_ready_o;
+    last_free_idx     <= migrate_free_idx_i;
   end
 
   // ==========================================================================
@@ -97,10 +123,41 @@ module kz_tier_chk
   ))
   else $error("kz_tier: update request changed before grant");
 
+  a_read_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    migrate_read_valid_i && !migrate_read_ready_o |=> migrate_read_valid_i && $stable(
+      migrate_read_idx_i
+  ))
+  else $error("kz_tier: migration read changed before grant");
+
+  a_evict_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    migrate_evict_valid_i && !migrate_evict_ready_o |=> migrate_evict_valid_i && $stable(
+      migrate_evict_i
+  ))
+  else $error("kz_tier: eviction changed before completion");
+
+  a_free_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    migrate_free_valid_i && !migrate_free_ready_o |=> migrate_free_valid_i && $stable(
+      migrate_free_idx_i
+  ))
+  else $error("kz_tier: free changed before grant");
+
+  a_push_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    migrate_upd_valid_i && !migrate_upd_ready_o |=> $stable(
+      migrate_push_i
+  ))
+  else $error("kz_tier: requeue flag changed before grant");
+
   a_ready_with_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!commit_ready_o || commit_valid_i) && (!check_ready_o || check_valid_i)
-    && (!lookup_ready_o || lookup_valid_i) && (!migrate_upd_ready_o || migrate_upd_valid_i))
+    && (!lookup_ready_o || lookup_valid_i) && (!migrate_upd_ready_o || migrate_upd_valid_i)
+    && (!migrate_read_ready_o || migrate_read_valid_i)
+    && (!migrate_evict_ready_o || migrate_evict_valid_i)
+    && (!migrate_free_ready_o || migrate_free_valid_i))
   else $error("kz_tier: ready without a request");
 
   // ==========================================================================
@@ -112,6 +169,11 @@ module kz_tier_chk
         commit_read_grant,
         commit_write_q,
         migrate_upd_ready_o,
+        migrate_read_ready_o,
+        migrate_free_ready_o,
+        evict_grant,
+        evict_hold_q,
+        evict_write_q,
         check_ready_o,
         lookup_ready_o,
         dir_grant
@@ -132,6 +194,16 @@ module kz_tier_chk
       lookup_ready_o
   ))
   else $error("kz_tier: lookup response not one cycle after the grant");
+
+  a_read_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    migrate_read_rsp_valid_o == $past(migrate_read_ready_o))
+  else $error("kz_tier: migration read response not one cycle after the grant");
+
+  a_evict_phases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evict_grant |=> evict_hold_q ##1 evict_write_q && migrate_evict_ready_o)
+  else $error("kz_tier: eviction phases out of order");
 
   a_dir_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dir_rsp_valid_o == $past(dir_grant))
@@ -167,6 +239,23 @@ module kz_tier_chk
   ))
   else $error("kz_tier: pinned entry %0d emptied", migrate_upd_idx_i);
 
+  a_evict_not_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evict_grant |-> !pinned(pins_i, migrate_evict_i.idx))
+  else $error("kz_tier: eviction of pinned entry %0d", migrate_evict_i.idx);
+
+  a_evict_only_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    migrate_evict_hit_o |-> evict_old_q.state == TIER_COLD
+                          && evict_old_q.seq == migrate_evict_i.entry.seq
+                          && evict_old_q.loc == migrate_evict_i.entry.loc)
+  else $error("kz_tier: eviction of entry %0d that holds another frame", migrate_evict_i.idx);
+
+  a_free_not_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    migrate_free_ready_o |-> !pinned(pins_i, migrate_free_idx_i))
+  else $error("kz_tier: free of pinned entry %0d", migrate_free_idx_i);
+
   a_retire_after_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     evt_o.valid && evt_o.kind == TIER_EVT_RETIRE |-> last_commit_write && last_commit_idx == evt_o.idx)
@@ -174,9 +263,27 @@ module kz_tier_chk
 
   a_update_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    evt_o.valid && evt_o.kind inside {TIER_EVT_SWAP, TIER_EVT_EVICT}
-    |-> last_upd_write && last_upd_idx == evt_o.idx)
-  else $error("kz_tier: SWAP or EVICT of index %0d without its update", evt_o.idx);
+    evt_o.valid && evt_o.kind == TIER_EVT_SWAP |-> last_upd_write && last_upd_idx == evt_o.idx)
+  else $error("kz_tier: SWAP of index %0d without its update", evt_o.idx);
+
+  a_evict_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_o.valid && evt_o.kind == TIER_EVT_EVICT
+    |-> (last_upd_write && last_upd_idx == evt_o.idx)
+        || (last_evict_hit && last_evict_idx == evt_o.idx))
+  else $error("kz_tier: EVICT of index %0d without its update", evt_o.idx);
+
+  a_free_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_o.valid && evt_o.kind == TIER_EVT_FREE |-> last_free && last_free_idx == evt_o.idx)
+  else $error("kz_tier: FREE of index %0d without its request", evt_o.idx);
+
+  a_requeue_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    migrate_upd_ready_o && migrate_push_i |-> queue_in_ready
+                                           && migrate_upd_entry_i.state == TIER_HOT)
+  else $error("kz_tier: requeue of entry %0d while the queue is full or not HOT",
+              migrate_upd_idx_i);
 
   // ==========================================================================
   // HOT-FRAME QUEUE
@@ -218,6 +325,22 @@ bind kz_tier kz_tier_chk u_tier_chk (
     .migrate_upd_idx_i   (migrate_upd_idx_i),
     .migrate_upd_entry_i (migrate_upd_entry_i),
     .migrate_upd_ready_o (migrate_upd_ready_o),
+    .migrate_push_i      (migrate_push_i),
+    .migrate_read_valid_i(migrate_read_valid_i),
+    .migrate_read_idx_i  (migrate_read_idx_i),
+    .migrate_read_ready_o(migrate_read_ready_o),
+    .migrate_read_rsp_valid_o(migrate_read_rsp_valid_o),
+    .migrate_evict_valid_i(migrate_evict_valid_i),
+    .migrate_evict_i     (migrate_evict_i),
+    .migrate_evict_ready_o(migrate_evict_ready_o),
+    .migrate_evict_hit_o (migrate_evict_hit_o),
+    .migrate_free_valid_i(migrate_free_valid_i),
+    .migrate_free_idx_i  (migrate_free_idx_i),
+    .migrate_free_ready_o(migrate_free_ready_o),
+    .evict_grant         (evict_grant),
+    .evict_hold_q        (evict_hold_q),
+    .evict_write_q       (evict_write_q),
+    .evict_old_q         (evict_old_q),
     .evt_o               (evt_o),
     .commit_write_q      (commit_write_q),
     .commit_read_grant   (commit_read_grant),

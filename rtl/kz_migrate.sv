@@ -1,0 +1,967 @@
+// Migration: triggers, frame slots, cold ring allocation and eviction, swap, fault, free and requeue.
+module kz_migrate
+  import kz_pkg::*;
+  import kz_migrate_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input kz_cfg_t                 cfg_i,
+    input kz_cmd_t                 cmd_i,
+    input logic [PAGE_COUNT_W-1:0] hot_used_pages_i,
+    input logic                    urgent_i,
+    input logic                    drain_valid_i,
+    input kz_frame_idx_t           drain_idx_i,
+    input logic                    hold_i,
+
+    input  logic           tier_head_valid_i,
+    input  kz_frame_idx_t  tier_head_i,
+    output logic           tier_pop_o,
+    output logic           tier_upd_valid_o,
+    output kz_frame_idx_t  tier_upd_idx_o,
+    output kz_tier_entry_t tier_upd_entry_o,
+    output logic           tier_push_o,
+    input  logic           tier_upd_ready_i,
+    output logic           tier_read_valid_o,
+    output kz_frame_idx_t  tier_read_idx_o,
+    input  logic           tier_read_ready_i,
+    input  logic           tier_read_rsp_valid_i,
+    input  kz_tier_entry_t tier_read_rsp_i,
+    output logic           tier_evict_valid_o,
+    output kz_commit_t     tier_evict_o,
+    input  logic           tier_evict_ready_i,
+    input  logic           tier_evict_hit_i,
+    output logic           tier_free_valid_o,
+    output kz_frame_idx_t  tier_free_idx_o,
+    input  logic           tier_free_ready_i,
+    input  kz_tier_evt_t   tier_evt_i,
+
+    output logic                hot_rd_valid_o,
+    output kz_hot_rd_t          hot_rd_o,
+    input  logic                hot_rd_ready_i,
+    input  logic                hot_rdata_valid_i,
+    input  logic [  WORD_W-1:0] hot_rdata_i,
+    output logic [  PAGE_W-1:0] hot_link_page_o,
+    input  logic [  PAGE_W-1:0] hot_link_next_i,
+    output logic                hot_free_valid_o,
+    output kz_hot_free_t        hot_free_o,
+    input  logic                hot_free_ready_i,
+
+    input kz_pin_t [1:0] pins_i,
+
+    output logic [  M_ID_W-1:0] m_axi_awid_o,
+    output logic [M_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [         7:0] m_axi_awlen_o,
+    output logic [         2:0] m_axi_awsize_o,
+    output logic [         1:0] m_axi_awburst_o,
+    output logic                m_axi_awvalid_o,
+    input  logic                m_axi_awready_i,
+    output logic [M_DATA_W-1:0] m_axi_wdata_o,
+    output logic [M_STRB_W-1:0] m_axi_wstrb_o,
+    output logic                m_axi_wlast_o,
+    output logic                m_axi_wvalid_o,
+    input  logic                m_axi_wready_i,
+    input  logic [  M_ID_W-1:0] m_axi_bid_i,
+    input  logic [         1:0] m_axi_bresp_i,
+    input  logic                m_axi_bvalid_i,
+    output logic                m_axi_bready_o,
+
+    output logic      power_idle_o,
+    output logic      bursts_idle_o,
+    output kz_count_t count_o,
+    output kz_irq_t   irq_o
+);
+
+  localparam int unsigned DRAIN_SLOTS = 4;
+  localparam int unsigned REQUEST_DEPTH = 4;
+  localparam int unsigned FREE_DEPTH = 4;
+  localparam int unsigned REQUEST_COUNT_W = $clog2(REQUEST_DEPTH + 1);
+  localparam int unsigned FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
+  localparam int unsigned TABLE_COUNT_W = $clog2(FRAME_SLOTS + 1);
+
+  typedef enum logic [3:0] {
+    FRONT_IDLE,
+    FRONT_HEAD,
+    FRONT_ALLOC,
+    FRONT_ROOM,
+    FRONT_EVICT,
+    FRONT_VICTIM,
+    FRONT_COMPARE,
+    FRONT_KILL,
+    FRONT_TAKE
+  } kz_front_state_e;
+
+  typedef enum logic [1:0] {
+    REQUEUE_IDLE,
+    REQUEUE_READ,
+    REQUEUE_WRITE
+  } kz_requeue_state_e;
+
+  // Chain of a swapped frame waiting for its free
+  typedef struct packed {
+    kz_frame_idx_t idx;
+    kz_hot_free_t  chain;
+  } kz_mig_free_t;
+
+  function automatic logic pinned(input kz_pin_t [1:0] pins, input kz_frame_idx_t idx);
+    return (pins[0].valid && pins[0].idx == idx) || (pins[1].valid && pins[1].idx == idx);
+  endfunction
+
+  // ==========================================================================
+  // TIER TABLE CLIENT
+  // ==========================================================================
+  // One request at a time goes to the table. The owner is picked in one cycle
+  // and presented from the next, so the request is stable until granted. A
+  // read keeps the client until its answer is registered and used, so no
+  // update of another owner falls between a read and its use.
+  logic             [4:0] want;  // indexed by kz_mig_owner_e
+  kz_mig_tier_req_t [4:0] offer;
+  logic                   lock_q;
+  kz_mig_owner_e          owner_q;
+  kz_mig_owner_e          owner_pick;
+  logic                   pick;
+  logic                   ack;
+  logic                   read_wait_q;  // read granted, answer not yet registered
+  logic                   rsp_valid_q;
+  kz_tier_entry_t         rsp_q;
+  kz_mig_tier_req_t       req;
+  logic                   lock_release;
+
+  always_comb begin
+    owner_pick = OWNER_FRONT;
+    for (int i = 4; i >= 0; i--) begin
+      if (want[i]) begin
+        owner_pick = kz_mig_owner_e'(i);
+      end
+    end
+  end
+
+  assign pick = !lock_q && (want != '0);
+  assign req  = offer[owner_q];
+
+  assign tier_read_valid_o  = lock_q && !read_wait_q && !rsp_valid_q && (req.op == TIER_OP_READ);
+  assign tier_read_idx_o    = req.idx;
+  assign tier_upd_valid_o   = lock_q && (req.op == TIER_OP_UPD);
+  assign tier_upd_idx_o     = req.idx;
+  assign tier_upd_entry_o   = req.entry;
+  assign tier_push_o        = req.push;
+  assign tier_pop_o         = tier_upd_valid_o && tier_upd_ready_i && req.pop;
+  assign tier_evict_valid_o = lock_q && (req.op == TIER_OP_EVICT);
+  assign tier_evict_o.idx   = req.idx;
+  assign tier_evict_o.entry = req.entry;
+  assign tier_free_valid_o  = lock_q && (req.op == TIER_OP_FREE);
+  assign tier_free_idx_o    = req.idx;
+
+  assign ack = (tier_upd_valid_o && tier_upd_ready_i) || (tier_evict_valid_o && tier_evict_ready_i)
+            || (tier_free_valid_o && tier_free_ready_i);
+  assign lock_release = ack || rsp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= 1'b0;
+    end else if (pick || lock_release) begin
+      lock_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= OWNER_FRONT;
+    end else if (pick) begin
+      owner_q <= owner_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_wait_q <= 1'b0;
+      rsp_valid_q <= 1'b0;
+    end else if (tier_read_ready_i || read_wait_q || rsp_valid_q) begin
+      read_wait_q <= tier_read_valid_o && tier_read_ready_i;
+      rsp_valid_q <= read_wait_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else if (read_wait_q) begin
+      rsp_q <= tier_read_rsp_i;
+    end
+  end
+
+  // acknowledgements by owner
+  logic ack_back;
+  logic ack_free;
+  logic ack_requeue;
+  logic ack_front;
+  logic rsp_requeue;
+  logic rsp_drain;
+  logic rsp_front;
+
+  assign ack_back    = ack && (owner_q == OWNER_BACK);
+  assign ack_free    = ack && (owner_q == OWNER_FREE);
+  assign ack_requeue = ack && (owner_q == OWNER_REQUEUE);
+  assign ack_front   = ack && (owner_q == OWNER_FRONT);
+  assign rsp_requeue = rsp_valid_q && (owner_q == OWNER_REQUEUE);
+  assign rsp_drain   = rsp_valid_q && (owner_q == OWNER_DRAIN);
+  assign rsp_front   = rsp_valid_q && (owner_q == OWNER_FRONT);
+
+  // An owner asks again only after its request was answered.
+  logic [4:0] owned;
+
+  for (genvar i = 0; i < 5; i++) begin : g_owned
+    assign owned[i] = lock_q && (owner_q == kz_mig_owner_e'(i));
+  end
+
+  // ==========================================================================
+  // TRIGGERS
+  // ==========================================================================
+  logic wm_q;
+  logic wm_d;
+  logic all_q;
+  logic all_d;
+  logic drain_active;
+  logic start_ok;
+
+  always_comb begin
+    wm_d = wm_q;
+    if (hot_used_pages_i >= cfg_i.hot_high) begin
+      wm_d = 1'b1;
+    end else if (hot_used_pages_i <= cfg_i.hot_low) begin
+      wm_d = 1'b0;
+    end
+  end
+
+  assign all_d = ((cmd_i.op == CMD_MIGRATE_ALL) || all_q) && tier_head_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wm_q  <= 1'b0;
+      all_q <= 1'b0;
+    end else if ((wm_d != wm_q) || (all_d != all_q)) begin
+      wm_q  <= wm_d;
+      all_q <= all_d;
+    end
+  end
+
+  assign start_ok = tier_head_valid_i && (urgent_i || drain_active || ((wm_q || all_q) && !hold_i));
+
+  // ==========================================================================
+  // DRAINS
+  // ==========================================================================
+  // A drain request reads its entry. A HOT entry becomes a target, which
+  // keeps migration running until the take of that frame. An empty hot queue
+  // ends every drain.
+  logic                             drain_fifo_valid;
+  logic                             drain_fifo_ready;
+  kz_frame_idx_t                    drain_fifo_idx;
+  logic [      REQUEST_COUNT_W-1:0] drain_fifo_count;
+  logic [          DRAIN_SLOTS-1:0] target_valid_q;
+  kz_frame_idx_t [DRAIN_SLOTS-1:0]  target_idx_q;
+  logic [          DRAIN_SLOTS-1:0] target_hit;
+  logic [          DRAIN_SLOTS-1:0] target_free;
+  logic [          DRAIN_SLOTS-1:0] target_set;
+  logic [          DRAIN_SLOTS-1:0] target_clear;
+  logic                             target_insert;
+  logic                             take_done;
+  kz_frame_idx_t                    take_idx;
+
+  kz_fifo #(
+      .WIDTH(FRAME_IDX_W),
+      .DEPTH(REQUEST_DEPTH)
+  ) u_drain_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (drain_valid_i),
+      .in_ready_o (drain_fifo_ready),
+      .in_data_i  (drain_idx_i),
+      .out_valid_o(drain_fifo_valid),
+      .out_ready_i(rsp_drain),
+      .out_data_o (drain_fifo_idx),
+      .count_o    (drain_fifo_count)
+  );
+
+  assign want[OWNER_DRAIN]        = drain_fifo_valid && !owned[OWNER_DRAIN];
+  assign offer[OWNER_DRAIN]       = '{
+          owner: OWNER_DRAIN,
+          op: TIER_OP_READ,
+          pop: 1'b0,
+          push: 1'b0,
+          idx: drain_fifo_idx,
+          entry: '0
+      };
+
+  assign target_insert = rsp_drain && (rsp_q.state == TIER_HOT) && !(|target_hit);
+
+  for (genvar i = 0; i < DRAIN_SLOTS; i++) begin : g_target
+    assign target_hit[i]   = target_valid_q[i] && (target_idx_q[i] == drain_fifo_idx);
+    assign target_free[i]  = !target_valid_q[i];
+    assign target_clear[i] = !tier_head_valid_i
+                          || (take_done && target_valid_q[i] && (target_idx_q[i] == take_idx));
+  end
+
+  // first free slot takes the new target; a full set drops it
+  always_comb begin
+    target_set = '0;
+    for (int i = DRAIN_SLOTS - 1; i >= 0; i--) begin
+      if (target_free[i]) begin
+        target_set    = '0;
+        target_set[i] = target_insert;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < DRAIN_SLOTS; i++) begin : g_target_q
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        target_valid_q[i] <= 1'b0;
+        target_idx_q[i]   <= '0;
+      end else if (target_set[i] || target_clear[i]) begin
+        target_valid_q[i] <= target_set[i] && tier_head_valid_i;
+        target_idx_q[i]   <= drain_fifo_idx;
+      end
+    end
+  end
+
+  assign drain_active = |target_valid_q;
+
+  // ==========================================================================
+  // FRAME SLOTS
+  // ==========================================================================
+  // Frames from their take to their swap or fault, in take order. Bursts
+  // are counted per frame; a frame is finished when every page has started
+  // and every burst is answered.
+  kz_frame_idx_t  [FRAME_SLOTS-1:0]                    slot_idx_q;
+  kz_tier_entry_t [FRAME_SLOTS-1:0]                    slot_entry_q;
+  logic           [FRAME_SLOTS-1:0][      BLOCK_W-1:0] slot_block_q;
+  logic           [FRAME_SLOTS-1:0][      RETRY_W-1:0] slot_retries_q;
+  logic           [FRAME_SLOTS-1:0][OUTSTANDING_W-1:0] slot_open_q;
+  logic           [FRAME_SLOTS-1:0]                    slot_issued_q;
+  logic           [FRAME_SLOTS-1:0]                    slot_failed_q;
+
+  logic           [FRAME_SLOT_W-1:0]                   head_ptr_q;
+  logic           [FRAME_SLOT_W-1:0]                   issue_ptr_q;
+  logic           [FRAME_SLOT_W-1:0]                   tail_ptr_q;
+  logic           [TABLE_COUNT_W-1:0]                  slot_count_q;
+  logic           [TABLE_COUNT_W-1:0]                  issue_count_q;  // taken, not handed on
+  logic                                                slot_push;
+  logic                                                slot_pop;
+  logic                                                frame_valid;
+  logic                                                frame_ready;
+  kz_mig_frame_t                                       frame;
+  logic                                                frame_take;
+  kz_tier_entry_t                                      take_entry;
+  logic           [      BLOCK_W-1:0]                  take_block;
+
+  logic                                                axi_idle;
+  logic                                                start_valid;
+  logic           [ FRAME_SLOT_W-1:0]                  start_slot;
+  logic                                                start_last;
+  logic                                                resp_valid;
+  logic           [ FRAME_SLOT_W-1:0]                  resp_slot;
+  logic                                                resp_ok;
+  logic                                                resp_retry;
+
+  assign resp_retry = slot_retries_q[resp_slot] < cfg_i.retry_limit;
+
+  for (genvar s = 0; s < FRAME_SLOTS; s++) begin : g_slot
+    logic                     push_here;
+    logic                     start_here;
+    logic                     resp_here;
+    logic                     retry_here;
+    logic [OUTSTANDING_W-1:0] open_d;
+
+    assign push_here  = slot_push && (tail_ptr_q == FRAME_SLOT_W'(s));
+    assign start_here = start_valid && (start_slot == FRAME_SLOT_W'(s));
+    assign resp_here  = resp_valid && (resp_slot == FRAME_SLOT_W'(s));
+    assign retry_here = resp_here && !resp_ok && resp_retry;
+    assign open_d     = slot_open_q[s] + OUTSTANDING_W'(start_here)
+                      - OUTSTANDING_W'(resp_here && !retry_here);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_idx_q[s]   <= '0;
+        slot_entry_q[s] <= '0;
+        slot_block_q[s] <= '0;
+      end else if (push_here) begin
+        slot_idx_q[s]   <= take_idx;
+        slot_entry_q[s] <= take_entry;
+        slot_block_q[s] <= take_block;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_retries_q[s] <= '0;
+      end else if (push_here || retry_here) begin
+        slot_retries_q[s] <= push_here ? '0 : slot_retries_q[s] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_open_q[s] <= '0;
+      end else if (push_here || start_here || resp_here) begin
+        slot_open_q[s] <= push_here ? '0 : open_d;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_issued_q[s] <= 1'b0;
+        slot_failed_q[s] <= 1'b0;
+      end else if (push_here || (start_here && start_last) || (resp_here && !resp_ok)) begin
+        slot_issued_q[s] <= !push_here && (slot_issued_q[s] || (start_here && start_last));
+        slot_failed_q[s] <= !push_here && (slot_failed_q[s] || (resp_here && !resp_ok
+                                                                && !resp_retry));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_ptr_q <= '0;
+    end else if (slot_pop) begin
+      head_ptr_q <= head_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_ptr_q <= '0;
+    end else if (slot_push) begin
+      tail_ptr_q <= tail_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_ptr_q <= '0;
+    end else if (frame_take) begin
+      issue_ptr_q <= issue_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_count_q <= '0;
+    end else if (slot_push != slot_pop) begin
+      slot_count_q <= slot_push ? slot_count_q + 1'b1 : slot_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_count_q <= '0;
+    end else if (slot_push != frame_take) begin
+      issue_count_q <= slot_push ? issue_count_q + 1'b1 : issue_count_q - 1'b1;
+    end
+  end
+
+  assign frame_valid      = issue_count_q != '0;
+  assign frame_take       = frame_valid && frame_ready;
+  assign frame.slot       = issue_ptr_q;
+  assign frame.first_page = slot_entry_q[issue_ptr_q].loc[PAGE_W-1:0];
+  assign frame.pages      = slot_entry_q[issue_ptr_q].pages;
+  assign frame.block      = slot_block_q[issue_ptr_q];
+
+  // ==========================================================================
+  // BURST ENGINE
+  // ==========================================================================
+  kz_migrate_axi u_axi (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cold_base_i      (cfg_i.cold_base),
+      .frame_valid_i    (frame_valid),
+      .frame_i          (frame),
+      .frame_ready_o    (frame_ready),
+      .start_valid_o    (start_valid),
+      .start_slot_o     (start_slot),
+      .start_last_o     (start_last),
+      .resp_valid_o     (resp_valid),
+      .resp_slot_o      (resp_slot),
+      .resp_ok_o        (resp_ok),
+      .resp_retry_i     (resp_retry),
+      .hot_rd_valid_o   (hot_rd_valid_o),
+      .hot_rd_o         (hot_rd_o),
+      .hot_rd_ready_i   (hot_rd_ready_i),
+      .hot_rdata_valid_i(hot_rdata_valid_i),
+      .hot_rdata_i      (hot_rdata_i),
+      .hot_link_page_o  (hot_link_page_o),
+      .hot_link_next_i  (hot_link_next_i),
+      .m_axi_awid_o     (m_axi_awid_o),
+      .m_axi_awaddr_o   (m_axi_awaddr_o),
+      .m_axi_awlen_o    (m_axi_awlen_o),
+      .m_axi_awsize_o   (m_axi_awsize_o),
+      .m_axi_awburst_o  (m_axi_awburst_o),
+      .m_axi_awvalid_o  (m_axi_awvalid_o),
+      .m_axi_awready_i  (m_axi_awready_i),
+      .m_axi_wdata_o    (m_axi_wdata_o),
+      .m_axi_wstrb_o    (m_axi_wstrb_o),
+      .m_axi_wlast_o    (m_axi_wlast_o),
+      .m_axi_wvalid_o   (m_axi_wvalid_o),
+      .m_axi_wready_i   (m_axi_wready_i),
+      .m_axi_bid_i      (m_axi_bid_i),
+      .m_axi_bresp_i    (m_axi_bresp_i),
+      .m_axi_bvalid_i   (m_axi_bvalid_i),
+      .m_axi_bready_o   (m_axi_bready_o),
+      .bursts_idle_o    (bursts_idle_o),
+      .idle_o           (axi_idle)
+  );
+
+  // ==========================================================================
+  // SWAP AND FAULT
+  // ==========================================================================
+  // The oldest frame finishes first, so frames join the allocation list in
+  // allocation order. A good frame goes COLD at its first block and keeps its
+  // page count as the block count.
+  logic           head_done;
+  logic           head_failed;
+  kz_tier_entry_t head_entry;
+  kz_tier_entry_t back_entry;
+  logic           list_room;
+  logic           free_room;
+  logic           swap_done;
+  logic           fault_done;
+
+  assign head_entry  = slot_entry_q[head_ptr_q];
+  assign head_failed = slot_failed_q[head_ptr_q];
+  assign head_done   = (slot_count_q != '0) && slot_issued_q[head_ptr_q]
+                    && (slot_open_q[head_ptr_q] == '0);
+
+  always_comb begin
+    back_entry = head_entry;
+    if (head_failed) begin
+      back_entry.state = TIER_FAULTED;
+    end else begin
+      back_entry.state = TIER_COLD;
+      back_entry.loc   = slot_block_q[head_ptr_q];
+    end
+  end
+
+  assign want[OWNER_BACK]  = head_done && (head_failed || (list_room && free_room))
+                          && !owned[OWNER_BACK];
+  assign offer[OWNER_BACK] = '{
+          owner: OWNER_BACK,
+          op: TIER_OP_UPD,
+          pop: 1'b0,
+          push: 1'b0,
+          idx: slot_idx_q[head_ptr_q],
+          entry: back_entry
+      };
+
+  assign slot_pop   = ack_back;
+  assign swap_done  = ack_back && !head_failed;
+  assign fault_done = ack_back && head_failed;
+
+  // ==========================================================================
+  // FREE
+  // ==========================================================================
+  // The hot pages of a swapped frame go back as one chain once no pin holds
+  // the frame. The table compares the pins again when it grants.
+  kz_mig_free_t                    free_in;
+  kz_mig_free_t                    free_head;
+  logic                            free_valid;
+  logic         [FREE_COUNT_W-1:0] free_count;
+  kz_hot_loc_t                     head_loc;
+
+  assign head_loc               = kz_hot_loc_t'(head_entry.loc);
+  assign free_in.idx            = slot_idx_q[head_ptr_q];
+  assign free_in.chain.first_page = head_loc.first_page;
+  assign free_in.chain.last_page  = head_loc.last_page;
+  assign free_in.chain.pages      = head_entry.pages;
+
+  kz_fifo #(
+      .WIDTH($bits(kz_mig_free_t)),
+      .DEPTH(FREE_DEPTH)
+  ) u_free_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (swap_done),
+      .in_ready_o (free_room),
+      .in_data_i  (free_in),
+      .out_valid_o(free_valid),
+      .out_ready_i(ack_free),
+      .out_data_o (free_head),
+      .count_o    (free_count)
+  );
+
+  assign want[OWNER_FREE]  = free_valid && hot_free_ready_i && !pinned(pins_i, free_head.idx)
+                          && !owned[OWNER_FREE];
+  assign offer[OWNER_FREE] = '{
+          owner: OWNER_FREE,
+          op: TIER_OP_FREE,
+          pop: 1'b0,
+          push: 1'b0,
+          idx: free_head.idx,
+          entry: '0
+      };
+
+  assign hot_free_valid_o = ack_free;
+  assign hot_free_o       = free_head.chain;
+
+  // ==========================================================================
+  // REQUEUE
+  // ==========================================================================
+  // Only a FAULTED entry is queued again. No other unit writes a FAULTED
+  // entry, so the read and the write need not be one step.
+  logic                          requeue_fifo_valid;
+  logic                          requeue_fifo_ready;
+  kz_frame_idx_t                 requeue_fifo_idx;
+  logic [   REQUEST_COUNT_W-1:0] requeue_fifo_count;
+  kz_requeue_state_e             requeue_state_q;
+  kz_requeue_state_e             requeue_state_d;
+  kz_tier_entry_t                requeue_entry_q;
+  logic                          requeue_done;
+
+  kz_fifo #(
+      .WIDTH(FRAME_IDX_W),
+      .DEPTH(REQUEST_DEPTH)
+  ) u_requeue_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cmd_i.op == CMD_REQUEUE),
+      .in_ready_o (requeue_fifo_ready),
+      .in_data_i  (cmd_i.arg),
+      .out_valid_o(requeue_fifo_valid),
+      .out_ready_i(requeue_done),
+      .out_data_o (requeue_fifo_idx),
+      .count_o    (requeue_fifo_count)
+  );
+
+  always_comb begin
+    requeue_state_d = requeue_state_q;
+    requeue_done    = 1'b0;
+    unique case (requeue_state_q)
+      REQUEUE_IDLE: begin
+        if (requeue_fifo_valid) begin
+          requeue_state_d = REQUEUE_READ;
+        end
+      end
+      REQUEUE_READ: begin
+        if (rsp_requeue && (rsp_q.state == TIER_FAULTED)) begin
+          requeue_state_d = REQUEUE_WRITE;
+        end else if (rsp_requeue) begin
+          requeue_done    = 1'b1;
+          requeue_state_d = REQUEUE_IDLE;
+        end
+      end
+      REQUEUE_WRITE: begin
+        if (ack_requeue) begin
+          requeue_done    = 1'b1;
+          requeue_state_d = REQUEUE_IDLE;
+        end
+      end
+      default: begin
+        requeue_state_d = REQUEUE_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requeue_state_q <= REQUEUE_IDLE;
+    end else if (requeue_state_d != requeue_state_q) begin
+      requeue_state_q <= requeue_state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requeue_entry_q <= '0;
+    end else if (rsp_requeue) begin
+      requeue_entry_q       <= rsp_q;
+      requeue_entry_q.state <= TIER_HOT;
+    end
+  end
+
+  assign want[OWNER_REQUEUE]  = (requeue_state_q != REQUEUE_IDLE) && !owned[OWNER_REQUEUE];
+  assign offer[OWNER_REQUEUE] = '{
+          owner: OWNER_REQUEUE,
+          op: (requeue_state_q == REQUEUE_WRITE) ? TIER_OP_UPD : TIER_OP_READ,
+          pop: 1'b0,
+          push: requeue_state_q == REQUEUE_WRITE,
+          idx: requeue_fifo_idx,
+          entry: requeue_entry_q
+      };
+
+  // ==========================================================================
+  // FRONT: HEAD, ALLOCATION, EVICTION, TAKE
+  // ==========================================================================
+  kz_front_state_e                     front_state_q;
+  kz_front_state_e                     front_state_d;
+  kz_tier_entry_t                      front_entry_q;  // head frame, HOT
+  kz_frame_idx_t                       front_idx_q;
+  logic            [      BLOCK_W-1:0] ring_ptr_q;     // next block
+  logic            [      BLOCK_W-1:0] alloc_block_q;  // first block of the frame
+  logic            [      BLOCK_W-1:0] alloc_next_q;   // ring pointer after the frame
+  logic            [BLOCK_COUNT_W-1:0] alloc_span_q;   // blocks the pointer passes over
+  logic            [BLOCK_COUNT_W-1:0] alloc_end;
+  logic                                alloc_wrap;
+  logic            [BLOCK_COUNT_W-1:0] alloc_span;
+  logic                                alloc_en;
+  kz_frame_idx_t                       victim_idx_q;
+  kz_tier_entry_t                      victim_entry_q;
+  logic                                victim_hit_q;
+  logic                                victim_cold;
+  logic                                list_idle;
+  logic                                list_head_valid;
+  kz_frame_idx_t                       list_head;
+  logic                                evict_done;
+  logic                                room_ok;
+  logic            [BLOCK_COUNT_W-1:0] cold_blocks;
+  logic            [BLOCK_COUNT_W-1:0] ptr_wide;
+
+  // Ring distance from the pointer to a block
+  function automatic logic [BLOCK_COUNT_W-1:0] ahead(
+      input logic [BLOCK_W-1:0] block, input logic [BLOCK_W-1:0] ptr,
+      input logic [BLOCK_COUNT_W-1:0] blocks);
+    logic [BLOCK_COUNT_W-1:0] diff;
+    diff = {1'b0, block} - {1'b0, ptr};
+    return (block >= ptr) ? diff : diff + blocks;
+  endfunction
+
+  assign cold_blocks = cfg_i.cold_blocks;
+  assign ptr_wide    = {1'b0, ring_ptr_q};
+
+  // A frame that does not fit before the end starts at block 0, and the
+  // blocks it skips count as passed over.
+  assign alloc_wrap = (ptr_wide + BLOCK_COUNT_W'(front_entry_q.pages)) > cold_blocks;
+  assign alloc_end  = (alloc_wrap ? '0 : ptr_wide) + BLOCK_COUNT_W'(front_entry_q.pages);
+  always_comb begin
+    alloc_span = BLOCK_COUNT_W'(front_entry_q.pages);
+    if (alloc_wrap && (ptr_wide < cold_blocks)) begin
+      alloc_span = cold_blocks - ptr_wide + BLOCK_COUNT_W'(front_entry_q.pages);
+    end
+  end
+
+  assign alloc_en = front_state_q == FRONT_ALLOC;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_block_q <= '0;
+      alloc_next_q  <= '0;
+      alloc_span_q  <= '0;
+    end else if (alloc_en) begin
+      alloc_block_q <= alloc_wrap ? '0 : ring_ptr_q;
+      alloc_next_q  <= (alloc_end >= cold_blocks) ? '0 : alloc_end[BLOCK_W-1:0];
+      alloc_span_q  <= alloc_span;
+    end
+  end
+
+  // Frames between take and swap are not in the list yet. Their blocks lie
+  // behind the pointer from the oldest one's first block, so a new frame
+  // waits until it passes over none of them.
+  assign room_ok = (slot_count_q == '0)
+                || (ahead(slot_block_q[head_ptr_q], ring_ptr_q, cold_blocks) >= alloc_span_q);
+
+  assign victim_cold = victim_entry_q.state == TIER_COLD;
+
+  always_comb begin
+    front_state_d = front_state_q;
+    unique case (front_state_q)
+      FRONT_IDLE: begin
+        if (start_ok && (slot_count_q != TABLE_COUNT_W'(FRAME_SLOTS))) begin
+          front_state_d = FRONT_HEAD;
+        end
+      end
+      FRONT_HEAD: begin
+        if (rsp_front) begin
+          front_state_d = FRONT_ALLOC;
+        end
+      end
+      FRONT_ALLOC: begin
+        front_state_d = FRONT_ROOM;
+      end
+      FRONT_ROOM: begin
+        if (room_ok) begin
+          front_state_d = FRONT_EVICT;
+        end
+      end
+      // The list head is looked at only while the list is idle, so every
+      // swap and retire before this point is in it.
+      FRONT_EVICT: begin
+        if (list_idle && !list_head_valid) begin
+          front_state_d = FRONT_TAKE;
+        end else if (list_idle) begin
+          front_state_d = FRONT_VICTIM;
+        end
+      end
+      FRONT_VICTIM: begin
+        if (rsp_front) begin
+          front_state_d = FRONT_COMPARE;
+        end
+      end
+      // A head that is no longer COLD was retired, and its unlink is queued.
+      FRONT_COMPARE: begin
+        if (!victim_cold) begin
+          front_state_d = FRONT_EVICT;
+        end else if (victim_hit_q) begin
+          front_state_d = FRONT_KILL;
+        end else begin
+          front_state_d = FRONT_TAKE;
+        end
+      end
+      FRONT_KILL: begin
+        if (ack_front) begin
+          front_state_d = FRONT_EVICT;
+        end
+      end
+      FRONT_TAKE: begin
+        if (ack_front) begin
+          front_state_d = FRONT_IDLE;
+        end
+      end
+      default: begin
+        front_state_d = FRONT_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_state_q <= FRONT_IDLE;
+    end else if (front_state_d != front_state_q) begin
+      front_state_q <= front_state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_entry_q <= '0;
+      front_idx_q   <= '0;
+    end else if (front_state_q == FRONT_IDLE) begin
+      front_idx_q <= tier_head_i;
+    end else if (rsp_front && (front_state_q == FRONT_HEAD)) begin
+      front_entry_q <= rsp_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_idx_q <= '0;
+    end else if ((front_state_q == FRONT_EVICT) && list_idle) begin
+      victim_idx_q <= list_head;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_entry_q <= '0;
+    end else if (rsp_front && (front_state_q == FRONT_VICTIM)) begin
+      victim_entry_q <= rsp_q;
+    end
+  end
+
+  // The victim's blocks are passed over when its first block lies within
+  // the span ahead of the pointer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_hit_q <= 1'b0;
+    end else if (rsp_front && (front_state_q == FRONT_VICTIM)) begin
+      victim_hit_q <= ahead(rsp_q.loc, ring_ptr_q, cold_blocks) < alloc_span_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_ptr_q <= '0;
+    end else if (take_done) begin
+      ring_ptr_q <= alloc_next_q;
+    end
+  end
+
+  always_comb begin
+    offer[OWNER_FRONT] = '{
+        owner: OWNER_FRONT,
+        op: TIER_OP_READ,
+        pop: 1'b0,
+        push: 1'b0,
+        idx: front_idx_q,
+        entry: '0
+    };
+    if (front_state_q == FRONT_VICTIM) begin
+      offer[OWNER_FRONT].idx = victim_idx_q;
+    end else if (front_state_q == FRONT_KILL) begin
+      offer[OWNER_FRONT].op    = TIER_OP_EVICT;
+      offer[OWNER_FRONT].idx   = victim_idx_q;
+      offer[OWNER_FRONT].entry = victim_entry_q;
+    end else if (front_state_q == FRONT_TAKE) begin
+      offer[OWNER_FRONT].op          = TIER_OP_UPD;
+      offer[OWNER_FRONT].pop         = 1'b1;
+      offer[OWNER_FRONT].entry       = front_entry_q;
+      offer[OWNER_FRONT].entry.state = TIER_MIGRATING;
+    end
+  end
+
+  assign want[OWNER_FRONT] = !owned[OWNER_FRONT]
+                          && ((front_state_q == FRONT_HEAD) || (front_state_q == FRONT_VICTIM)
+                              || (front_state_q == FRONT_TAKE)
+                              || ((front_state_q == FRONT_KILL) && list_room
+                                  && !pinned(pins_i, victim_idx_q)));
+
+  assign take_done  = ack_front && (front_state_q == FRONT_TAKE);
+  assign take_idx   = front_idx_q;
+  assign take_entry = front_entry_q;
+  assign take_block = alloc_block_q;
+  assign slot_push  = take_done;
+  assign evict_done = ack_front && (front_state_q == FRONT_KILL) && tier_evict_hit_i;
+
+  // ==========================================================================
+  // ALLOCATION LIST
+  // ==========================================================================
+  kz_migrate_list u_list (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_valid_i  (swap_done),
+      .link_idx_i    (slot_idx_q[head_ptr_q]),
+      .unlink_valid_i(evict_done),
+      .unlink_idx_i  (victim_idx_q),
+      .evt_i         (tier_evt_i),
+      .room_o        (list_room),
+      .head_valid_o  (list_head_valid),
+      .head_o        (list_head),
+      .idle_o        (list_idle)
+  );
+
+  // ==========================================================================
+  // EVENTS AND POWER
+  // ==========================================================================
+  kz_count_t count_d;
+  kz_irq_t   irq_d;
+  logic      event_en;
+
+  always_comb begin
+    count_d                = '0;
+    count_d.frame_migrated = swap_done;
+    count_d.mig_retry      = resp_valid && !resp_ok && resp_retry;
+    count_d.mig_fault      = fault_done;
+    count_d.eviction       = evict_done;
+    irq_d                  = '0;
+    irq_d.mig_fault        = fault_done;
+    irq_d.eviction         = evict_done;
+  end
+
+  assign event_en = (count_d != '0) || (count_o != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_o <= '0;
+      irq_o   <= '0;
+    end else if (event_en) begin
+      count_o <= count_d;
+      irq_o   <= irq_d;
+    end
+  end
+
+  assign power_idle_o = (front_state_q == FRONT_IDLE) && (slot_count_q == '0) && axi_idle
+                     && list_idle && !free_valid && !requeue_fifo_valid && !drain_fifo_valid
+                     && (requeue_state_q == REQUEUE_IDLE) && !lock_q;
+
+  logic unused_migrate;
+  assign unused_migrate = ^{drain_fifo_count, drain_fifo_ready, requeue_fifo_count,
+                            requeue_fifo_ready, free_count, tier_read_rsp_valid_i, req.owner,
+                            head_loc.pad, cfg_i.ovf_drop, cfg_i.q_policy, cfg_i.frame_limit,
+                            cfg_i.timeout, cfg_i.q_timeout};
+
+endmodule
