@@ -223,14 +223,26 @@ module kz_migrate
   logic drain_active;
   logic start_ok;
 
+  // The watermark ends on the pages that stay once every frame taken so far
+  // is freed, because frees come well after the take and the run would
+  // otherwise overshoot by up to eight frames.
+  logic [PAGE_COUNT_W-1:0] leaving_q;  // pages of taken frames not yet freed
+  logic [PAGE_COUNT_W-1:0] leaving_d;
+  logic                    leaving_en;
+  logic [PAGE_COUNT_W-1:0] staying;
+
+  assign staying = hot_used_pages_i - leaving_q;
+
   always_comb begin
     wm_d = wm_q;
     if (hot_used_pages_i >= cfg_i.hot_high) begin
       wm_d = 1'b1;
-    end else if (hot_used_pages_i <= cfg_i.hot_low) begin
+    end
+    if (staying <= cfg_i.hot_low) begin
       wm_d = 1'b0;
     end
   end
+
 
   assign all_d = ((cmd_i.op == CMD_MIGRATE_ALL) || all_q) && tier_head_valid_i;
 
@@ -925,6 +937,23 @@ module kz_migrate
   );
 
   // ==========================================================================
+  // PAGES ON THEIR WAY OUT
+  // ==========================================================================
+  assign leaving_en = take_done || fault_done || hot_free_valid_o;
+  assign leaving_d  = leaving_q
+                    + (take_done ? PAGE_COUNT_W'(front_entry_q.pages) : '0)
+                    - (fault_done ? PAGE_COUNT_W'(head_entry.pages) : '0)
+                    - (hot_free_valid_o ? PAGE_COUNT_W'(free_head.chain.pages) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaving_q <= '0;
+    end else if (leaving_en) begin
+      leaving_q <= leaving_d;
+    end
+  end
+
+  // ==========================================================================
   // EVENTS AND POWER
   // ==========================================================================
   kz_count_t count_d;
@@ -954,7 +983,7 @@ module kz_migrate
     end
   end
 
-  assign power_idle_o = (front_state_q == FRONT_IDLE) && (slot_count_q == '0) && axi_idle
+  assign power_idle_o = (front_state_q == FRONT_IDLE) && !start_ok && (slot_count_q == '0) && axi_idle
                      && list_idle && !free_valid && !requeue_fifo_valid && !drain_fifo_valid
                      && (requeue_state_q == REQUEUE_IDLE) && !lock_q;
 

@@ -1,0 +1,1351 @@
+// Migration unit test: kz_migrate with real tier table and hot tier against a cold-memory model.
+module tb;
+  import kz_pkg::*;
+
+  localparam time CLK_PERIOD = 10ns;
+  localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned QUIET_LIMIT = 200_000;
+  localparam int unsigned STREAMS_USED = 12;
+
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PERIOD / 2) clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // DEVICES
+  // ==========================================================================
+  kz_cfg_t                            cfg;
+  kz_cmd_t                            cmd;
+  logic                               urgent;
+  logic                               drain_valid;
+  kz_frame_idx_t                      drain_idx;
+  logic                               hold;
+  kz_pin_t            [1:0]           pins;
+
+  // frame builder side, driven by the testbench
+  logic                               resv_valid;
+  logic               [FRAME_PAGES_W-1:0] resv_pages;
+  logic               [ PAGE_COUNT_W-1:0] avail_pages;
+  logic               [ PAGE_COUNT_W-1:0] used_pages;
+  logic               [ PAGE_COUNT_W-1:0] resv_count;
+  logic                               alloc_valid;
+  logic                               alloc_has_prev;
+  logic               [       PAGE_W-1:0] alloc_prev;
+  logic                               alloc_ready;
+  logic               [       PAGE_W-1:0] alloc_page;
+  logic                               wr_valid;
+  kz_hot_wr_t                         wr;
+  logic                               commit_valid;
+  kz_commit_t                         commit;
+  logic                               commit_ready;
+  logic                               dir_valid;
+  kz_frame_idx_t                      dir_idx;
+  logic                               dir_rsp_valid;
+  kz_tier_entry_t                     dir_rsp;
+
+  // migration wiring
+  logic                               init_done;
+  logic                               head_valid;
+  kz_frame_idx_t                      head_idx;
+  logic                               pop;
+  logic                               upd_valid;
+  kz_frame_idx_t                      upd_idx;
+  kz_tier_entry_t                     upd_entry;
+  logic                               push;
+  logic                               upd_ready;
+  logic                               read_valid;
+  kz_frame_idx_t                      read_idx;
+  logic                               read_ready;
+  logic                               read_rsp_valid;
+  kz_tier_entry_t                     read_rsp;
+  logic                               evict_valid;
+  kz_commit_t                         evict;
+  logic                               evict_ready;
+  logic                               evict_hit;
+  logic                               tfree_valid;
+  kz_frame_idx_t                      tfree_idx;
+  logic                               tfree_ready;
+  kz_tier_evt_t                       evt;
+  logic                               mrd_valid;
+  kz_hot_rd_t                         mrd;
+  logic                               mrd_ready;
+  logic                               mrdata_valid;
+  logic               [       WORD_W-1:0] mrdata;
+  logic               [       PAGE_W-1:0] mlink_page;
+  logic               [       PAGE_W-1:0] mlink_next;
+  logic                               hfree_valid;
+  kz_hot_free_t                       hfree;
+  logic                               hfree_ready;
+  logic                               power_idle;
+  logic                               bursts_idle;
+  kz_count_t                          count;
+  kz_irq_t                            irq;
+  logic                               check_ready;
+  logic                               check_rsp_valid;
+  kz_tier_entry_t                     check_rsp;
+  logic                               hotq_nonempty;
+  logic                               lookup_ready;
+  logic                               lookup_rsp_valid;
+  kz_tier_entry_t                     lookup_rsp;
+  logic                               decomp_rd_ready;
+  logic                               decomp_rdata_valid;
+  logic               [       WORD_W-1:0] decomp_rdata;
+  logic               [       PAGE_W-1:0] decomp_link_next;
+
+  // master port
+  logic [  M_ID_W-1:0] awid;
+  logic [M_ADDR_W-1:0] awaddr;
+  logic [         7:0] awlen;
+  logic [         2:0] awsize;
+  logic [         1:0] awburst;
+  logic                awvalid;
+  logic                awready;
+  logic [M_DATA_W-1:0] wdata;
+  logic [M_STRB_W-1:0] wstrb;
+  logic                wlast;
+  logic                wvalid;
+  logic                wready;
+  logic [  M_ID_W-1:0] bid;
+  logic [         1:0] bresp;
+  logic                bvalid;
+  logic                bready;
+
+  kz_hot u_hot (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .resv_valid_i         (resv_valid),
+      .resv_pages_i         (resv_pages),
+      .avail_pages_o        (avail_pages),
+      .release_valid_i      (1'b0),
+      .release_pages_i      ('0),
+      .used_pages_o         (used_pages),
+      .resv_pages_o         (resv_count),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_has_prev_i     (alloc_has_prev),
+      .alloc_prev_i         (alloc_prev),
+      .alloc_ready_o        (alloc_ready),
+      .alloc_page_o         (alloc_page),
+      .wr_valid_i           (wr_valid),
+      .wr_i                 (wr),
+      .decomp_rd_valid_i    (1'b0),
+      .decomp_rd_i          ('0),
+      .decomp_rd_ready_o    (decomp_rd_ready),
+      .decomp_rdata_valid_o (decomp_rdata_valid),
+      .decomp_rdata_o       (decomp_rdata),
+      .decomp_link_page_i   ('0),
+      .decomp_link_next_o   (decomp_link_next),
+      .migrate_rd_valid_i   (mrd_valid),
+      .migrate_rd_i         (mrd),
+      .migrate_rd_ready_o   (mrd_ready),
+      .migrate_rdata_valid_o(mrdata_valid),
+      .migrate_rdata_o      (mrdata),
+      .migrate_link_page_i  (mlink_page),
+      .migrate_link_next_o  (mlink_next),
+      .free_valid_i         (hfree_valid),
+      .free_i               (hfree),
+      .free_ready_o         (hfree_ready)
+  );
+
+  kz_tier u_tier (
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .init_done_o             (init_done),
+      .commit_valid_i          (commit_valid),
+      .commit_i                (commit),
+      .commit_ready_o          (commit_ready),
+      .check_valid_i           (1'b0),
+      .check_idx_i             ('0),
+      .check_ready_o           (check_ready),
+      .check_rsp_valid_o       (check_rsp_valid),
+      .check_rsp_o             (check_rsp),
+      .hotq_nonempty_o         (hotq_nonempty),
+      .lookup_valid_i          (1'b0),
+      .lookup_i                ('0),
+      .lookup_ready_o          (lookup_ready),
+      .lookup_rsp_valid_o      (lookup_rsp_valid),
+      .lookup_rsp_o            (lookup_rsp),
+      .pins_i                  (pins),
+      .dir_valid_i             (dir_valid),
+      .dir_idx_i               (dir_idx),
+      .dir_rsp_valid_o         (dir_rsp_valid),
+      .dir_rsp_o               (dir_rsp),
+      .migrate_head_valid_o    (head_valid),
+      .migrate_head_o          (head_idx),
+      .migrate_pop_i           (pop),
+      .migrate_upd_valid_i     (upd_valid),
+      .migrate_upd_idx_i       (upd_idx),
+      .migrate_upd_entry_i     (upd_entry),
+      .migrate_upd_ready_o     (upd_ready),
+      .migrate_push_i          (push),
+      .migrate_read_valid_i    (read_valid),
+      .migrate_read_idx_i      (read_idx),
+      .migrate_read_ready_o    (read_ready),
+      .migrate_read_rsp_valid_o(read_rsp_valid),
+      .migrate_read_rsp_o      (read_rsp),
+      .migrate_evict_valid_i   (evict_valid),
+      .migrate_evict_i         (evict),
+      .migrate_evict_ready_o   (evict_ready),
+      .migrate_evict_hit_o     (evict_hit),
+      .migrate_free_valid_i    (tfree_valid),
+      .migrate_free_idx_i      (tfree_idx),
+      .migrate_free_ready_o    (tfree_ready),
+      .evt_o                   (evt)
+  );
+
+  kz_migrate u_dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .cfg_i                (cfg),
+      .cmd_i                (cmd),
+      .hot_used_pages_i     (used_pages),
+      .urgent_i             (urgent),
+      .drain_valid_i        (drain_valid),
+      .drain_idx_i          (drain_idx),
+      .hold_i               (hold),
+      .tier_head_valid_i    (head_valid),
+      .tier_head_i          (head_idx),
+      .tier_pop_o           (pop),
+      .tier_upd_valid_o     (upd_valid),
+      .tier_upd_idx_o       (upd_idx),
+      .tier_upd_entry_o     (upd_entry),
+      .tier_push_o          (push),
+      .tier_upd_ready_i     (upd_ready),
+      .tier_read_valid_o    (read_valid),
+      .tier_read_idx_o      (read_idx),
+      .tier_read_ready_i    (read_ready),
+      .tier_read_rsp_valid_i(read_rsp_valid),
+      .tier_read_rsp_i      (read_rsp),
+      .tier_evict_valid_o   (evict_valid),
+      .tier_evict_o         (evict),
+      .tier_evict_ready_i   (evict_ready),
+      .tier_evict_hit_i     (evict_hit),
+      .tier_free_valid_o    (tfree_valid),
+      .tier_free_idx_o      (tfree_idx),
+      .tier_free_ready_i    (tfree_ready),
+      .tier_evt_i           (evt),
+      .hot_rd_valid_o       (mrd_valid),
+      .hot_rd_o             (mrd),
+      .hot_rd_ready_i       (mrd_ready),
+      .hot_rdata_valid_i    (mrdata_valid),
+      .hot_rdata_i          (mrdata),
+      .hot_link_page_o      (mlink_page),
+      .hot_link_next_i      (mlink_next),
+      .hot_free_valid_o     (hfree_valid),
+      .hot_free_o           (hfree),
+      .hot_free_ready_i     (hfree_ready),
+      .pins_i               (pins),
+      .m_axi_awid_o         (awid),
+      .m_axi_awaddr_o       (awaddr),
+      .m_axi_awlen_o        (awlen),
+      .m_axi_awsize_o       (awsize),
+      .m_axi_awburst_o      (awburst),
+      .m_axi_awvalid_o      (awvalid),
+      .m_axi_awready_i      (awready),
+      .m_axi_wdata_o        (wdata),
+      .m_axi_wstrb_o        (wstrb),
+      .m_axi_wlast_o        (wlast),
+      .m_axi_wvalid_o       (wvalid),
+      .m_axi_wready_i       (wready),
+      .m_axi_bid_i          (bid),
+      .m_axi_bresp_i        (bresp),
+      .m_axi_bvalid_i       (bvalid),
+      .m_axi_bready_o       (bready),
+      .power_idle_o         (power_idle),
+      .bursts_idle_o        (bursts_idle),
+      .count_o              (count),
+      .irq_o                (irq)
+  );
+
+  // ==========================================================================
+  // MODEL
+  // ==========================================================================
+  int unsigned errors;
+  int unsigned checks;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("%0t: %s", $time, message);
+  endfunction
+
+  function automatic void expect_true(input bit condition, input string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+  class frame_c;
+    int unsigned    key;
+    kz_frame_idx_t  idx;
+    logic [SEQ_W-1:0] seq;
+    int unsigned    bytes;  // header and payload
+    int unsigned    pages;
+    int unsigned    page_ids[$];
+    byte unsigned   data[$];  // every word written, up to the last word of the frame
+    kz_tier_entry_t entry;  // as committed
+    kz_tier_state_e state;
+    int unsigned    block;
+    int unsigned    started;
+    int unsigned    outstanding;
+    int unsigned    retries;
+    bit             failed;
+    bit             pinned_after_swap;
+    bit             evict_blocked;  // needed by the ring while pinned
+    int unsigned    migrations;
+  endclass
+
+  class burst_c;
+    frame_c      frame;
+    int unsigned page;
+    int unsigned beat;
+    int unsigned addr;
+    int unsigned beats;
+    byte unsigned last_strb;  // strobe of the frame's last beat, on its last page only
+    bit          retry;
+  endclass
+
+  frame_c          at_idx          [FRAMES];
+  frame_c          queue_m         [$];  // hot queue
+  frame_c          flight_m        [$];  // taken, not yet COLD or FAULTED
+  frame_c          cold_m          [$];  // allocation list
+  frame_c          unfreed_m       [$];  // swapped, pages not yet freed
+  burst_c          new_bursts      [$];
+  burst_c          retry_bursts    [$];
+  burst_c          aw_m            [$];  // AW taken, W beats pending
+  burst_c          b_m             [$];  // waiting for B
+  longint unsigned b_due           [$];
+  logic [1:0]      b_resp          [$];
+  byte unsigned    cold_mem        [int unsigned];
+  int unsigned     ring_ptr;
+  int unsigned     next_key;
+  logic [SEQ_W-1:0] next_seq       [STREAMS];
+
+  // totals of the model and of the counter pulses
+  int unsigned     model_migrated;
+  int unsigned     model_retries;
+  int unsigned     model_faults;
+  int unsigned     model_evictions;
+  int unsigned     seen_migrated;
+  int unsigned     seen_retries;
+  int unsigned     seen_faults;
+  int unsigned     seen_evictions;
+  int unsigned     seen_irq_fault;
+  int unsigned     seen_irq_evict;
+  int unsigned     takes;
+  int unsigned     frees;
+  int unsigned     frees_waited;
+  int unsigned     evictions_waited;
+  int unsigned     requeues;
+  int unsigned     open_bursts;
+  int unsigned     max_open_bursts;
+  int unsigned     aw_count;
+  int unsigned     w_beats;
+  int unsigned     wrapped_frames;
+
+  // slave knobs
+  int unsigned     aw_ready_percent;
+  int unsigned     w_ready_percent;
+  int unsigned     b_latency_min;
+  int unsigned     b_latency_max;
+  bit              fail_block     [int unsigned];  // address of a block that always fails
+  int unsigned     fail_next;  // bursts still to fail by count
+  int unsigned     pin_percent;
+  int unsigned     pin_hold_max;
+  bit              pin_head_of_list;
+
+  function automatic int unsigned cold_base_addr();
+    return int'(cfg.cold_base) << 8;
+  endfunction
+
+  function automatic bit is_pinned(input kz_frame_idx_t idx);
+    return (pins[0].valid && pins[0].idx == idx) || (pins[1].valid && pins[1].idx == idx);
+  endfunction
+
+  // Blocks the ring pointer passes over for a frame of the given pages
+  function automatic void ring_region(input int unsigned frame_pages, output int unsigned first,
+                                      output bit wraps, output int unsigned region[$]);
+    int unsigned blocks;
+    blocks = cfg.cold_blocks;
+    region.delete();
+    wraps = ring_ptr + frame_pages > blocks;
+    first = wraps ? 0 : ring_ptr;
+    if (wraps) for (int unsigned b = ring_ptr; b < blocks; b++) region.push_back(b);
+    for (int unsigned b = first; b < first + frame_pages; b++) region.push_back(b);
+  endfunction
+
+  function automatic bit overlaps(input frame_c f, input int unsigned region[$]);
+    foreach (region[i]) begin
+      if (region[i] >= f.block && region[i] < f.block + f.pages) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int cold_index(input frame_c f);
+    foreach (cold_m[i]) if (cold_m[i] == f) return i;
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // COLD MEMORY
+  // ==========================================================================
+  bit aw_ready_q;
+  bit w_ready_q;
+  bit b_shown;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      bid     <= '0;
+      bresp   <= '0;
+      aw_ready_q = 0;
+      w_ready_q = 0;
+      b_shown = 0;
+    end else begin
+      // AW
+      if (awvalid && awready) begin
+        burst_c b;
+        bit     from_retry;
+        aw_count++;
+        checks++;
+        if (awid != '0 || awsize != 3'd3 || awburst != AXI_BURST_INCR) begin
+          fail($sformatf("AW id %0d size %0d burst %0d", awid, awsize, awburst));
+        end
+        if (awaddr[7:0] != '0) fail($sformatf("AW address 0x%08h not 256-byte aligned", awaddr));
+        if (int'(awaddr[11:0]) + 8 * (int'(awlen) + 1) > 4096) begin
+          fail($sformatf("AW 0x%08h length %0d crosses 4 KiB", awaddr, awlen));
+        end
+        from_retry = retry_bursts.size() > 0 && retry_bursts[0].addr == awaddr;
+        if (from_retry) begin
+          b = retry_bursts.pop_front();
+        end else if (new_bursts.size() > 0 && new_bursts[0].addr == awaddr) begin
+          b = new_bursts.pop_front();
+          b.frame.started++;
+          b.frame.outstanding++;
+        end else begin
+          fail($sformatf("AW 0x%08h expected neither as a new burst (0x%08h) nor as a re-issue (0x%08h)",
+                         awaddr, new_bursts.size() ? new_bursts[0].addr : 0,
+                         retry_bursts.size() ? retry_bursts[0].addr : 0));
+          b = new();
+          b.addr = awaddr;
+          b.beats = int'(awlen) + 1;
+          b.last_strb = 8'hFF;
+        end
+        if (b.frame != null && int'(awlen) + 1 != b.beats) begin
+          fail($sformatf("AW 0x%08h length %0d, expected %0d beats", awaddr, awlen, b.beats));
+        end
+        b = copy_burst(b);
+        aw_m.push_back(b);
+        open_bursts++;
+        if (open_bursts > max_open_bursts) max_open_bursts = open_bursts;
+        if (open_bursts > 8) fail($sformatf("%0d bursts in flight", open_bursts));
+      end
+
+      // W
+      if (wvalid && wready) begin
+        w_beats++;
+        if (aw_m.size() == 0) begin
+          fail("W beat without an AW");
+        end else begin
+          burst_c      b;
+          byte unsigned strb_expected;
+          int unsigned beat;
+          b = aw_m[0];
+          beat = b.beat;
+          strb_expected = 8'hFF;
+          if (beat == b.beats - 1) strb_expected = b.last_strb;
+          checks++;
+          if (wstrb != strb_expected) begin
+            fail($sformatf("burst 0x%08h beat %0d WSTRB 0x%02h, expected 0x%02h", b.addr, beat,
+                           wstrb, strb_expected));
+          end
+          for (int lane = 0; lane < 8; lane++) begin
+            if (wstrb[lane]) cold_mem[b.addr+8*beat+lane] = wdata[8*lane+:8];
+          end
+          if (wlast != (beat == b.beats - 1)) fail($sformatf("burst 0x%08h WLAST at beat %0d", b.addr, beat));
+          b.beat++;
+          if (beat == b.beats - 1) begin
+            logic [1:0] resp;
+            longint unsigned due;
+            void'(aw_m.pop_front());
+            resp = AXI_RESP_OKAY;
+            if (fail_block.exists(b.addr) || fail_next > 0) begin
+              resp = $urandom_range(0, 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+              if (!fail_block.exists(b.addr)) fail_next--;
+            end
+            due = cycle + $urandom_range(b_latency_min, b_latency_max);
+            if (b_due.size() > 0 && due < b_due[$]) due = b_due[$];
+            b_m.push_back(b);
+            b_due.push_back(due);
+            b_resp.push_back(resp);
+          end
+        end
+      end
+
+      // B, always taken because BREADY is high
+      if (bvalid && bready) begin
+        burst_c b;
+        logic [1:0] resp;
+        b = b_m.pop_front();
+        resp = b_resp.pop_front();
+        void'(b_due.pop_front());
+        open_bursts--;
+        b_shown = 0;
+        if (b.frame != null) model_response(b, resp);
+      end
+      if (!b_shown && b_m.size() > 0 && b_due[0] <= cycle) begin
+        bvalid <= 1'b1;
+        bresp  <= b_resp[0];
+        b_shown = 1;
+      end else if (!b_shown) begin
+        bvalid <= 1'b0;
+      end
+
+      aw_ready_q = $urandom_range(0, 99) < aw_ready_percent;
+      w_ready_q  = $urandom_range(0, 99) < w_ready_percent;
+      awready <= aw_ready_q;
+      wready  <= w_ready_q;
+    end
+  end
+
+  function automatic burst_c copy_burst(input burst_c from);
+    burst_c b;
+    b           = new();
+    b.frame     = from.frame;
+    b.addr      = from.addr;
+    b.beats     = from.beats;
+    b.last_strb = from.last_strb;
+    b.retry     = from.retry;
+    b.page      = from.page;
+    b.beat      = 0;
+    return b;
+  endfunction
+
+  // A failed burst is re-issued while the frame has retries left, and the
+  // frame fails otherwise.
+  function automatic void model_response(input burst_c b, input logic [1:0] resp);
+    frame_c f;
+    f = b.frame;
+    if (resp == AXI_RESP_OKAY) begin
+      f.outstanding--;
+    end else if (f.retries < cfg.retry_limit) begin
+      burst_c again;
+      f.retries++;
+      model_retries++;
+      again = copy_burst(b);
+      again.retry = 1;
+      retry_bursts.push_back(again);
+    end else begin
+      f.failed = 1;
+      f.outstanding--;
+    end
+  endfunction
+
+  // ==========================================================================
+  // MONITOR OF THE TIER TABLE, HOT TIER AND COUNTERS
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // counters and interrupts
+      if (count.frame_migrated) seen_migrated++;
+      if (count.mig_retry) seen_retries++;
+      if (count.mig_fault) seen_faults++;
+      if (count.eviction) seen_evictions++;
+      if (irq.mig_fault) seen_irq_fault++;
+      if (irq.eviction) seen_irq_evict++;
+      checks++;
+      if (count.rec_accepted || count.frame_committed || count.read_error || irq.drop
+          || irq.hot_high) begin
+        fail("migration pulsed a counter or interrupt of another unit");
+      end
+
+      // commit of a new frame (retires the COLD occupant)
+      if (commit_valid && commit_ready) model_commit();
+
+      // updates from migration
+      if (upd_valid && upd_ready) model_update();
+
+      // eviction, one cycle after the table write
+      if (evt.valid && evt.kind == TIER_EVT_EVICT) model_evict(evt.idx);
+
+      // free of a swapped frame's pages
+      if (hfree_valid && hfree_ready) model_free();
+
+      foreach (unfreed_m[i]) if (is_pinned(unfreed_m[i].idx)) unfreed_m[i].pinned_after_swap = 1;
+    end
+  end
+
+  task automatic model_commit();
+    frame_c f;
+    frame_c old;
+    int     at;
+    f = pending_commit;
+    old = at_idx[commit.idx];
+    if (old != null) begin
+      expect_true(old.state == TIER_COLD, $sformatf("commit over index %0d in state %0d", commit.idx,
+                                                    old.state));
+      at = cold_index(old);
+      if (at >= 0) cold_m.delete(at);
+    end
+    f.state = TIER_HOT;
+    at_idx[commit.idx] = f;
+    queue_m.push_back(f);
+  endtask
+
+  task automatic model_update();
+    frame_c f;
+    f = at_idx[upd_idx];
+    checks++;
+    if (f == null) begin
+      fail($sformatf("update of empty index %0d", upd_idx));
+      return;
+    end
+    unique case (upd_entry.state)
+      TIER_MIGRATING: model_take(f);
+      TIER_COLD: model_swap(f);
+      TIER_FAULTED: model_fault(f);
+      TIER_HOT: model_requeue(f);
+      default: fail($sformatf("update of index %0d to state %0d", upd_idx, upd_entry.state));
+    endcase
+  endtask
+
+  task automatic model_take(input frame_c f);
+    kz_tier_entry_t expected;
+    int unsigned    region[$];
+    int unsigned    first;
+    bit             wraps;
+    takes++;
+    expected = f.entry;
+    expected.state = TIER_MIGRATING;
+    if (!pop) fail("MIGRATING written without a pop");
+    if (queue_m.size() == 0 || queue_m[0] != f) begin
+      fail($sformatf("take of index %0d out of queue order", f.idx));
+    end else begin
+      void'(queue_m.pop_front());
+    end
+    if (upd_entry !== expected) fail($sformatf("MIGRATING entry %016h, expected %016h", upd_entry,
+                                               expected));
+    if (f.state != TIER_HOT) fail($sformatf("take of index %0d in state %0d", f.idx, f.state));
+
+    // placement and passed-over blocks
+    ring_region(f.pages, first, wraps, region);
+    foreach (flight_m[i]) begin
+      if (overlaps(flight_m[i], region)) begin
+        fail($sformatf("frame %0d placed over blocks of frame %0d still in flight", f.idx,
+                       flight_m[i].idx));
+      end
+    end
+    foreach (cold_m[i]) begin
+      if (overlaps(cold_m[i], region)) begin
+        fail($sformatf("frame %0d placed over COLD frame %0d at block %0d, not evicted", f.idx,
+                       cold_m[i].idx, cold_m[i].block));
+      end
+    end
+    if (wraps) wrapped_frames++;
+    f.block = first;
+    ring_ptr = (first + f.pages == cfg.cold_blocks) ? 0 : first + f.pages;
+    f.state = TIER_MIGRATING;
+    f.started = 0;
+    f.outstanding = 0;
+    f.retries = 0;
+    f.failed = 0;
+    f.migrations++;
+    flight_m.push_back(f);
+
+    // expected bursts of its pages
+    for (int unsigned p = 0; p < f.pages; p++) begin
+      burst_c      b;
+      int unsigned page_bytes;
+      b = new();
+      b.frame = f;
+      b.page = p;
+      b.addr = cold_base_addr() + 256 * (f.block + p);
+      page_bytes = (p == f.pages - 1) ? f.bytes - 256 * p : 256;
+      b.beats = (page_bytes + 7) / 8;
+      b.last_strb = 8'hFF;
+      if (p == f.pages - 1 && f.bytes % 8 != 0) b.last_strb = 8'((1 << (f.bytes % 8)) - 1);
+      new_bursts.push_back(b);
+    end
+  endtask
+
+  task automatic model_swap(input frame_c f);
+    kz_tier_entry_t expected;
+    expected = f.entry;
+    expected.state = TIER_COLD;
+    expected.loc = COLD_BLOCK_W'(f.block);
+    checks++;
+    if (flight_m.size() == 0 || flight_m[0] != f) fail($sformatf("swap of %0d out of order", f.idx));
+    else void'(flight_m.pop_front());
+    if (f.failed || f.outstanding != 0 || f.started != f.pages) begin
+      fail($sformatf("swap of %0d with %0d of %0d pages started, %0d bursts open, failed %0d",
+                     f.idx, f.started, f.pages, f.outstanding, f.failed));
+    end
+    if (upd_entry !== expected) fail($sformatf("COLD entry %016h, expected %016h", upd_entry,
+                                               expected));
+    // cold image of the whole frame
+    for (int unsigned k = 0; k < f.bytes; k++) begin
+      int unsigned addr;
+      addr = cold_base_addr() + 256 * f.block + k;
+      if (!cold_mem.exists(addr) || cold_mem[addr] != f.data[k]) begin
+        fail($sformatf("frame %0d byte %0d at 0x%08h: cold %02h, hot %02h", f.idx, k, addr,
+                       cold_mem.exists(addr) ? cold_mem[addr] : 8'hxx, f.data[k]));
+        break;
+      end
+    end
+    checks++;
+    f.state = TIER_COLD;
+    f.pinned_after_swap = is_pinned(f.idx);
+    cold_m.push_back(f);
+    unfreed_m.push_back(f);
+    model_migrated++;
+  endtask
+
+  task automatic model_fault(input frame_c f);
+    kz_tier_entry_t expected;
+    expected = f.entry;
+    expected.state = TIER_FAULTED;
+    if (flight_m.size() == 0 || flight_m[0] != f) fail($sformatf("fault of %0d out of order", f.idx));
+    else void'(flight_m.pop_front());
+    if (!f.failed || f.outstanding != 0 || f.started != f.pages) begin
+      fail($sformatf("fault of %0d with failed %0d, %0d bursts open", f.idx, f.failed,
+                     f.outstanding));
+    end
+    if (upd_entry !== expected) fail($sformatf("FAULTED entry %016h, expected %016h", upd_entry,
+                                               expected));
+    f.state = TIER_FAULTED;
+    model_faults++;
+  endtask
+
+  task automatic model_requeue(input frame_c f);
+    kz_tier_entry_t expected;
+    expected = f.entry;
+    if (f.state != TIER_FAULTED) fail($sformatf("requeue of %0d in state %0d", f.idx, f.state));
+    if (!push) fail("requeue without a push");
+    if (upd_entry !== expected) fail($sformatf("requeued entry %016h, expected %016h", upd_entry,
+                                               expected));
+    f.state = TIER_HOT;
+    queue_m.push_back(f);
+    requeues++;
+  endtask
+
+  task automatic model_evict(input kz_frame_idx_t idx);
+    frame_c      f;
+    int unsigned region[$];
+    int unsigned first;
+    bit          wraps;
+    f = at_idx[idx];
+    model_evictions++;
+    checks++;
+    if (f == null || f.state != TIER_COLD) begin
+      fail($sformatf("eviction of index %0d that is not COLD", idx));
+      return;
+    end
+    if (cold_m.size() == 0 || cold_m[0] != f) begin
+      fail($sformatf("eviction of %0d, which is not the oldest COLD frame", idx));
+    end
+    if ((pins_grant[0].valid && pins_grant[0].idx == idx)
+        || (pins_grant[1].valid && pins_grant[1].idx == idx)) begin
+      fail("eviction of a frame pinned when it was granted");
+    end
+    if (queue_m.size() == 0) begin
+      fail("eviction with no frame to place");
+    end else begin
+      ring_region(queue_m[0].pages, first, wraps, region);
+      if (!overlaps(f, region)) begin
+        fail($sformatf("eviction of %0d at blocks %0d+%0d, outside the %0d blocks passed over",
+                       idx, f.block, f.pages, region.size()));
+      end
+    end
+    if (f.evict_blocked) evictions_waited++;
+    cold_m.delete(cold_index(f));
+    f.state = TIER_EMPTY;
+    at_idx[idx] = null;
+  endtask
+
+  task automatic model_free();
+    frame_c f;
+    checks++;
+    if (unfreed_m.size() == 0) begin
+      fail("hot pages freed with no swapped frame");
+      return;
+    end
+    f = unfreed_m.pop_front();
+    if (hfree.first_page != f.page_ids[0] || hfree.last_page != f.page_ids[$]
+        || hfree.pages != f.pages) begin
+      fail($sformatf("free of chain %0d..%0d (%0d), expected frame %0d chain %0d..%0d (%0d)",
+                     hfree.first_page, hfree.last_page, hfree.pages, f.idx, f.page_ids[0],
+                     f.page_ids[$], f.pages));
+    end
+    if (is_pinned(f.idx)) fail($sformatf("free of pinned frame %0d", f.idx));
+    if (f.pinned_after_swap) frees_waited++;
+    frees++;
+  endtask
+
+  // The table compares pins when it grants an eviction, three cycles before
+  // the event.
+  kz_pin_t [1:0] pins_d1;
+  kz_pin_t [1:0] pins_d2;
+  kz_pin_t [1:0] pins_grant;
+
+  always @(posedge clk) begin
+    pins_d1    <= pins;
+    pins_d2    <= pins_d1;
+    pins_grant <= pins_d2;
+  end
+
+  // An eviction that the ring needs while the list head is pinned waits.
+  always @(posedge clk) begin
+    if (rst_n && cold_m.size() > 0 && queue_m.size() > 0 && is_pinned(cold_m[0].idx)) begin
+      int unsigned region[$];
+      int unsigned first;
+      bit          wraps;
+      ring_region(queue_m[0].pages, first, wraps, region);
+      if (overlaps(cold_m[0], region)) cold_m[0].evict_blocked = 1;
+    end
+  end
+
+  // ==========================================================================
+  // PINS
+  // ==========================================================================
+  int unsigned pin_left[2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pins <= '0;
+      pin_left[0] = 0;
+      pin_left[1] = 0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (pins[s].valid) begin
+          if (pin_left[s] <= 1) pins[s].valid <= 1'b0;
+          else pin_left[s]--;
+        end else if ($urandom_range(0, 999) < pin_percent) begin
+          frame_c choice;
+          choice = null;
+          if (pin_head_of_list && s == 0 && cold_m.size() > 0) choice = cold_m[0];
+          else if (flight_m.size() > 0 && $urandom_range(0, 1)) choice = flight_m[$urandom_range(0, flight_m.size() - 1)];
+          else if (cold_m.size() > 0) choice = cold_m[$urandom_range(0, cold_m.size() - 1)];
+          if (choice != null) begin
+            pins[s] <= '{valid: 1'b1, idx: choice.idx, seq: choice.seq};
+            pin_left[s] = $urandom_range(1, pin_hold_max);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // FRAME BUILDER
+  // ==========================================================================
+  frame_c pending_commit;
+
+  task automatic write_word(input int unsigned page, input int unsigned word,
+                            input logic [63:0] data);
+    wr_valid <= 1'b1;
+    wr.page  <= PAGE_W'(page);
+    wr.word  <= PAGE_WORD_W'(word);
+    wr.data  <= data;
+    wr.mask  <= '1;
+    @(posedge clk);
+    wr_valid <= 1'b0;
+  endtask
+
+  // Builds a frame of the stream, waiting for its entry and for pages as
+  // the classifier does, and commits it.
+  task automatic build_frame(input int unsigned stream, input int unsigned bytes);
+    frame_c        f;
+    kz_frame_idx_t idx;
+    int unsigned   pages;
+    int unsigned   words;
+    longint unsigned start;
+    f = new();
+    f.key = next_key++;
+    f.seq = next_seq[stream];
+    idx = frame_idx(STREAM_W'(stream), f.seq);
+    f.idx = idx;
+    f.bytes = bytes;
+    pages = (bytes + 255) / 256;
+    f.pages = pages;
+
+    // the entry must be EMPTY or COLD; a HOT or MIGRATING one asks for a drain
+    start = cycle;
+    while (at_idx[idx] != null && at_idx[idx].state != TIER_COLD) begin
+      if (at_idx[idx].state == TIER_FAULTED) begin
+        fail($sformatf("builder blocked on FAULTED index %0d", idx));
+        return;
+      end
+      if (at_idx[idx].state == TIER_HOT) begin
+        drain_valid <= 1'b1;
+        drain_idx   <= idx;
+        @(posedge clk);
+        drain_valid <= 1'b0;
+      end
+      repeat (20) @(posedge clk);
+      if (cycle - start > QUIET_LIMIT) begin
+        fail($sformatf("entry %0d never left HOT or MIGRATING", idx));
+        return;
+      end
+    end
+
+    // pages, as reserved space
+    while (avail_pages < PAGE_COUNT_W'(pages)) begin
+      @(posedge clk);
+      if (cycle - start > QUIET_LIMIT) begin
+        fail($sformatf("no room for %0d pages, %0d used", pages, used_pages));
+        return;
+      end
+    end
+    resv_valid <= 1'b1;
+    resv_pages <= FRAME_PAGES_W'(pages);
+    @(posedge clk);
+    resv_valid <= 1'b0;
+    for (int unsigned p = 0; p < pages; p++) begin
+      alloc_valid    <= 1'b1;
+      alloc_has_prev <= p != 0;
+      alloc_prev     <= (p != 0) ? PAGE_W'(f.page_ids[$]) : '0;
+      do @(posedge clk); while (!alloc_ready);
+      f.page_ids.push_back(alloc_page);
+      alloc_valid <= 1'b0;
+    end
+
+    // words: the header carries the payload length in bytes 16-17
+    words = (bytes + 7) / 8;
+    for (int unsigned w = 0; w < words; w++) begin
+      logic [63:0] word;
+      word = {$urandom, $urandom};
+      if (w == 2) word[15:0] = 16'(bytes - HDR_BYTES);
+      for (int lane = 0; lane < 8; lane++) f.data.push_back(word[8*lane+:8]);
+      write_word(f.page_ids[w / 32], w % 32, word);
+    end
+
+    f.entry = '0;
+    f.entry.state = TIER_HOT;
+    f.entry.seq = f.seq;
+    f.entry.raw_len = RAW_LEN_W'($urandom_range(4, 4096));
+    f.entry.pages = FRAME_PAGES_W'(pages);
+    f.entry.loc = COLD_BLOCK_W'({PAGE_W'(f.page_ids[$]), PAGE_W'(f.page_ids[0])});
+    pending_commit = f;
+    commit_valid <= 1'b1;
+    commit.idx   <= idx;
+    commit.entry <= f.entry;
+    do @(posedge clk); while (!commit_ready);
+    commit_valid <= 1'b0;
+    next_seq[stream]++;
+    @(posedge clk);
+  endtask
+
+  function automatic int unsigned random_bytes();
+    unique case ($urandom_range(0, 5))
+      0: return $urandom_range(HDR_BYTES + 1, 64);
+      1: return $urandom_range(200, 300);
+      2: return 256 * $urandom_range(1, 20);
+      3: return 256 * 20;
+      default: return $urandom_range(HDR_BYTES + 1, 20 * 256);
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // STEPS
+  // ==========================================================================
+  task automatic command(input kz_cmd_e op, input kz_frame_idx_t arg);
+    cmd.op  <= op;
+    cmd.arg <= arg;
+    @(posedge clk);
+    cmd.op  <= CMD_NONE;
+    cmd.arg <= '0;
+  endtask
+
+  // Waits until migration is idle, no burst is left and the model agrees
+  task automatic settle();
+    longint unsigned start;
+    int unsigned     idle_run;
+    start = cycle;
+    idle_run = 0;
+    repeat (4) @(posedge clk);
+    while (idle_run < 16) begin
+      @(posedge clk);
+      if (power_idle && b_m.size() == 0 && aw_m.size() == 0 && flight_m.size() == 0
+          && unfreed_m.size() == 0) begin
+        idle_run++;
+      end else begin
+        idle_run = 0;
+      end
+      if (cycle - start > QUIET_LIMIT) begin
+        fail($sformatf("migration never went idle: %0d frames in flight, %0d unfreed",
+                       flight_m.size(), unfreed_m.size()));
+        return;
+      end
+    end
+    repeat (20) @(posedge clk);
+    checks++;
+    if (new_bursts.size() != 0 || retry_bursts.size() != 0) begin
+      fail($sformatf("expected bursts never issued: %0d new (first 0x%08h of frame %0d in state %0d), %0d re-issues",
+                     new_bursts.size(), new_bursts.size() ? new_bursts[0].addr : 0,
+                     new_bursts.size() ? new_bursts[0].frame.idx : 0,
+                     new_bursts.size() ? new_bursts[0].frame.state : 0, retry_bursts.size()));
+    end
+  endtask
+
+  task automatic migrate_all();
+    command(CMD_MIGRATE_ALL, '0);
+    settle();
+    expect_true(queue_m.size() == 0 || hold, $sformatf("%0d frames still queued after MIGRATE_ALL",
+                                                       queue_m.size()));
+  endtask
+
+  // Directory read of every entry against the model
+  task automatic directory_check();
+    for (int unsigned i = 0; i < FRAMES; i++) begin
+      kz_tier_entry_t expected;
+      dir_valid <= 1'b1;
+      dir_idx   <= kz_frame_idx_t'(i);
+      @(posedge clk);
+      dir_valid <= 1'b0;
+      do @(posedge clk); while (!dir_rsp_valid);
+      expected = '0;
+      if (at_idx[i] != null) begin
+        expected = at_idx[i].entry;
+        expected.state = at_idx[i].state;
+        if (at_idx[i].state == TIER_COLD) expected.loc = COLD_BLOCK_W'(at_idx[i].block);
+      end
+      checks++;
+      if (dir_rsp !== expected) begin
+        fail($sformatf("entry %0d reads %016h, model %016h", i, dir_rsp, expected));
+      end
+    end
+  endtask
+
+  task automatic counters_check(input string when);
+    checks++;
+    if (seen_migrated != model_migrated || seen_retries != model_retries
+        || seen_faults != model_faults || seen_evictions != model_evictions
+        || seen_irq_fault != model_faults || seen_irq_evict != model_evictions) begin
+      fail($sformatf("%s: counts migrated %0d/%0d retries %0d/%0d faults %0d/%0d (irq %0d) evictions %0d/%0d (irq %0d)",
+                     when, seen_migrated, model_migrated, seen_retries, model_retries, seen_faults,
+                     model_faults, seen_irq_fault, seen_evictions, model_evictions,
+                     seen_irq_evict));
+    end
+  endtask
+
+  task automatic slave_knobs(input int unsigned aw_percent, input int unsigned w_percent,
+                             input int unsigned latency_min, input int unsigned latency_max);
+    aw_ready_percent = aw_percent;
+    w_ready_percent  = w_percent;
+    b_latency_min    = latency_min;
+    b_latency_max    = latency_max;
+  endtask
+
+  task automatic reset_all(input int unsigned blocks, input int unsigned base,
+                           input int unsigned retry_limit);
+    rst_n <= 1'b0;
+    cfg = '0;
+    cfg.hot_high = 9'd160;
+    cfg.hot_low = 9'd96;
+    cfg.cold_base = 24'(base);
+    cfg.cold_blocks = 25'(blocks);
+    cfg.retry_limit = RETRY_W'(retry_limit);
+    cfg.frame_limit = 13'd4096;
+    cmd <= '0;
+    urgent <= 1'b0;
+    hold <= 1'b0;
+    drain_valid <= 1'b0;
+    drain_idx <= '0;
+    resv_valid <= 1'b0;
+    resv_pages <= '0;
+    alloc_valid <= 1'b0;
+    alloc_has_prev <= 1'b0;
+    alloc_prev <= '0;
+    wr_valid <= 1'b0;
+    wr <= '0;
+    commit_valid <= 1'b0;
+    commit <= '0;
+    dir_valid <= 1'b0;
+    dir_idx <= '0;
+    foreach (at_idx[i]) at_idx[i] = null;
+    queue_m.delete();
+    flight_m.delete();
+    cold_m.delete();
+    unfreed_m.delete();
+    new_bursts.delete();
+    retry_bursts.delete();
+    aw_m.delete();
+    b_m.delete();
+    b_due.delete();
+    b_resp.delete();
+    fail_block.delete();
+    fail_next = 0;
+    ring_ptr = 0;
+    open_bursts = 0;
+    foreach (next_seq[s]) next_seq[s] = SEQ_W'($urandom_range(0, 40));
+    seen_migrated = 0;
+    seen_retries = 0;
+    seen_faults = 0;
+    seen_evictions = 0;
+    seen_irq_fault = 0;
+    seen_irq_evict = 0;
+    model_migrated = 0;
+    model_retries = 0;
+    model_faults = 0;
+    model_evictions = 0;
+    pin_percent = 0;
+    pin_head_of_list = 0;
+    pin_hold_max = 100;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    do @(posedge clk); while (!init_done);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+  // A small ring with every frame size, stalls and migrate-all rounds: every
+  // cold image, placement, eviction and entry is checked.
+  task automatic test_ring();
+    reset_all($urandom_range(20, 60), $urandom_range(0, 24'hFFFFFF - 100), 3);
+    slave_knobs(60, 70, 1, 60);
+    for (int round = 0; round < 12; round++) begin
+      int unsigned frames;
+      frames = $urandom_range(1, 10);
+      for (int i = 0; i < frames; i++) begin
+        build_frame($urandom_range(0, STREAMS_USED - 1), random_bytes());
+      end
+      if ($urandom_range(0, 2) != 0) migrate_all();
+    end
+    migrate_all();
+    directory_check();
+    counters_check("ring");
+    expect_true(used_pages == 0, $sformatf("%0d hot pages used after migrating all", used_pages));
+    expect_true(model_evictions > 0 && wrapped_frames > 0, "ring: no eviction or wrap reached");
+    $display("tb: ring: %0d blocks, %0d migrated, %0d evictions, %0d wraps", cfg.cold_blocks,
+             model_migrated, model_evictions, wrapped_frames);
+  endtask
+
+  // Long write responses: eight bursts in flight and never more.
+  task automatic test_in_flight();
+    reset_all(4096, $urandom_range(0, 1000), 3);
+    slave_knobs(100, 100, 200, 300);
+    for (int i = 0; i < 20; i++) build_frame(i % STREAMS_USED, $urandom_range(25, 400));
+    max_open_bursts = 0;
+    migrate_all();
+    counters_check("in flight");
+    expect_true(max_open_bursts == 8, $sformatf("%0d bursts in flight at most, expected 8",
+                                                max_open_bursts));
+    slave_knobs(100, 100, 1, 2);
+    for (int i = 0; i < 6; i++) build_frame(i, 20 * 256);
+    migrate_all();
+    directory_check();
+    counters_check("streaming");
+  endtask
+
+  // Write errors by count and by block: re-issues, faults, requeue.
+  task automatic test_errors();
+    int unsigned  bad_block;
+    frame_c       faulted[$];
+    reset_all($urandom_range(100, 200), $urandom_range(0, 5000), 3);
+    slave_knobs(70, 70, 1, 40);
+
+    // by count, within the limit of each frame
+    for (int i = 0; i < 10; i++) build_frame(i, random_bytes());
+    fail_next = 3;
+    migrate_all();
+    counters_check("errors by count");
+    expect_true(model_retries == 3 && model_faults == 0, "errors by count: three re-issues");
+
+    // one block always fails: its frame goes FAULTED and keeps its pages
+    cfg.retry_limit = RETRY_W'(2);
+    bad_block = ring_ptr + 2;
+    fail_block[cold_base_addr() + 256 * bad_block] = 1;
+    for (int i = 0; i < 8; i++) build_frame(i, 1024);
+    migrate_all();
+    counters_check("faults");
+    foreach (at_idx[i]) if (at_idx[i] != null && at_idx[i].state == TIER_FAULTED) faulted.push_back(at_idx[i]);
+    expect_true(faulted.size() >= 1, "no frame went FAULTED on a failing block");
+    checks++;
+    if (used_pages != PAGE_COUNT_W'(4 * faulted.size())) begin
+      fail($sformatf("%0d pages used with %0d FAULTED frames", used_pages, faulted.size()));
+      foreach (at_idx[i]) begin
+        if (at_idx[i] != null && at_idx[i].state != TIER_COLD) begin
+          $display("tb: index %0d state %0d pages %0d", i, at_idx[i].state, at_idx[i].pages);
+        end
+      end
+    end
+    directory_check();
+
+    // requeue of an entry that is not FAULTED does nothing
+    command(CMD_REQUEUE, kz_frame_idx_t'(FRAMES - 1));
+    foreach (at_idx[i]) begin
+      if (at_idx[i] != null && at_idx[i].state == TIER_COLD) begin
+        command(CMD_REQUEUE, kz_frame_idx_t'(i));
+        break;
+      end
+    end
+    settle();
+    expect_true(requeues == 0, "requeue of an entry that is not FAULTED");
+
+    // requeue after the fault is gone
+    fail_block.delete();
+    foreach (faulted[i]) command(CMD_REQUEUE, faulted[i].idx);
+    settle();
+    migrate_all();
+    expect_true(requeues == faulted.size(), "FAULTED frames not requeued");
+    foreach (faulted[i]) expect_true(faulted[i].state == TIER_COLD, "requeued frame did not go COLD");
+    counters_check("requeue");
+
+    // no retries allowed
+    cfg.retry_limit = '0;
+    for (int i = 0; i < 4; i++) build_frame(i, random_bytes());
+    fail_next = 1;
+    migrate_all();
+    expect_true(model_faults == faulted.size() + 1, "RETRY_LIMIT 0: the first error faults");
+    directory_check();
+    counters_check("retry limit 0");
+  endtask
+
+  // Watermark, drain, urgent and hold.
+  task automatic test_triggers();
+    int unsigned  queued;
+    frame_c       target;
+    reset_all(2000, $urandom_range(0, 5000), 3);
+    slave_knobs(80, 80, 1, 30);
+    cfg.hot_high = 9'd40;
+    cfg.hot_low  = 9'd20;
+
+    // below the watermark nothing moves
+    for (int i = 0; i < 9; i++) build_frame(i, 1024);
+    repeat (3000) @(posedge clk);
+    expect_true(aw_count == 0 && takes == 0, "migration ran below HOT_HIGH");
+
+    // at the watermark it runs until HOT_LOW
+    build_frame(9, 1024);
+    settle();
+    expect_true(takes > 0, "no migration at HOT_HIGH");
+    expect_true(used_pages <= cfg.hot_low, $sformatf("%0d pages used after the watermark run",
+                                                     used_pages));
+    expect_true(queue_m.size() > 0, "the watermark run did not stop at HOT_LOW");
+    queued = queue_m.size();
+
+    // drain up to a frame in the middle of the queue
+    for (int i = 0; i < 4; i++) build_frame(10 + i % 2, 256);
+    target = queue_m[queue_m.size() - 3];
+    drain_valid <= 1'b1;
+    drain_idx   <= target.idx;
+    @(posedge clk);
+    drain_valid <= 1'b0;
+    settle();
+    expect_true(target.state == TIER_COLD, "drain target not migrated");
+    expect_true(queue_m.size() == 2, $sformatf("drain went past its target: %0d queued",
+                                               queue_m.size()));
+
+    // a drain to an entry that is not HOT ends at once
+    drain_valid <= 1'b1;
+    drain_idx   <= target.idx;
+    @(posedge clk);
+    drain_valid <= 1'b0;
+    settle();
+    expect_true(queue_m.size() == 2, "drain of a COLD entry moved frames");
+
+    // urgent runs while high
+    urgent <= 1'b1;
+    wait (queue_m.size() == 0);
+    urgent <= 1'b0;
+    settle();
+
+    // hold stops the watermark and migrate-all, not a drain
+    hold <= 1'b1;
+    for (int i = 0; i < 12; i++) build_frame(i, 1024);
+    command(CMD_MIGRATE_ALL, '0);
+    repeat (3000) @(posedge clk);
+    expect_true(queue_m.size() == 12, "hold did not stop the watermark and migrate-all");
+    target = queue_m[1];
+    drain_valid <= 1'b1;
+    drain_idx   <= target.idx;
+    @(posedge clk);
+    drain_valid <= 1'b0;
+    settle();
+    expect_true(target.state == TIER_COLD && queue_m.size() == 10, "drain under hold");
+    hold <= 1'b0;
+    settle();
+    expect_true(queue_m.size() == 0, "migrate-all did not resume after hold");
+    directory_check();
+    counters_check("triggers");
+  endtask
+
+  // Pins hold frees and evictions, and commits retire COLD frames.
+  task automatic test_pins();
+    reset_all($urandom_range(20, 40), $urandom_range(0, 5000), 3);
+    slave_knobs(70, 70, 1, 60);
+    pin_percent = 30;
+    pin_hold_max = 300;
+    for (int round = 0; round < 20; round++) begin
+      pin_head_of_list = round % 2;
+      for (int i = 0; i < 4; i++) build_frame($urandom_range(0, 3), random_bytes());
+      command(CMD_MIGRATE_ALL, '0);
+      repeat ($urandom_range(0, 400)) @(posedge clk);
+    end
+    pin_percent = 0;
+    repeat (400) @(posedge clk);
+    migrate_all();
+    directory_check();
+    counters_check("pins");
+    expect_true(frees_waited > 0 && evictions_waited > 0,
+                $sformatf("pins: %0d frees and %0d evictions waited on a pin", frees_waited,
+                          evictions_waited));
+  endtask
+
+  initial begin
+    #1;
+    forever begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  int unsigned seed;
+  string       only;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    errors = 0;
+    checks = 0;
+    next_key = 0;
+    takes = 0;
+    frees = 0;
+    frees_waited = 0;
+    evictions_waited = 0;
+    requeues = 0;
+    aw_count = 0;
+    w_beats = 0;
+    max_open_bursts = 0;
+    wrapped_frames = 0;
+    rst_n = 1'b0;
+    cfg = '0;
+    slave_knobs(100, 100, 1, 4);
+
+    if (!$value$plusargs("only=%s", only)) only = "";
+    if (only == "" || only == "ring") test_ring();
+    if (only == "" || only == "in_flight") test_in_flight();
+    takes = 0;
+    aw_count = 0;
+    if (only == "" || only == "triggers") test_triggers();
+    requeues = 0;
+    if (only == "" || only == "errors") test_errors();
+    if (only == "" || only == "pins") test_pins();
+
+    $display("tb: %0d takes, %0d bursts, %0d beats, %0d frees (%0d waited on a pin), %0d evictions waited on a pin, %0d requeues",
+             takes, aw_count, w_beats, frees, frees_waited, evictions_waited, requeues);
+    $display("tb: %0d checks, %0d errors", checks, errors);
+    if (errors == 0) $display("tb: PASS");
+    else $error("tb: FAIL");
+    $finish;
+  end
+
+endmodule
