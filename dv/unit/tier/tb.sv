@@ -52,6 +52,19 @@ module tb;
   kz_frame_idx_t        upd_idx;
   kz_tier_entry_t       upd_entry;
   logic                 upd_ready;
+  logic                 push;
+  logic                 read_valid;
+  kz_frame_idx_t        read_idx;
+  logic                 read_ready;
+  logic                 read_rsp_valid;
+  kz_tier_entry_t       read_rsp;
+  logic                 evict_valid;
+  kz_commit_t           evict;
+  logic                 evict_ready;
+  logic                 evict_hit;
+  logic                 free_valid;
+  kz_frame_idx_t        free_idx;
+  logic                 free_ready;
   kz_tier_evt_t         evt;
 
   assign pop = pop_want && head_valid;
@@ -86,6 +99,19 @@ module tb;
       .migrate_upd_idx_i   (upd_idx),
       .migrate_upd_entry_i (upd_entry),
       .migrate_upd_ready_o (upd_ready),
+      .migrate_push_i      (push),
+      .migrate_read_valid_i(read_valid),
+      .migrate_read_idx_i  (read_idx),
+      .migrate_read_ready_o(read_ready),
+      .migrate_read_rsp_valid_o(read_rsp_valid),
+      .migrate_read_rsp_o  (read_rsp),
+      .migrate_evict_valid_i(evict_valid),
+      .migrate_evict_i     (evict),
+      .migrate_evict_ready_o(evict_ready),
+      .migrate_evict_hit_o (evict_hit),
+      .migrate_free_valid_i(free_valid),
+      .migrate_free_idx_i  (free_idx),
+      .migrate_free_ready_o(free_ready),
       .evt_o               (evt)
   );
 
@@ -113,6 +139,9 @@ module tb;
   int unsigned    dir_percent;
   int unsigned    pop_percent;
   int unsigned    pin_bias_percent;
+  int unsigned    read_percent;
+  int unsigned    evict_percent;
+  int unsigned    free_percent;
 
   // coverage of the rules
   int unsigned    commits;
@@ -125,6 +154,18 @@ module tb;
   int unsigned    dir_answers;
   int unsigned    lookups_granted;
   int unsigned    commit_wait;
+  int unsigned    commit_wait_evict;
+  int unsigned    requeues;
+  int unsigned    reads_answered;
+  int unsigned    evict_hits;
+  int unsigned    evict_misses;
+  int unsigned    evicts_cas_waited;
+  int unsigned    frees_evt;
+  int unsigned    frees_waited;
+  bit             read_outstanding;
+  kz_frame_idx_t  read_outstanding_idx;
+  bit             evict_pinned_seen;
+  bit             free_pinned_seen;
   bit             hold_check_in_reset;
   kz_frame_idx_t  dir_pending            [     $];
   bit             dir_outstanding;
@@ -217,6 +258,16 @@ module tb;
       upd_valid    <= 1'b0;
       upd_idx      <= '0;
       upd_entry    <= '0;
+      push         <= 1'b0;
+      read_valid   <= 1'b0;
+      read_idx     <= '0;
+      evict_valid  <= 1'b0;
+      evict        <= '0;
+      free_valid   <= 1'b0;
+      free_idx     <= '0;
+      read_outstanding = 0;
+      evict_pinned_seen = 0;
+      free_pinned_seen = 0;
       pop_want     <= 1'b0;
       pin_left[0] = 0;
       pin_left[1] = 0;
@@ -226,10 +277,12 @@ module tb;
       commit_pinned_seen = 0;
       upd_pinned_seen = 0;
       commit_wait = 0;
+      commit_wait_evict = 0;
     end else begin
       // readiness rules
       commit_eligible = commit_valid && !pinned(commit.idx) && queue_model.size() < HOT_QUEUE_DEPTH;
-      upd_eligible = upd_valid && !(upd_entry.state == TIER_EMPTY && pinned(upd_idx));
+      upd_eligible = upd_valid && !(upd_entry.state == TIER_EMPTY && pinned(upd_idx))
+                  && !(push && queue_model.size() >= HOT_QUEUE_DEPTH);
       if (!init_done && (commit_ready || check_ready || lookup_ready || upd_ready)) begin
         fail("port ready during the init sweep");
       end
@@ -240,11 +293,23 @@ module tb;
       if (init_done && commit_eligible && (check_ready || lookup_ready || upd_ready)) begin
         fail("a request passed a commit");
       end
-      if (upd_eligible && (check_ready || lookup_ready)) fail("a request passed an update");
+      if (upd_eligible && (check_ready || lookup_ready || read_ready || free_ready)) begin
+        fail("a request passed an update");
+      end
+      if (read_valid && (check_ready || lookup_ready)) fail("a lookup or check passed a read");
+      if (free_valid && !pinned(free_idx) && (check_ready || lookup_ready || read_ready)) begin
+        fail("a request passed a free");
+      end
+      if (free_ready && pinned(free_idx)) fail("free granted while pinned");
+      if (evict_valid && pinned(evict.idx)) evict_pinned_seen = 1;
+      if (free_valid && pinned(free_idx)) free_pinned_seen = 1;
       if (check_valid && lookup_ready) fail("a lookup passed a check");
       if (commit_valid && pinned(commit.idx)) commit_pinned_seen = 1;
+      // An eviction holds the port for three cycles.
       commit_wait = (init_done && commit_eligible && !commit_ready) ? commit_wait + 1 : 0;
-      if (commit_wait > 1) fail("an eligible commit did not finish in two cycles");
+      commit_wait_evict = (commit_wait == 0) ? 0
+                        : commit_wait_evict + ((u_tier.evict_hold_q || u_tier.evict_write_q) ? 1 : 0);
+      if (commit_wait > commit_wait_evict + 1) fail("an eligible commit did not finish in time");
       if (upd_valid && upd_entry.state == TIER_EMPTY && pinned(upd_idx)) upd_pinned_seen = 1;
       if (queue_model.size() == HOT_QUEUE_DEPTH && commit_valid) begin
         queue_full_cycles++;
@@ -261,6 +326,12 @@ module tb;
         if (!lookup_outstanding) fail("lookup response without a request");
         compare("lookup", lookup_rsp, table_model[lookup_outstanding_idx]);
         lookup_outstanding = 0;
+      end
+      if (read_rsp_valid) begin
+        if (!read_outstanding) fail("migration read response without a request");
+        compare("migration read", read_rsp, table_model[read_outstanding_idx]);
+        read_outstanding = 0;
+        reads_answered++;
       end
       if (dir_rsp_valid) begin
         if (!dir_outstanding) fail("directory response without a request");
@@ -313,7 +384,38 @@ module tb;
         commit_pinned_seen = 0;
         commit_valid <= 1'b0;
       end
+      if (evict_valid && evict_ready) begin
+        bit expected_hit;
+        old_entry = table_model[evict.idx];
+        expected_hit = old_entry.state == TIER_COLD && old_entry.seq == evict.entry.seq
+                    && old_entry.loc == evict.entry.loc;
+        checks++;
+        if (evict_hit != expected_hit) begin
+          fail($sformatf("eviction of %0d hit %0b, model %0b", evict.idx, evict_hit, expected_hit));
+        end
+        if (evict_hit) begin
+          events_due.push_back('{TIER_EVT_EVICT, evict.idx, cycle + EVENT_LATENCY});
+          table_model[evict.idx] = '0;
+          evict_hits++;
+          if (evict_pinned_seen) evicts_cas_waited++;
+        end else begin
+          evict_misses++;
+        end
+        evict_pinned_seen = 0;
+        evict_valid <= 1'b0;
+      end
+      if (free_valid && free_ready) begin
+        events_due.push_back('{TIER_EVT_FREE, free_idx, cycle + EVENT_LATENCY});
+        frees_evt++;
+        if (free_pinned_seen) frees_waited++;
+        free_pinned_seen = 0;
+        free_valid <= 1'b0;
+      end
       if (upd_valid && upd_ready) begin
+        if (push) begin
+          queue_model.push_back(upd_idx);
+          requeues++;
+        end
         if (upd_entry.state == TIER_COLD) begin
           events_due.push_back('{TIER_EVT_SWAP, upd_idx, cycle + EVENT_LATENCY});
           swaps++;
@@ -326,6 +428,12 @@ module tb;
         upd_pinned_seen = 0;
         table_model[upd_idx] = upd_entry;
         upd_valid <= 1'b0;
+        push      <= 1'b0;
+      end
+      if (read_valid && read_ready) begin
+        read_outstanding = 1;
+        read_outstanding_idx = read_idx;
+        read_valid <= 1'b0;
       end
 
       // reads granted this cycle
@@ -386,13 +494,35 @@ module tb;
                 next_entry.loc   = COLD_BLOCK_W'($urandom);
               end
             end
-            TIER_FAULTED: next_entry.state = TIER_MIGRATING;
+            TIER_FAULTED: next_entry.state = $urandom_range(0, 1) ? TIER_HOT : TIER_MIGRATING;
             default: next_entry = '0;
           endcase
           upd_valid <= 1'b1;
           upd_idx   <= kz_frame_idx_t'(pick);
           upd_entry <= next_entry;
+          push      <= table_model[pick].state == TIER_FAULTED && next_entry.state == TIER_HOT;
         end
+      end
+
+      // migration reads, evictions that match or not, frees
+      if ((!read_valid || read_ready) && !read_outstanding && $urandom_range(0, 99) < read_percent) begin
+        read_valid <= 1'b1;
+        read_idx   <= kz_frame_idx_t'($urandom);
+      end
+      if (!evict_valid && $urandom_range(0, 99) < evict_percent) begin
+        pick = pick_index(8'b0001_0000, commit_next_idx, commit_next_valid);
+        if (pick < 0 || $urandom_range(0, 3) == 0) pick = $urandom_range(0, FRAMES - 1);
+        evict_valid     <= 1'b1;
+        evict.idx       <= kz_frame_idx_t'(pick);
+        evict.entry     <= table_model[pick];
+        if ($urandom_range(0, 3) == 0) evict.entry.seq <= table_model[pick].seq + 1'b1;
+        if ($urandom_range(0, 3) == 0) evict.entry.loc <= table_model[pick].loc ^ 24'h1;
+      end
+      if (!free_valid && $urandom_range(0, 99) < free_percent) begin
+        pick = pick_index(8'b0001_0000, '0, 1'b0);
+        if (pick < 0) pick = $urandom_range(0, FRAMES - 1);
+        free_valid <= 1'b1;
+        free_idx   <= kz_frame_idx_t'(pick);
       end
 
       if ((!check_valid || check_ready) && $urandom_range(0, 99) < check_percent) begin
@@ -444,7 +574,11 @@ module tb;
     check_percent  = 0;
     lookup_percent = 0;
     dir_percent    = 0;
+    read_percent   = 0;
+    evict_percent  = 0;
+    free_percent   = 0;
     while (commit_valid || upd_valid || check_valid || lookup_valid || dir_outstanding
+           || read_valid || read_outstanding || evict_valid || free_valid
            || dir_pending.size() > 0 || check_outstanding || lookup_outstanding
            || events_due.size() > 0) begin
       @(posedge clk);
@@ -460,6 +594,9 @@ module tb;
     dir_percent      = $urandom_range(0, 20);
     pop_percent      = $urandom_range(10, 60);
     pin_bias_percent = $urandom_range(10, 50);
+    read_percent     = $urandom_range(0, 30);
+    evict_percent    = $urandom_range(0, 20);
+    free_percent     = $urandom_range(0, 20);
     repeat (cycles) @(posedge clk);
     quiet();
   endtask
@@ -515,6 +652,16 @@ module tb;
     dir_answers = 0;
     lookups_granted = 0;
     hold_check_in_reset = 0;
+    requeues = 0;
+    reads_answered = 0;
+    evict_hits = 0;
+    evict_misses = 0;
+    evicts_cas_waited = 0;
+    frees_evt = 0;
+    frees_waited = 0;
+    read_percent = 0;
+    evict_percent = 0;
+    free_percent = 0;
     commit_percent = 0;
     upd_percent = 0;
     check_percent = 0;
@@ -555,7 +702,8 @@ module tb;
     #1;
     checks++;
     if (init_done || commit_ready || check_ready || lookup_ready || upd_ready || check_rsp_valid
-        || lookup_rsp_valid || dir_rsp_valid || head_valid || evt.valid) begin
+        || lookup_rsp_valid || dir_rsp_valid || head_valid || evt.valid || read_ready
+        || read_rsp_valid || evict_ready || free_ready) begin
       fail("outputs active in reset");
     end
     commit_percent = 0;
@@ -572,8 +720,14 @@ module tb;
         "tb: %0d commits (%0d waited on a pin), %0d retires, %0d swaps, %0d evicts (%0d waited on a pin), %0d lookups, %0d directory reads, %0d cycles with the queue full",
         commits, commits_waited_on_pin, retires, swaps, evicts, evicts_waited_on_pin,
         lookups_granted, dir_answers, queue_full_cycles);
+    $display(
+        "tb: %0d requeues, %0d migration reads, %0d evictions hit and %0d missed (%0d waited on a pin), %0d frees (%0d waited on a pin)",
+        requeues, reads_answered, evict_hits, evict_misses, evicts_cas_waited, frees_evt,
+        frees_waited);
     if (commits_waited_on_pin == 0 || evicts_waited_on_pin == 0 || retires == 0 || swaps == 0
-        || evicts == 0 || queue_full_cycles == 0) begin
+        || evicts == 0 || queue_full_cycles == 0 || requeues == 0 || reads_answered == 0
+        || evict_hits == 0 || evict_misses == 0 || evicts_cas_waited == 0 || frees_evt == 0
+        || frees_waited == 0) begin
       fail("a rule was not reached");
     end
     $display("tb: %0d checks, %0d errors", checks, errors);
