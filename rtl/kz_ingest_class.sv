@@ -403,6 +403,7 @@ module kz_ingest_class
             block_clear = 1'b1;
             state_next  = ST_RESERVE;
           end else if (entry_busy) begin
+            block_clear = 1'b1;
             drain_valid = 1'b1;
             retry_en    = 1'b1;
             retry_d     = WAIT_W'(RETRY_GAP);

@@ -767,6 +767,10 @@ module tb;
         rsp_pending = 1;
         rsp_idx     = check_idx;
         check_log[check_idx]++;
+        // A check that finds the entry HOT or MIGRATING, as after a requeue, ends the block.
+        if (tier_state[check_idx] == TIER_HOT || tier_state[check_idx] == TIER_MIGRATING) begin
+          m_blocked[check_idx[FRAME_IDX_W-1:SLOT_W]] = 0;
+        end
       end
       if (drain_valid) begin
         drain_log[drain_idx]++;
@@ -1493,8 +1497,17 @@ module tb;
     if (!m_blocked[4]) begin
       fail("model did not block stream 4");
     end
-    tier_state[idx] = TIER_EMPTY;
+    // requeued: the entry is HOT again, the record waits and the stream is no longer blocked
+    tier_state[idx] = TIER_HOT;
     send(4, 16);
+    wait_cycles(300);
+    expect_equal("records left while the requeued entry is HOT", exp_q.size(), 1);
+    read_status(4);
+    checks++;
+    if (m_blocked[4]) begin
+      fail("model kept stream 4 blocked after its entry left FAULTED");
+    end
+    tier_state[idx] = TIER_EMPTY;
     wait_idle();
     read_status(4);
     finish_test();
