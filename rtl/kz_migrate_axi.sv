@@ -141,6 +141,7 @@ module kz_migrate_axi
   logic                           data_issue;
   logic                           rd_grant;
   logic                           job_last_word;
+  logic                           job_end;
   logic        [ W_COUNT_W-1:0]   w_count;
   logic                           credit_ok;
 
@@ -157,14 +158,27 @@ module kz_migrate_axi
 
   assign credit_ok = (W_COUNT_W'(w_count) + W_COUNT_W'(p1_valid_q) + W_COUNT_W'(p2_valid_q))
                    < W_COUNT_W'(W_DEPTH);
-  assign data_issue = job_active_q && credit_ok;
-  assign hdr_issue = !job_active_q && cur_valid_q && (hdr_state_q == HDR_NEED);
+  // The next frame's header word goes ahead of the current burst's words,
+  // which costs the W channel at most one beat per frame.
+  // A read that waits for its bank is held until granted.
+  logic data_wait_q;
+
+  assign hdr_issue = cur_valid_q && (hdr_state_q == HDR_NEED) && !data_wait_q;
+  assign data_issue = job_active_q && credit_ok && !hdr_issue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_wait_q <= 1'b0;
+    end else if (data_issue || data_wait_q) begin
+      data_wait_q <= data_issue && !hot_rd_ready_i;
+    end
+  end
 
   assign hot_rd_valid_o = data_issue || hdr_issue;
   always_comb begin
     hot_rd_o.page = job_q.page;
     hot_rd_o.word = PAGE_WORD_W'(job_word_q);
-    if (!job_active_q) begin
+    if (hdr_issue) begin
       hot_rd_o.page = cur_page_q;
       hot_rd_o.word = PAGE_WORD_W'(HDR_LEN_WORD);
     end
@@ -172,11 +186,12 @@ module kz_migrate_axi
 
   assign rd_grant      = hot_rd_valid_o && hot_rd_ready_i;
   assign job_last_word = job_word_q == (job_q.beats - 1'b1);
+  assign job_end       = data_issue && rd_grant && job_last_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_active_q <= 1'b0;
-    end else if (job_start || (data_issue && rd_grant && job_last_word)) begin
+    end else if (job_start || job_end) begin
       job_active_q <= job_start;
     end
   end
@@ -330,7 +345,9 @@ module kz_migrate_axi
   logic                         start_free;
   logic                         room_new;
 
-  assign start_free = !job_active_q && !aw_valid_q;
+  // The next burst starts in the cycle of the last read of the one before,
+  // so reads run back to back.
+  assign start_free = (!job_active_q || job_end) && !aw_valid_q;
   assign room_new   = (BURST_COUNT_W'(burst_count) + BURST_COUNT_W'(retry_count))
                     < BURST_COUNT_W'(BURSTS_MAX);
   assign retry_pop  = start_free && retry_valid;

@@ -347,6 +347,10 @@ module tb;
   int unsigned     aw_count;
   int unsigned     w_beats;
   int unsigned     wrapped_frames;
+  bit              w_measure;
+  int unsigned     w_measured;
+  longint unsigned w_first;
+  longint unsigned w_last;
 
   // slave knobs
   int unsigned     aw_ready_percent;
@@ -451,6 +455,11 @@ module tb;
       // W
       if (wvalid && wready) begin
         w_beats++;
+        if (w_measure) begin
+          if (w_measured == 0) w_first = cycle;
+          w_last = cycle;
+          w_measured++;
+        end
         if (aw_m.size() == 0) begin
           fail("W beat without an AW");
         end else begin
@@ -1141,7 +1150,19 @@ module tb;
                                                 max_open_bursts));
     slave_knobs(100, 100, 1, 2);
     for (int i = 0; i < 6; i++) build_frame(i, 20 * 256);
+    w_first = 0;
+    w_last = 0;
+    w_measured = 0;
+    w_measure = 1;
     migrate_all();
+    w_measure = 0;
+    checks++;
+    if (w_measured * 100 < 95 * (w_last - w_first + 1)) begin
+      fail($sformatf("W channel: %0d beats in %0d cycles with WREADY high", w_measured,
+                     w_last - w_first + 1));
+    end
+    $display("tb: W channel: %0d beats in %0d cycles with WREADY high", w_measured,
+             w_last - w_first + 1);
     directory_check();
     counters_check("streaming");
   endtask
@@ -1326,6 +1347,8 @@ module tb;
     w_beats = 0;
     max_open_bursts = 0;
     wrapped_frames = 0;
+    w_measure = 0;
+    w_measured = 0;
     rst_n = 1'b0;
     cfg = '0;
     slave_knobs(100, 100, 1, 4);
