@@ -222,6 +222,7 @@ module kz_migrate
   logic all_d;
   logic drain_active;
   logic start_ok;
+  logic requeue_pending;
 
   // The watermark ends on the pages that stay once every frame taken so far
   // is freed, because frees come well after the take and the run would
@@ -244,7 +245,10 @@ module kz_migrate
   end
 
 
-  assign all_d = ((cmd_i.op == CMD_MIGRATE_ALL) || all_q) && tier_head_valid_i;
+  // A requeue given just before MIGRATE_ALL lands after it, so the command
+  // also waits for requeues in progress.
+  assign all_d = ((cmd_i.op == CMD_MIGRATE_ALL) || all_q)
+              && (tier_head_valid_i || requeue_pending);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -686,6 +690,8 @@ module kz_migrate
       requeue_entry_q.state <= TIER_HOT;
     end
   end
+
+  assign requeue_pending = requeue_fifo_valid || (cmd_i.op == CMD_REQUEUE);
 
   assign want[OWNER_REQUEUE]  = (requeue_state_q != REQUEUE_IDLE) && !owned[OWNER_REQUEUE];
   assign offer[OWNER_REQUEUE] = '{

@@ -1213,9 +1213,9 @@ module tb;
     expect_true(requeues == 0, "requeue of an entry that is not FAULTED");
 
     // requeue after the fault is gone
+    // requeue, with MIGRATE_ALL right behind the commands
     fail_block.delete();
     foreach (faulted[i]) command(CMD_REQUEUE, faulted[i].idx);
-    settle();
     migrate_all();
     expect_true(requeues == faulted.size(), "FAULTED frames not requeued");
     foreach (faulted[i]) expect_true(faulted[i].state == TIER_COLD, "requeued frame did not go COLD");
