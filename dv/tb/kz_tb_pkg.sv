@@ -757,190 +757,7 @@ package kz_tb_pkg;
     endfunction
   endclass
 
-  // COLD TIER MEMORY BEHIND THE MASTER PORT
-  class kz_cold_write;
-    bit [3:0] id;
-    bit [31:0] addr;
-    bit [7:0] len;
-    bit [2:0] size;
-    int unsigned beat;
-    bit [1:0] resp;
-    longint unsigned due;
-  endclass
-
-  class kz_cold_read;
-    bit [3:0] id;
-    bit [31:0] addr;
-    bit [7:0] len;
-    bit [2:0] size;
-    int unsigned beat;
-    bit [1:0] resp;
-    longint unsigned due;
-  endclass
-
-  class kz_cold_memory;
-    virtual kz_cold_axi_if vif;
-    bit active;
-    int unsigned latency = 8;
-    int unsigned slverr_per_mille;
-    int unsigned decerr_per_mille;
-    int unsigned ready_percent = 100;
-    byte unsigned memory[bit [31:0]];
-
-    kz_cold_write aw_pending[$];
-    kz_cold_write b_pending[$];
-    kz_cold_read r_pending[$];
-    bit bvalid_q;
-    bit rvalid_q;
-    bit awready_q;
-    bit wready_q;
-    bit arready_q;
-
-    int unsigned active_cycles;  // cycles with any master request valid
-    int unsigned writes;
-    int unsigned reads;
-    longint unsigned first_active_cycle;
-
-    function new(virtual kz_cold_axi_if vif);
-      this.vif = vif;
-    endfunction
-
-    function bit [1:0] draw_resp();
-      int unsigned draw = $urandom_range(999);
-      if (draw < slverr_per_mille) return RESP_SLVERR;
-      if (draw < slverr_per_mille + decerr_per_mille) return RESP_DECERR;
-      return RESP_OKAY;
-    endfunction
-
-    function void clear();
-      aw_pending.delete();
-      b_pending.delete();
-      r_pending.delete();
-      bvalid_q  = 0;
-      rvalid_q  = 0;
-      awready_q = 0;
-      wready_q  = 0;
-      arready_q = 0;
-    endfunction
-
-    task run();
-      forever begin
-        @(vif.cb);
-        if (!active) begin
-          clear();
-          vif.cb.awready <= 1'b0;
-          vif.cb.wready  <= 1'b0;
-          vif.cb.arready <= 1'b0;
-          vif.cb.bvalid  <= 1'b0;
-          vif.cb.rvalid  <= 1'b0;
-          continue;
-        end
-        watch();
-        step_write();
-        step_read();
-      end
-    endtask
-
-    function void watch();
-      logic [2:0] valids = {vif.cb.awvalid, vif.cb.wvalid, vif.cb.arvalid};
-      if ($isunknown(valids)) tb_fail("master port valid is unknown");
-      if (valids != 0) begin
-        if (active_cycles == 0) first_active_cycle = tb_cycle;
-        active_cycles++;
-      end
-    endfunction
-
-    function void step_write();
-      bit ready = ready_percent >= 100 || $urandom_range(99) < ready_percent;
-
-      // AW and W, the data taken in AW order
-      if (vif.cb.awvalid === 1'b1 && awready_q) begin
-        kz_cold_write write = new();
-        write.id   = vif.cb.awid;
-        write.addr = vif.cb.awaddr;
-        write.len  = vif.cb.awlen;
-        write.size = vif.cb.awsize;
-        write.resp = draw_resp();
-        aw_pending.push_back(write);
-      end
-      if (vif.cb.wvalid === 1'b1 && wready_q) begin
-        if (aw_pending.size() == 0) begin
-          tb_fail("master W beat ahead of its AW");
-        end else begin
-          kz_cold_write write = aw_pending[0];
-          bit [31:0] base = (write.addr & ~32'h7) + 8 * write.beat;
-          for (int lane = 0; lane < 8; lane++)
-          if (vif.cb.wstrb[lane]) memory[base+lane] = vif.cb.wdata[8*lane+:8];
-          write.beat++;
-          if ((vif.cb.wlast === 1'b1) != (write.beat == int'(write.len) + 1))
-            tb_fail("master WLAST does not match AWLEN");
-          if (write.beat == int'(write.len) + 1) begin
-            write.due = tb_cycle + latency;
-            b_pending.push_back(write);
-            void'(aw_pending.pop_front());
-            writes++;
-          end
-        end
-      end
-      awready_q = ready;
-      wready_q  = ready;
-      vif.cb.awready <= ready;
-      vif.cb.wready  <= ready;
-
-      // B
-      if (bvalid_q && vif.cb.bready === 1'b1) begin
-        void'(b_pending.pop_front());
-        bvalid_q = 0;
-      end
-      if (!bvalid_q && b_pending.size() != 0 && b_pending[0].due <= tb_cycle) begin
-        vif.cb.bvalid <= 1'b1;
-        vif.cb.bid <= b_pending[0].id;
-        vif.cb.bresp <= b_pending[0].resp;
-        bvalid_q = 1;
-      end else if (!bvalid_q) begin
-        vif.cb.bvalid <= 1'b0;
-      end
-    endfunction
-
-    function void step_read();
-      bit ready = ready_percent >= 100 || $urandom_range(99) < ready_percent;
-      if (vif.cb.arvalid === 1'b1 && arready_q) begin
-        kz_cold_read read = new();
-        read.id   = vif.cb.arid;
-        read.addr = vif.cb.araddr;
-        read.len  = vif.cb.arlen;
-        read.size = vif.cb.arsize;
-        read.resp = draw_resp();
-        read.due  = tb_cycle + latency;
-        r_pending.push_back(read);
-        reads++;
-      end
-      arready_q = ready;
-      vif.cb.arready <= ready;
-
-      if (rvalid_q && vif.cb.rready === 1'b1) begin
-        kz_cold_read read = r_pending[0];
-        read.beat++;
-        rvalid_q = 0;
-        if (read.beat == int'(read.len) + 1) void'(r_pending.pop_front());
-      end
-      if (!rvalid_q && r_pending.size() != 0 && r_pending[0].due <= tb_cycle) begin
-        kz_cold_read read = r_pending[0];
-        bit [31:0] base = (read.addr & ~32'h7) + 8 * read.beat;
-        bit [63:0] word;
-        for (int lane = 0; lane < 8; lane++)
-        word[8*lane+:8] = memory.exists(base + lane) ? memory[base+lane] : 8'h00;
-        vif.cb.rvalid <= 1'b1;
-        vif.cb.rid <= read.id;
-        vif.cb.rdata <= read.resp == RESP_OKAY ? word : 64'h0;
-        vif.cb.rresp <= read.resp;
-        vif.cb.rlast <= read.beat == int'(read.len);
-        rvalid_q = 1;
-      end else if (!rvalid_q) begin
-        vif.cb.rvalid <= 1'b0;
-      end
-    endfunction
-  endclass
+`include "dv/tb/kz_tb_cold.svh"
 
   // Q-CHANNEL DRIVER
   class kz_q_driver;
@@ -3640,6 +3457,8 @@ package kz_tb_pkg;
     endtask
   endclass
 
+`include "dv/tb/kz_tb_tests_tier.svh"
+
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
     kz_test_raw_random raw_random;
@@ -3743,7 +3562,7 @@ package kz_tb_pkg;
           random_init = new(name, env);
           return random_init;
         end
-        return null;
+        return create_tier_test(name, env);
       end
     endcase
   endfunction
