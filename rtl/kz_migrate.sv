@@ -373,6 +373,7 @@ module kz_migrate
   logic                                                start_valid;
   logic           [ FRAME_SLOT_W-1:0]                  start_slot;
   logic                                                start_last;
+  logic                                                skip_valid;
   logic                                                resp_valid;
   logic           [ FRAME_SLOT_W-1:0]                  resp_slot;
   logic                                                resp_ok;
@@ -385,7 +386,10 @@ module kz_migrate
     logic                     start_here;
     logic                     resp_here;
     logic                     retry_here;
+    logic                     skip_here;
     logic [OUTSTANDING_W-1:0] open_d;
+
+    assign skip_here  = skip_valid && (start_slot == FRAME_SLOT_W'(s));
 
     assign push_here  = slot_push && (tail_ptr_q == FRAME_SLOT_W'(s));
     assign start_here = start_valid && (start_slot == FRAME_SLOT_W'(s));
@@ -426,8 +430,9 @@ module kz_migrate
       if (!rst_ni) begin
         slot_issued_q[s] <= 1'b0;
         slot_failed_q[s] <= 1'b0;
-      end else if (push_here || (start_here && start_last) || (resp_here && !resp_ok)) begin
-        slot_issued_q[s] <= !push_here && (slot_issued_q[s] || (start_here && start_last));
+      end else if (push_here || (start_here && start_last) || skip_here || (resp_here && !resp_ok)) begin
+        slot_issued_q[s] <= !push_here && (slot_issued_q[s] || (start_here && start_last)
+                                           || skip_here);
         slot_failed_q[s] <= !push_here && (slot_failed_q[s] || (resp_here && !resp_ok
                                                                 && !resp_retry));
       end
@@ -494,6 +499,8 @@ module kz_migrate
       .start_valid_o    (start_valid),
       .start_slot_o     (start_slot),
       .start_last_o     (start_last),
+      .slot_failed_i    (slot_failed_q),
+      .skip_valid_o     (skip_valid),
       .resp_valid_o     (resp_valid),
       .resp_slot_o      (resp_slot),
       .resp_ok_o        (resp_ok),

@@ -14,6 +14,8 @@ module kz_migrate_axi
     output logic                    start_valid_o,
     output logic [FRAME_SLOT_W-1:0] start_slot_o,
     output logic                    start_last_o,
+    input  logic [ FRAME_SLOTS-1:0] slot_failed_i,
+    output logic                    skip_valid_o,
     output logic                    resp_valid_o,
     output logic [FRAME_SLOT_W-1:0] resp_slot_o,
     output logic                    resp_ok_o,
@@ -76,6 +78,7 @@ module kz_migrate_axi
   kz_hdr_state_e                   hdr_state_d;
   logic                            frame_take;
   logic                            page_take;
+  logic                            page_skip;
   logic                            cur_last;
   logic     [        BEAT_W-1:0]   cur_beats;
   logic     [    WORD_BYTES-1:0]   cur_strb;
@@ -101,10 +104,15 @@ module kz_migrate_axi
 
   assign hot_link_page_o = cur_page_q;
 
+  // A frame that failed past its retries writes none of its pages that have
+  // not started.
+  assign page_skip = cur_valid_q && (hdr_state_q == HDR_DONE) && slot_failed_i[cur_slot_q]
+                  && !page_take;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
-    end else if (frame_take || (page_take && cur_last)) begin
+    end else if (frame_take || (page_take && cur_last) || page_skip) begin
       cur_valid_q <= frame_take;
     end
   end
@@ -288,7 +296,11 @@ module kz_migrate_axi
   logic                                 aw_fire;
   logic                                 w_last_fire;
 
-  assign w_in.data = p2_data_q;
+  // Bytes past the frame's end were never written in the hot page, so the
+  // lanes left out of the strobe are sent as zero.
+  for (genvar lane = 0; lane < WORD_BYTES; lane++) begin : g_lane
+    assign w_in.data[8*lane+:8] = p2_strb_q[lane] ? p2_data_q[8*lane+:8] : 8'h00;
+  end
   assign w_in.strb = p2_strb_q;
   assign w_in.last = p2_last_q;
 
@@ -397,6 +409,7 @@ module kz_migrate_axi
   assign start_valid_o = page_take;
   assign start_slot_o  = cur_slot_q;
   assign start_last_o  = cur_last;
+  assign skip_valid_o  = page_skip;
 
   // ==========================================================================
   // BURSTS IN FLIGHT AND RESPONSES

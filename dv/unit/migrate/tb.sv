@@ -310,6 +310,10 @@ module tb;
     bit          retry;
   endclass
 
+  frame_c          pending_commit;
+  kz_pin_t [1:0]   pins_d1;
+  kz_pin_t [1:0]   pins_d2;
+  kz_pin_t [1:0]   pins_grant;
   frame_c          at_idx          [FRAMES];
   frame_c          queue_m         [$];  // hot queue
   frame_c          flight_m        [$];  // taken, not yet COLD or FAULTED
@@ -426,6 +430,11 @@ module tb;
         if (int'(awaddr[11:0]) + 8 * (int'(awlen) + 1) > 4096) begin
           fail($sformatf("AW 0x%08h length %0d crosses 4 KiB", awaddr, awlen));
         end
+        // pages of a frame that failed past its retries may be left out
+        while (new_bursts.size() > 0 && new_bursts[0].frame.failed && new_bursts[0].addr != awaddr
+               && !(retry_bursts.size() > 0 && retry_bursts[0].addr == awaddr)) begin
+          void'(new_bursts.pop_front());
+        end
         from_retry = retry_bursts.size() > 0 && retry_bursts[0].addr == awaddr;
         if (from_retry) begin
           b = retry_bursts.pop_front();
@@ -477,6 +486,7 @@ module tb;
           end
           for (int lane = 0; lane < 8; lane++) begin
             if (wstrb[lane]) cold_mem[b.addr+8*beat+lane] = wdata[8*lane+:8];
+            else if (wdata[8*lane+:8] !== 8'h00) fail("W lane outside the strobe not zero");
           end
           if (wlast != (beat == b.beats - 1)) fail($sformatf("burst 0x%08h WLAST at beat %0d", b.addr, beat));
           b.beat++;
@@ -723,7 +733,8 @@ module tb;
     expected.state = TIER_FAULTED;
     if (flight_m.size() == 0 || flight_m[0] != f) fail($sformatf("fault of %0d out of order", f.idx));
     else void'(flight_m.pop_front());
-    if (!f.failed || f.outstanding != 0 || f.started != f.pages) begin
+    while (new_bursts.size() > 0 && new_bursts[0].frame == f) void'(new_bursts.pop_front());
+    if (!f.failed || f.outstanding != 0 || f.started > f.pages) begin
       fail($sformatf("fault of %0d with failed %0d, %0d bursts open", f.idx, f.failed,
                      f.outstanding));
     end
@@ -800,9 +811,6 @@ module tb;
 
   // The table compares pins when it grants an eviction, three cycles before
   // the event.
-  kz_pin_t [1:0] pins_d1;
-  kz_pin_t [1:0] pins_d2;
-  kz_pin_t [1:0] pins_grant;
 
   always @(posedge clk) begin
     pins_d1    <= pins;
@@ -854,8 +862,6 @@ module tb;
   // ==========================================================================
   // FRAME BUILDER
   // ==========================================================================
-  frame_c pending_commit;
-
   task automatic write_word(input int unsigned page, input int unsigned word,
                             input logic [63:0] data);
     wr_valid <= 1'b1;
