@@ -6,14 +6,15 @@
 -- Left out: the watermark and migrate-all triggers, bursts of two frames in
 -- flight at once, cold read errors, the staging buffers and resume on cold
 -- frames, reservation counters (a frame takes free pages up to its size) and
--- the Q-Channel.
+-- the Q-Channel.  The cold ring keeps its COLD entries in allocation order in
+-- a list, and evicts the list head only when the ring pointer passes over its
+-- blocks.
 const
   ENTRIES: 2;
   SEQS: 4;
   PAGES: 3;
   FRAME_PAGES: 2;
   BLOCKS: 3;
-  FIFO_DEPTH: 2;  -- one record per entry, as in the block
   PINS: 2;
   RETRY_LIMIT: 1;
 
@@ -42,7 +43,8 @@ type
     tag: seq_t;
   end;
 
-  evict_rec_t: record
+  -- A COLD entry in the allocation list
+  alloc_rec_t: record
     idx: entry_t;
     seq: seq_t;
     start: block_t;
@@ -72,6 +74,7 @@ type
     flight: array [part_t] of part_t;  -- response order
     flight_count: 0..FRAME_PAGES;
     failed: boolean;
+    wrapped: boolean;  -- the frame skipped the blocks from ring_head to the end
   end;
 
   -- A read burst covers one page of a frame (part)
@@ -100,8 +103,8 @@ var
   cold: array [block_t] of seq_t;
   hotq: array [entry_t] of entry_t;
   hotq_count: 0..ENTRIES;
-  fifo: array [0..FIFO_DEPTH-1] of evict_rec_t;
-  fifo_count: 0..FIFO_DEPTH;
+  alist: array [entry_t] of alloc_rec_t;
+  alist_count: 0..ENTRIES;
   ring_head: block_t;
   bld: builder_t;
   mig: migration_t;
@@ -140,22 +143,22 @@ begin
   return bld.phase = B_BUILD & bld.count = 0 & free_pages() = 0;
 end;
 
-function overlaps(rec: evict_rec_t; start: block_t; count: count_t): boolean;
+function overlaps(rec: alloc_rec_t; start: block_t; count: count_t): boolean;
 begin
   return rec.start < start + count & start < rec.start + rec.count;
 end;
 
--- The FIFO head must go when it overlaps the new blocks, when it sits in the
--- ring's end that a wrapping frame skips, or when the FIFO is full.
-function must_pop(): boolean;
+-- The list head goes when its blocks lie in the stretch the ring pointer
+-- passes over: the new frame's blocks and, at a wrap, the skipped blocks
+-- from the pointer to the end.
+function must_evict(): boolean;
 begin
-  return fifo_count > 0
-       & (overlaps(fifo[0], mig.start, mig.count)
-          | (mig.start < ring_head & fifo[0].start >= ring_head)
-          | fifo_count = FIFO_DEPTH);
+  return alist_count > 0
+       & (overlaps(alist[0], mig.start, mig.count)
+          | (mig.wrapped & alist[0].start + alist[0].count > ring_head));
 end;
 
-function evictable(rec: evict_rec_t): boolean;
+function evictable(rec: alloc_rec_t): boolean;
 begin
   return tier[rec.idx].state = COLD
        & tier[rec.idx].seq = rec.seq
@@ -189,15 +192,35 @@ begin
   undefine hotq[hotq_count];
 end;
 
-procedure fifo_pop();
+-- A retire or an eviction takes the entry out of the list wherever it is
+procedure alist_remove(idx: entry_t);
+var at: 0..ENTRIES;
 begin
-  for k: 0..FIFO_DEPTH-2 do
-    if k + 1 < fifo_count then
-      fifo[k] := fifo[k + 1];
+  at := ENTRIES;
+  for k: entry_t do
+    if k < alist_count & alist[k].idx = idx then
+      at := k;
     endif;
   endfor;
-  fifo_count := fifo_count - 1;
-  undefine fifo[fifo_count];
+  if at < ENTRIES then
+    for k: 0..ENTRIES-2 do
+      if k >= at & k + 1 < alist_count then
+        alist[k] := alist[k + 1];
+      endif;
+    endfor;
+    alist_count := alist_count - 1;
+    undefine alist[alist_count];
+  endif;
+end;
+
+procedure alist_append(idx: entry_t; seq: seq_t; start: block_t; count: count_t);
+begin
+  assert alist_count < ENTRIES "allocation list overflows";
+  alist[alist_count].idx := idx;
+  alist[alist_count].seq := seq;
+  alist[alist_count].start := start;
+  alist[alist_count].count := count;
+  alist_count := alist_count + 1;
 end;
 
 procedure request_drain(idx: entry_t);
@@ -236,8 +259,8 @@ startstate "reset"
   undefine cold;
   undefine hotq;
   hotq_count := 0;
-  undefine fifo;
-  fifo_count := 0;
+  undefine alist;
+  alist_count := 0;
   ring_head := 0;
   undefine bld;
   bld.phase := B_CHECK;
@@ -330,6 +353,7 @@ begin
   endif;
   if tier[e].state != EMPTY then
     tier_event(e);
+    alist_remove(e);
   endif;
   undefine tier[e];
   tier[e].state := HOT;
@@ -357,6 +381,7 @@ begin
   hotq_pop();
   assert tier[e].state = HOT "queued frame is not HOT";
   tier[e].state := MIGRATING;
+  end_drain(e);
 
   mig.phase := M_ALLOC;
   mig.idx := e;
@@ -368,8 +393,10 @@ begin
   endif;
   if ring_head + mig.count > BLOCKS then
     mig.start := 0;
+    mig.wrapped := true;
   else
     mig.start := ring_head;
+    mig.wrapped := false;
   endif;
   for i: part_t do
     mig.burst[i] := BURST_IDLE;
@@ -381,30 +408,26 @@ end;
 
 -- COLD RING ALLOCATION
 
-rule "pop eviction record"
-  mig.phase = M_ALLOC & must_pop()
-  & !(evictable(fifo[0]) & pinned(fifo[0].idx))
+-- The list holds only COLD entries, so its head is always evictable.
+rule "evict list head"
+  mig.phase = M_ALLOC & must_evict() & !pinned(alist[0].idx)
 ==>
 var e: entry_t;
 begin
-  e := fifo[0].idx;
-  if evictable(fifo[0]) then
-    undefine tier[e];
-    tier[e].state := EMPTY;
-    tier_event(e);
+  e := alist[0].idx;
+  if !evictable(alist[0]) then
+    error "allocation list head is not its COLD frame";
   endif;
-  fifo_pop();
+  undefine tier[e];
+  tier[e].state := EMPTY;
+  tier_event(e);
+  alist_remove(e);
 end;
 
 rule "allocate cold blocks"
-  mig.phase = M_ALLOC & !must_pop()
+  mig.phase = M_ALLOC & !must_evict()
 ==>
 begin
-  fifo[fifo_count].idx := mig.idx;
-  fifo[fifo_count].seq := mig.seq;
-  fifo[fifo_count].start := mig.start;
-  fifo[fifo_count].count := mig.count;
-  fifo_count := fifo_count + 1;
   ring_head := (mig.start + mig.count) % BLOCKS;
   mig.phase := M_BURST;
 end;
@@ -470,7 +493,6 @@ rule "fault"
 begin
   assert tier[mig.idx].state = MIGRATING "faulting frame is not MIGRATING";
   tier[mig.idx].state := FAULTED;
-  end_drain(mig.idx);
   migration_idle();
 end;
 
@@ -485,7 +507,7 @@ begin
   undefine tier[mig.idx].first;
   tier[mig.idx].block := mig.start;
   tier_event(mig.idx);
-  end_drain(mig.idx);
+  alist_append(mig.idx, mig.seq, mig.start, mig.count);
   mig.phase := M_FREE;
 end;
 
@@ -686,7 +708,9 @@ liveness "the stream can always open another frame"
 -- Reachability checks, so that no check above passes for lack of a case
 cover "a frame faults" tier[0].state = FAULTED | tier[1].state = FAULTED;
 cover "a COLD frame is evicted"
-  mig.phase = M_ALLOC & must_pop() & evictable(fifo[0]);
+  mig.phase = M_ALLOC & must_evict();
+cover "a retire takes a frame out of the list ahead of the head"
+  alist_count = 2 & bld.phase = B_COMMIT & bld.seq % ENTRIES = alist[1].idx;
 cover "a read pins a MIGRATING frame"
   pin_count > 0 & tier[pin[0].idx].state = MIGRATING;
 cover "a commit waits for a pin"
@@ -700,10 +724,9 @@ cover "a read can resume"
 cover "a frame wraps to block 0"
   mig.phase = M_ALLOC & mig.start < ring_head;
 
--- Known issue.  Records of retired frames and of failed attempts fill the
--- eviction FIFO, and a full FIFO then evicts a COLD frame whose blocks are
--- not needed.  This cover stops being hit once such records leave the FIFO.
-cover "a full FIFO evicts a COLD frame whose blocks are not reused"
-  mig.phase = M_ALLOC & must_pop() & evictable(fifo[0])
-  & !overlaps(fifo[0], mig.start, mig.count)
-  & !(mig.start < ring_head & fifo[0].start >= ring_head);
+-- The list holds exactly the COLD entries, in allocation order
+invariant "the allocation list holds the COLD entries"
+  forall e: entry_t do
+    (tier[e].state = COLD)
+    = (exists k: entry_t do k < alist_count & alist[k].idx = e endexists)
+  endforall;
