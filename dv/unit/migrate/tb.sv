@@ -1154,6 +1154,17 @@ module tb;
     counters_check("in flight");
     expect_true(max_open_bursts == 8, $sformatf("%0d bursts in flight at most, expected 8",
                                                 max_open_bursts));
+    // failures while eight bursts are in flight: re-issues wait within the limit
+    slave_knobs(100, 100, 150, 250);
+    for (int i = 0; i < 12; i++) build_frame(i % STREAMS_USED, 4 * 256);
+    fail_next = 6;
+    max_open_bursts = 0;
+    migrate_all();
+    counters_check("in flight with failures");
+    expect_true(max_open_bursts == 8 && model_retries >= 3,
+                $sformatf("%0d bursts in flight at most with %0d re-issues", max_open_bursts,
+                          model_retries));
+
     slave_knobs(100, 100, 1, 2);
     for (int i = 0; i < 6; i++) build_frame(i, 20 * 256);
     w_first = 0;
