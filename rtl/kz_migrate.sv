@@ -3,15 +3,15 @@ module kz_migrate
   import kz_pkg::*;
   import kz_migrate_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input kz_cfg_t                 cfg_i,
-    input kz_cmd_t                 cmd_i,
-    input logic [PAGE_COUNT_W-1:0] hot_used_pages_i,
-    input logic                    urgent_i,
-    input logic                    drain_valid_i,
-    input kz_frame_idx_t           drain_idx_i,
-    input logic                    hold_i,
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input kz_cfg_t                          cfg_i,
+    input kz_cmd_t                          cmd_i,
+    input logic          [PAGE_COUNT_W-1:0] hot_used_pages_i,
+    input logic                             urgent_i,
+    input logic                             drain_valid_i,
+    input kz_frame_idx_t                    drain_idx_i,
+    input logic                             hold_i,
 
     input  logic           tier_head_valid_i,
     input  kz_frame_idx_t  tier_head_i,
@@ -35,16 +35,16 @@ module kz_migrate
     input  logic           tier_free_ready_i,
     input  kz_tier_evt_t   tier_evt_i,
 
-    output logic                hot_rd_valid_o,
-    output kz_hot_rd_t          hot_rd_o,
-    input  logic                hot_rd_ready_i,
-    input  logic                hot_rdata_valid_i,
-    input  logic [  WORD_W-1:0] hot_rdata_i,
-    output logic [  PAGE_W-1:0] hot_link_page_o,
-    input  logic [  PAGE_W-1:0] hot_link_next_i,
-    output logic                hot_free_valid_o,
-    output kz_hot_free_t        hot_free_o,
-    input  logic                hot_free_ready_i,
+    output logic                      hot_rd_valid_o,
+    output kz_hot_rd_t                hot_rd_o,
+    input  logic                      hot_rd_ready_i,
+    input  logic                      hot_rdata_valid_i,
+    input  logic         [WORD_W-1:0] hot_rdata_i,
+    output logic         [PAGE_W-1:0] hot_link_page_o,
+    input  logic         [PAGE_W-1:0] hot_link_next_i,
+    output logic                      hot_free_valid_o,
+    output kz_hot_free_t              hot_free_o,
+    input  logic                      hot_free_ready_i,
 
     input kz_pin_t [1:0] pins_i,
 
@@ -77,18 +77,6 @@ module kz_migrate
   localparam int unsigned REQUEST_COUNT_W = $clog2(REQUEST_DEPTH + 1);
   localparam int unsigned FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
   localparam int unsigned TABLE_COUNT_W = $clog2(FRAME_SLOTS + 1);
-
-  typedef enum logic [3:0] {
-    FRONT_IDLE,
-    FRONT_HEAD,
-    FRONT_ALLOC,
-    FRONT_ROOM,
-    FRONT_EVICT,
-    FRONT_VICTIM,
-    FRONT_COMPARE,
-    FRONT_KILL,
-    FRONT_TAKE
-  } kz_front_state_e;
 
   typedef enum logic [1:0] {
     REQUEUE_IDLE,
@@ -136,20 +124,20 @@ module kz_migrate
   end
 
   assign pick = !lock_q && (want != '0);
-  assign req  = offer[owner_q];
+  assign req = offer[owner_q];
 
-  assign tier_read_valid_o  = lock_q && !read_wait_q && !rsp_valid_q && (req.op == TIER_OP_READ);
-  assign tier_read_idx_o    = req.idx;
-  assign tier_upd_valid_o   = lock_q && (req.op == TIER_OP_UPD);
-  assign tier_upd_idx_o     = req.idx;
-  assign tier_upd_entry_o   = req.entry;
-  assign tier_push_o        = req.push;
-  assign tier_pop_o         = tier_upd_valid_o && tier_upd_ready_i && req.pop;
+  assign tier_read_valid_o = lock_q && !read_wait_q && !rsp_valid_q && (req.op == TIER_OP_READ);
+  assign tier_read_idx_o = req.idx;
+  assign tier_upd_valid_o = lock_q && (req.op == TIER_OP_UPD);
+  assign tier_upd_idx_o = req.idx;
+  assign tier_upd_entry_o = req.entry;
+  assign tier_push_o = req.push;
+  assign tier_pop_o = tier_upd_valid_o && tier_upd_ready_i && req.pop;
   assign tier_evict_valid_o = lock_q && (req.op == TIER_OP_EVICT);
-  assign tier_evict_o.idx   = req.idx;
+  assign tier_evict_o.idx = req.idx;
   assign tier_evict_o.entry = req.entry;
-  assign tier_free_valid_o  = lock_q && (req.op == TIER_OP_FREE);
-  assign tier_free_idx_o    = req.idx;
+  assign tier_free_valid_o = lock_q && (req.op == TIER_OP_FREE);
+  assign tier_free_idx_o = req.idx;
 
   assign ack = (tier_upd_valid_o && tier_upd_ready_i) || (tier_evict_valid_o && tier_evict_ready_i)
             || (tier_free_valid_o && tier_free_ready_i);
@@ -216,13 +204,13 @@ module kz_migrate
   // ==========================================================================
   // TRIGGERS
   // ==========================================================================
-  logic wm_q;
-  logic wm_d;
-  logic all_q;
-  logic all_d;
-  logic drain_active;
-  logic start_ok;
-  logic requeue_pending;
+  logic                    wm_q;
+  logic                    wm_d;
+  logic                    all_q;
+  logic                    all_d;
+  logic                    drain_active;
+  logic                    start_ok;
+  logic                    requeue_pending;
 
   // The watermark ends on the pages that stay once every frame taken so far
   // is freed, because frees come well after the take and the run would
@@ -247,8 +235,7 @@ module kz_migrate
 
   // A requeue given just before MIGRATE_ALL lands after it, so the command
   // also waits for requeues in progress.
-  assign all_d = ((cmd_i.op == CMD_MIGRATE_ALL) || all_q)
-              && (tier_head_valid_i || requeue_pending);
+  assign all_d = ((cmd_i.op == CMD_MIGRATE_ALL) || all_q) && (tier_head_valid_i || requeue_pending);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,19 +255,19 @@ module kz_migrate
   // A drain request reads its entry. A HOT entry becomes a target, which
   // keeps migration running until the take of that frame. An empty hot queue
   // ends every drain.
-  logic                             drain_fifo_valid;
-  logic                             drain_fifo_ready;
-  kz_frame_idx_t                    drain_fifo_idx;
-  logic [      REQUEST_COUNT_W-1:0] drain_fifo_count;
-  logic [          DRAIN_SLOTS-1:0] target_valid_q;
-  kz_frame_idx_t [DRAIN_SLOTS-1:0]  target_idx_q;
-  logic [          DRAIN_SLOTS-1:0] target_hit;
-  logic [          DRAIN_SLOTS-1:0] target_free;
-  logic [          DRAIN_SLOTS-1:0] target_set;
-  logic [          DRAIN_SLOTS-1:0] target_clear;
-  logic                             target_insert;
-  logic                             take_done;
-  kz_frame_idx_t                    take_idx;
+  logic                                drain_fifo_valid;
+  logic                                drain_fifo_ready;
+  kz_frame_idx_t                       drain_fifo_idx;
+  logic          [REQUEST_COUNT_W-1:0] drain_fifo_count;
+  logic          [    DRAIN_SLOTS-1:0] target_valid_q;
+  kz_frame_idx_t [    DRAIN_SLOTS-1:0] target_idx_q;
+  logic          [    DRAIN_SLOTS-1:0] target_hit;
+  logic          [    DRAIN_SLOTS-1:0] target_free;
+  logic          [    DRAIN_SLOTS-1:0] target_set;
+  logic          [    DRAIN_SLOTS-1:0] target_clear;
+  logic                                target_insert;
+  logic                                take_done;
+  kz_frame_idx_t                       take_idx;
 
   kz_fifo #(
       .WIDTH(FRAME_IDX_W),
@@ -297,8 +284,8 @@ module kz_migrate
       .count_o    (drain_fifo_count)
   );
 
-  assign want[OWNER_DRAIN]        = drain_fifo_valid && !owned[OWNER_DRAIN];
-  assign offer[OWNER_DRAIN]       = '{
+  assign want[OWNER_DRAIN] = drain_fifo_valid && !owned[OWNER_DRAIN];
+  assign offer[OWNER_DRAIN] = '{
           owner: OWNER_DRAIN,
           op: TIER_OP_READ,
           pop: 1'b0,
@@ -310,8 +297,8 @@ module kz_migrate
   assign target_insert = rsp_drain && (rsp_q.state == TIER_HOT) && !(|target_hit);
 
   for (genvar i = 0; i < DRAIN_SLOTS; i++) begin : g_target
-    assign target_hit[i]   = target_valid_q[i] && (target_idx_q[i] == drain_fifo_idx);
-    assign target_free[i]  = !target_valid_q[i];
+    assign target_hit[i] = target_valid_q[i] && (target_idx_q[i] == drain_fifo_idx);
+    assign target_free[i] = !target_valid_q[i];
     assign target_clear[i] = !tier_head_valid_i
                           || (take_done && target_valid_q[i] && (target_idx_q[i] == take_idx));
   end
@@ -347,37 +334,37 @@ module kz_migrate
   // Frames from their take to their swap or fault, in take order. Bursts
   // are counted per frame; a frame is finished when every page has started
   // and every burst is answered.
-  kz_frame_idx_t  [FRAME_SLOTS-1:0]                    slot_idx_q;
-  kz_tier_entry_t [FRAME_SLOTS-1:0]                    slot_entry_q;
-  logic           [FRAME_SLOTS-1:0][      BLOCK_W-1:0] slot_block_q;
-  logic           [FRAME_SLOTS-1:0][      RETRY_W-1:0] slot_retries_q;
-  logic           [FRAME_SLOTS-1:0][OUTSTANDING_W-1:0] slot_open_q;
-  logic           [FRAME_SLOTS-1:0]                    slot_issued_q;
-  logic           [FRAME_SLOTS-1:0]                    slot_failed_q;
+  kz_frame_idx_t  [  FRAME_SLOTS-1:0]                    slot_idx_q;
+  kz_tier_entry_t [  FRAME_SLOTS-1:0]                    slot_entry_q;
+  logic           [  FRAME_SLOTS-1:0][      BLOCK_W-1:0] slot_block_q;
+  logic           [  FRAME_SLOTS-1:0][      RETRY_W-1:0] slot_retries_q;
+  logic           [  FRAME_SLOTS-1:0][OUTSTANDING_W-1:0] slot_open_q;
+  logic           [  FRAME_SLOTS-1:0]                    slot_issued_q;
+  logic           [  FRAME_SLOTS-1:0]                    slot_failed_q;
 
-  logic           [FRAME_SLOT_W-1:0]                   head_ptr_q;
-  logic           [FRAME_SLOT_W-1:0]                   issue_ptr_q;
-  logic           [FRAME_SLOT_W-1:0]                   tail_ptr_q;
-  logic           [TABLE_COUNT_W-1:0]                  slot_count_q;
-  logic           [TABLE_COUNT_W-1:0]                  issue_count_q;  // taken, not handed on
-  logic                                                slot_push;
-  logic                                                slot_pop;
-  logic                                                frame_valid;
-  logic                                                frame_ready;
-  kz_mig_frame_t                                       frame;
-  logic                                                frame_take;
-  kz_tier_entry_t                                      take_entry;
-  logic           [      BLOCK_W-1:0]                  take_block;
+  logic           [ FRAME_SLOT_W-1:0]                    head_ptr_q;
+  logic           [ FRAME_SLOT_W-1:0]                    issue_ptr_q;
+  logic           [ FRAME_SLOT_W-1:0]                    tail_ptr_q;
+  logic           [TABLE_COUNT_W-1:0]                    slot_count_q;
+  logic           [TABLE_COUNT_W-1:0]                    issue_count_q;  // taken, not handed on
+  logic                                                  slot_push;
+  logic                                                  slot_pop;
+  logic                                                  frame_valid;
+  logic                                                  frame_ready;
+  kz_mig_frame_t                                         frame;
+  logic                                                  frame_take;
+  kz_tier_entry_t                                        take_entry;
+  logic           [      BLOCK_W-1:0]                    take_block;
 
-  logic                                                axi_idle;
-  logic                                                start_valid;
-  logic           [ FRAME_SLOT_W-1:0]                  start_slot;
-  logic                                                start_last;
-  logic                                                skip_valid;
-  logic                                                resp_valid;
-  logic           [ FRAME_SLOT_W-1:0]                  resp_slot;
-  logic                                                resp_ok;
-  logic                                                resp_retry;
+  logic                                                  axi_idle;
+  logic                                                  start_valid;
+  logic           [ FRAME_SLOT_W-1:0]                    start_slot;
+  logic                                                  start_last;
+  logic                                                  skip_valid;
+  logic                                                  resp_valid;
+  logic           [ FRAME_SLOT_W-1:0]                    resp_slot;
+  logic                                                  resp_ok;
+  logic                                                  resp_retry;
 
   assign resp_retry = slot_retries_q[resp_slot] < cfg_i.retry_limit;
 
@@ -389,11 +376,11 @@ module kz_migrate
     logic                     skip_here;
     logic [OUTSTANDING_W-1:0] open_d;
 
-    assign skip_here  = skip_valid && (start_slot == FRAME_SLOT_W'(s));
+    assign skip_here = skip_valid && (start_slot == FRAME_SLOT_W'(s));
 
-    assign push_here  = slot_push && (tail_ptr_q == FRAME_SLOT_W'(s));
+    assign push_here = slot_push && (tail_ptr_q == FRAME_SLOT_W'(s));
     assign start_here = start_valid && (start_slot == FRAME_SLOT_W'(s));
-    assign resp_here  = resp_valid && (resp_slot == FRAME_SLOT_W'(s));
+    assign resp_here = resp_valid && (resp_slot == FRAME_SLOT_W'(s));
     assign retry_here = resp_here && !resp_ok && resp_retry;
     assign open_d     = slot_open_q[s] + OUTSTANDING_W'(start_here)
                       - OUTSTANDING_W'(resp_here && !retry_here);
@@ -547,7 +534,7 @@ module kz_migrate
   logic           swap_done;
   logic           fault_done;
 
-  assign head_entry  = slot_entry_q[head_ptr_q];
+  assign head_entry = slot_entry_q[head_ptr_q];
   assign head_failed = slot_failed_q[head_ptr_q];
   assign head_done   = (slot_count_q != '0) && slot_issued_q[head_ptr_q]
                     && (slot_open_q[head_ptr_q] == '0);
@@ -573,8 +560,8 @@ module kz_migrate
           entry: back_entry
       };
 
-  assign slot_pop   = ack_back;
-  assign swap_done  = ack_back && !head_failed;
+  assign slot_pop = ack_back;
+  assign swap_done = ack_back && !head_failed;
   assign fault_done = ack_back && head_failed;
 
   // ==========================================================================
@@ -588,8 +575,8 @@ module kz_migrate
   logic         [FREE_COUNT_W-1:0] free_count;
   kz_hot_loc_t                     head_loc;
 
-  assign head_loc               = kz_hot_loc_t'(head_entry.loc);
-  assign free_in.idx            = slot_idx_q[head_ptr_q];
+  assign head_loc                 = kz_hot_loc_t'(head_entry.loc);
+  assign free_in.idx              = slot_idx_q[head_ptr_q];
   assign free_in.chain.first_page = head_loc.first_page;
   assign free_in.chain.last_page  = head_loc.last_page;
   assign free_in.chain.pages      = head_entry.pages;
@@ -609,8 +596,9 @@ module kz_migrate
       .count_o    (free_count)
   );
 
-  assign want[OWNER_FREE]  = free_valid && hot_free_ready_i && !pinned(pins_i, free_head.idx)
-                          && !owned[OWNER_FREE];
+  assign want[OWNER_FREE] = free_valid && hot_free_ready_i && !pinned(
+      pins_i, free_head.idx
+  ) && !owned[OWNER_FREE];
   assign offer[OWNER_FREE] = '{
           owner: OWNER_FREE,
           op: TIER_OP_FREE,
@@ -621,21 +609,21 @@ module kz_migrate
       };
 
   assign hot_free_valid_o = ack_free;
-  assign hot_free_o       = free_head.chain;
+  assign hot_free_o = free_head.chain;
 
   // ==========================================================================
   // REQUEUE
   // ==========================================================================
   // Only a FAULTED entry is queued again. No other unit writes a FAULTED
   // entry, so the read and the write need not be one step.
-  logic                          requeue_fifo_valid;
-  logic                          requeue_fifo_ready;
-  kz_frame_idx_t                 requeue_fifo_idx;
-  logic [   REQUEST_COUNT_W-1:0] requeue_fifo_count;
-  kz_requeue_state_e             requeue_state_q;
-  kz_requeue_state_e             requeue_state_d;
-  kz_tier_entry_t                requeue_entry_q;
-  logic                          requeue_done;
+  logic                                    requeue_fifo_valid;
+  logic                                    requeue_fifo_ready;
+  kz_frame_idx_t                           requeue_fifo_idx;
+  logic              [REQUEST_COUNT_W-1:0] requeue_fifo_count;
+  kz_requeue_state_e                       requeue_state_q;
+  kz_requeue_state_e                       requeue_state_d;
+  kz_tier_entry_t                          requeue_entry_q;
+  logic                                    requeue_done;
 
   kz_fifo #(
       .WIDTH(FRAME_IDX_W),
@@ -700,7 +688,7 @@ module kz_migrate
 
   assign requeue_pending = requeue_fifo_valid || (cmd_i.op == CMD_REQUEUE);
 
-  assign want[OWNER_REQUEUE]  = (requeue_state_q != REQUEUE_IDLE) && !owned[OWNER_REQUEUE];
+  assign want[OWNER_REQUEUE] = (requeue_state_q != REQUEUE_IDLE) && !owned[OWNER_REQUEUE];
   assign offer[OWNER_REQUEUE] = '{
           owner: OWNER_REQUEUE,
           op: (requeue_state_q == REQUEUE_WRITE) ? TIER_OP_UPD : TIER_OP_READ,
@@ -713,224 +701,48 @@ module kz_migrate
   // ==========================================================================
   // FRONT: HEAD, ALLOCATION, EVICTION, TAKE
   // ==========================================================================
-  kz_front_state_e                     front_state_q;
-  kz_front_state_e                     front_state_d;
-  kz_tier_entry_t                      front_entry_q;  // head frame, HOT
-  kz_frame_idx_t                       front_idx_q;
-  logic            [      BLOCK_W-1:0] ring_ptr_q;     // next block
-  logic            [      BLOCK_W-1:0] alloc_block_q;  // first block of the frame
-  logic            [      BLOCK_W-1:0] alloc_next_q;   // ring pointer after the frame
-  logic            [BLOCK_COUNT_W-1:0] alloc_span_q;   // blocks the pointer passes over
-  logic            [BLOCK_COUNT_W-1:0] alloc_end;
-  logic                                alloc_wrap;
-  logic            [BLOCK_COUNT_W-1:0] alloc_span;
-  logic                                alloc_en;
-  kz_frame_idx_t                       victim_idx_q;
-  kz_tier_entry_t                      victim_entry_q;
-  logic                                victim_hit_q;
-  logic                                victim_cold;
-  logic                                list_idle;
-  logic                                list_head_valid;
-  kz_frame_idx_t                       list_head;
-  logic                                evict_done;
-  logic                                room_ok;
-  logic            [BLOCK_COUNT_W-1:0] cold_blocks;
-  logic            [BLOCK_COUNT_W-1:0] ptr_wide;
-
-  // Ring distance from the pointer to a block
-  function automatic logic [BLOCK_COUNT_W-1:0] ahead(
-      input logic [BLOCK_W-1:0] block, input logic [BLOCK_W-1:0] ptr,
-      input logic [BLOCK_COUNT_W-1:0] blocks);
-    logic [BLOCK_COUNT_W-1:0] diff;
-    diff = {1'b0, block} - {1'b0, ptr};
-    return (block >= ptr) ? diff : diff + blocks;
-  endfunction
+  logic                              list_idle;
+  logic                              list_head_valid;
+  kz_frame_idx_t                     list_head;
+  logic                              evict_done;
+  kz_frame_idx_t                     victim_idx;
+  logic                              front_idle;
+  logic                              front_start;
+  logic          [BLOCK_COUNT_W-1:0] cold_blocks;
 
   assign cold_blocks = cfg_i.cold_blocks;
-  assign ptr_wide    = {1'b0, ring_ptr_q};
+  assign front_start = start_ok && (slot_count_q != TABLE_COUNT_W'(FRAME_SLOTS));
 
-  // A frame that does not fit before the end starts at block 0, and the
-  // blocks it skips count as passed over.
-  assign alloc_wrap = (ptr_wide + BLOCK_COUNT_W'(front_entry_q.pages)) > cold_blocks;
-  assign alloc_end  = (alloc_wrap ? '0 : ptr_wide) + BLOCK_COUNT_W'(front_entry_q.pages);
-  always_comb begin
-    alloc_span = BLOCK_COUNT_W'(front_entry_q.pages);
-    if (alloc_wrap && (ptr_wide < cold_blocks)) begin
-      alloc_span = cold_blocks - ptr_wide + BLOCK_COUNT_W'(front_entry_q.pages);
-    end
-  end
+  kz_migrate_ring u_ring (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cold_blocks_i    (cold_blocks),
+      .pins_i           (pins_i),
+      .start_i          (front_start),
+      .head_idx_i       (tier_head_i),
+      .slots_empty_i    (slot_count_q == '0),
+      .oldest_block_i   (slot_block_q[head_ptr_q]),
+      .want_o           (want[OWNER_FRONT]),
+      .offer_o          (offer[OWNER_FRONT]),
+      .owned_i          (owned[OWNER_FRONT]),
+      .ack_i            (ack_front),
+      .rsp_i            (rsp_front),
+      .rsp_entry_i      (rsp_q),
+      .evict_hit_i      (tier_evict_hit_i),
+      .list_idle_i      (list_idle),
+      .list_head_valid_i(list_head_valid),
+      .list_head_i      (list_head),
+      .list_room_i      (list_room),
+      .take_o           (take_done),
+      .take_idx_o       (take_idx),
+      .take_entry_o     (take_entry),
+      .take_block_o     (take_block),
+      .evict_o          (evict_done),
+      .victim_idx_o     (victim_idx),
+      .idle_o           (front_idle)
+  );
 
-  assign alloc_en = front_state_q == FRONT_ALLOC;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_block_q <= '0;
-      alloc_next_q  <= '0;
-      alloc_span_q  <= '0;
-    end else if (alloc_en) begin
-      alloc_block_q <= alloc_wrap ? '0 : ring_ptr_q;
-      alloc_next_q  <= (alloc_end >= cold_blocks) ? '0 : alloc_end[BLOCK_W-1:0];
-      alloc_span_q  <= alloc_span;
-    end
-  end
-
-  // Frames between take and swap are not in the list yet. Their blocks lie
-  // behind the pointer from the oldest one's first block, so a new frame
-  // waits until it passes over none of them.
-  assign room_ok = (slot_count_q == '0)
-                || (ahead(slot_block_q[head_ptr_q], ring_ptr_q, cold_blocks) >= alloc_span_q);
-
-  assign victim_cold = victim_entry_q.state == TIER_COLD;
-
-  always_comb begin
-    front_state_d = front_state_q;
-    unique case (front_state_q)
-      FRONT_IDLE: begin
-        if (start_ok && (slot_count_q != TABLE_COUNT_W'(FRAME_SLOTS))) begin
-          front_state_d = FRONT_HEAD;
-        end
-      end
-      FRONT_HEAD: begin
-        if (rsp_front) begin
-          front_state_d = FRONT_ALLOC;
-        end
-      end
-      FRONT_ALLOC: begin
-        front_state_d = FRONT_ROOM;
-      end
-      FRONT_ROOM: begin
-        if (room_ok) begin
-          front_state_d = FRONT_EVICT;
-        end
-      end
-      // The list head is looked at only while the list is idle, so every
-      // swap and retire before this point is in it.
-      FRONT_EVICT: begin
-        if (list_idle && !list_head_valid) begin
-          front_state_d = FRONT_TAKE;
-        end else if (list_idle) begin
-          front_state_d = FRONT_VICTIM;
-        end
-      end
-      FRONT_VICTIM: begin
-        if (rsp_front) begin
-          front_state_d = FRONT_COMPARE;
-        end
-      end
-      // A head that is no longer COLD was retired, and its unlink is queued.
-      FRONT_COMPARE: begin
-        if (!victim_cold) begin
-          front_state_d = FRONT_EVICT;
-        end else if (victim_hit_q) begin
-          front_state_d = FRONT_KILL;
-        end else begin
-          front_state_d = FRONT_TAKE;
-        end
-      end
-      FRONT_KILL: begin
-        if (ack_front) begin
-          front_state_d = FRONT_EVICT;
-        end
-      end
-      FRONT_TAKE: begin
-        if (ack_front) begin
-          front_state_d = FRONT_IDLE;
-        end
-      end
-      default: begin
-        front_state_d = FRONT_IDLE;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      front_state_q <= FRONT_IDLE;
-    end else if (front_state_d != front_state_q) begin
-      front_state_q <= front_state_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      front_entry_q <= '0;
-      front_idx_q   <= '0;
-    end else if (front_state_q == FRONT_IDLE) begin
-      front_idx_q <= tier_head_i;
-    end else if (rsp_front && (front_state_q == FRONT_HEAD)) begin
-      front_entry_q <= rsp_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_idx_q <= '0;
-    end else if ((front_state_q == FRONT_EVICT) && list_idle) begin
-      victim_idx_q <= list_head;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_entry_q <= '0;
-    end else if (rsp_front && (front_state_q == FRONT_VICTIM)) begin
-      victim_entry_q <= rsp_q;
-    end
-  end
-
-  // The victim's blocks are passed over when its first block lies within
-  // the span ahead of the pointer.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_hit_q <= 1'b0;
-    end else if (rsp_front && (front_state_q == FRONT_VICTIM)) begin
-      victim_hit_q <= ahead(rsp_q.loc, ring_ptr_q, cold_blocks) < alloc_span_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_ptr_q <= '0;
-    end else if (take_done) begin
-      ring_ptr_q <= alloc_next_q;
-    end
-  end
-
-  always_comb begin
-    offer[OWNER_FRONT] = '{
-        owner: OWNER_FRONT,
-        op: TIER_OP_READ,
-        pop: 1'b0,
-        push: 1'b0,
-        idx: front_idx_q,
-        entry: '0
-    };
-    if (front_state_q == FRONT_VICTIM) begin
-      offer[OWNER_FRONT].idx = victim_idx_q;
-    end else if (front_state_q == FRONT_KILL) begin
-      offer[OWNER_FRONT].op    = TIER_OP_EVICT;
-      offer[OWNER_FRONT].idx   = victim_idx_q;
-      offer[OWNER_FRONT].entry = victim_entry_q;
-    end else if (front_state_q == FRONT_TAKE) begin
-      offer[OWNER_FRONT].op          = TIER_OP_UPD;
-      offer[OWNER_FRONT].pop         = 1'b1;
-      offer[OWNER_FRONT].entry       = front_entry_q;
-      offer[OWNER_FRONT].entry.state = TIER_MIGRATING;
-    end
-  end
-
-  assign want[OWNER_FRONT] = !owned[OWNER_FRONT]
-                          && ((front_state_q == FRONT_HEAD) || (front_state_q == FRONT_VICTIM)
-                              || (front_state_q == FRONT_TAKE)
-                              || ((front_state_q == FRONT_KILL) && list_room
-                                  && !pinned(pins_i, victim_idx_q)));
-
-  assign take_done  = ack_front && (front_state_q == FRONT_TAKE);
-  assign take_idx   = front_idx_q;
-  assign take_entry = front_entry_q;
-  assign take_block = alloc_block_q;
-  assign slot_push  = take_done;
-  assign evict_done = ack_front && (front_state_q == FRONT_KILL) && tier_evict_hit_i;
+  assign slot_push = take_done;
 
   // ==========================================================================
   // ALLOCATION LIST
@@ -941,7 +753,7 @@ module kz_migrate
       .link_valid_i  (swap_done),
       .link_idx_i    (slot_idx_q[head_ptr_q]),
       .unlink_valid_i(evict_done),
-      .unlink_idx_i  (victim_idx_q),
+      .unlink_idx_i  (victim_idx),
       .evt_i         (tier_evt_i),
       .room_o        (list_room),
       .head_valid_o  (list_head_valid),
@@ -954,7 +766,7 @@ module kz_migrate
   // ==========================================================================
   assign leaving_en = take_done || fault_done || hot_free_valid_o;
   assign leaving_d  = leaving_q
-                    + (take_done ? PAGE_COUNT_W'(front_entry_q.pages) : '0)
+                    + (take_done ? PAGE_COUNT_W'(take_entry.pages) : '0)
                     - (fault_done ? PAGE_COUNT_W'(head_entry.pages) : '0)
                     - (hot_free_valid_o ? PAGE_COUNT_W'(free_head.chain.pages) : '0);
 
@@ -996,7 +808,7 @@ module kz_migrate
     end
   end
 
-  assign power_idle_o = (front_state_q == FRONT_IDLE) && !start_ok && (slot_count_q == '0) && axi_idle
+  assign power_idle_o = front_idle && !start_ok && (slot_count_q == '0) && axi_idle
                      && list_idle && !free_valid && !requeue_fifo_valid && !drain_fifo_valid
                      && (requeue_state_q == REQUEUE_IDLE) && !lock_q;
 

@@ -21,13 +21,13 @@ module kz_migrate_axi
     output logic                    resp_ok_o,
     input  logic                    resp_retry_i,
 
-    output logic                hot_rd_valid_o,
-    output kz_hot_rd_t          hot_rd_o,
-    input  logic                hot_rd_ready_i,
-    input  logic                hot_rdata_valid_i,
-    input  logic [  WORD_W-1:0] hot_rdata_i,
-    output logic [  PAGE_W-1:0] hot_link_page_o,
-    input  logic [  PAGE_W-1:0] hot_link_next_i,
+    output logic                    hot_rd_valid_o,
+    output kz_hot_rd_t              hot_rd_o,
+    input  logic                    hot_rd_ready_i,
+    input  logic                    hot_rdata_valid_i,
+    input  logic       [WORD_W-1:0] hot_rdata_i,
+    output logic       [PAGE_W-1:0] hot_link_page_o,
+    input  logic       [PAGE_W-1:0] hot_link_next_i,
 
     output logic [  M_ID_W-1:0] m_axi_awid_o,
     output logic [M_ADDR_W-1:0] m_axi_awaddr_o,
@@ -68,21 +68,21 @@ module kz_migrate_axi
     HDR_DONE
   } kz_hdr_state_e;
 
-  logic                            cur_valid_q;
-  logic     [  FRAME_SLOT_W-1:0]   cur_slot_q;
-  logic     [        PAGE_W-1:0]   cur_page_q;
-  logic     [ FRAME_PAGES_W-1:0]   cur_pages_q;  // pages not yet started
-  logic     [       BLOCK_W-1:0]   cur_block_q;
-  logic     [ FRAME_BYTES_W-1:0]   cur_bytes_q;  // bytes from the current page on
-  kz_hdr_state_e                   hdr_state_q;
-  kz_hdr_state_e                   hdr_state_d;
-  logic                            frame_take;
-  logic                            page_take;
-  logic                            page_skip;
-  logic                            cur_last;
-  logic     [        BEAT_W-1:0]   cur_beats;
-  logic     [    WORD_BYTES-1:0]   cur_strb;
-  logic     [FRAME_BYTES_W-1:0]    last_bytes;
+  logic                              cur_valid_q;
+  logic          [ FRAME_SLOT_W-1:0] cur_slot_q;
+  logic          [       PAGE_W-1:0] cur_page_q;
+  logic          [FRAME_PAGES_W-1:0] cur_pages_q;  // pages not yet started
+  logic          [      BLOCK_W-1:0] cur_block_q;
+  logic          [FRAME_BYTES_W-1:0] cur_bytes_q;  // bytes from the current page on
+  kz_hdr_state_e                     hdr_state_q;
+  kz_hdr_state_e                     hdr_state_d;
+  logic                              frame_take;
+  logic                              page_take;
+  logic                              page_skip;
+  logic                              cur_last;
+  logic          [       BEAT_W-1:0] cur_beats;
+  logic          [   WORD_BYTES-1:0] cur_strb;
+  logic          [FRAME_BYTES_W-1:0] last_bytes;
 
   assign frame_ready_o = !cur_valid_q;
   assign frame_take    = frame_valid_i && frame_ready_o;
@@ -140,29 +140,29 @@ module kz_migrate_axi
   // ==========================================================================
   // Hot-tier read data arrives late in the cycle after the grant and is
   // registered before anything looks at it.
-  logic                           job_active_q;
-  kz_mig_job_t                    job_q;
-  logic        [    BEAT_W-1:0]   job_word_q;
-  logic                           job_start;
-  kz_mig_job_t                    job_d;
-  logic                           hdr_issue;
-  logic                           data_issue;
-  logic                           rd_grant;
-  logic                           job_last_word;
-  logic                           job_end;
-  logic        [ W_COUNT_W-1:0]   w_count;
-  logic                           credit_ok;
+  logic                         job_active_q;
+  kz_mig_job_t                  job_q;
+  logic        [    BEAT_W-1:0] job_word_q;
+  logic                         job_start;
+  kz_mig_job_t                  job_d;
+  logic                         hdr_issue;
+  logic                         data_issue;
+  logic                         rd_grant;
+  logic                         job_last_word;
+  logic                         job_end;
+  logic        [ W_COUNT_W-1:0] w_count;
+  logic                         credit_ok;
 
-  logic                           p1_valid_q;  // read granted, data on the bus
-  logic                           p1_hdr_q;
-  logic                           p1_last_q;
-  logic        [WORD_BYTES-1:0]   p1_strb_q;
-  logic                           p2_valid_q;  // data registered
-  logic                           p2_hdr_q;
-  logic                           p2_last_q;
-  logic        [WORD_BYTES-1:0]   p2_strb_q;
-  logic        [    WORD_W-1:0]   p2_data_q;
-  logic                           p_en;
+  logic                         p1_valid_q;  // read granted, data on the bus
+  logic                         p1_hdr_q;
+  logic                         p1_last_q;
+  logic        [WORD_BYTES-1:0] p1_strb_q;
+  logic                         p2_valid_q;  // data registered
+  logic                         p2_hdr_q;
+  logic                         p2_last_q;
+  logic        [WORD_BYTES-1:0] p2_strb_q;
+  logic        [    WORD_W-1:0] p2_data_q;
+  logic                         p_en;
 
   assign credit_ok = (W_COUNT_W'(w_count) + W_COUNT_W'(p1_valid_q) + W_COUNT_W'(p2_valid_q))
                    < W_COUNT_W'(W_DEPTH);
@@ -171,7 +171,7 @@ module kz_migrate_axi
   // A read that waits for its bank is held until granted.
   logic data_wait_q;
 
-  assign hdr_issue = cur_valid_q && (hdr_state_q == HDR_NEED) && !data_wait_q;
+  assign hdr_issue  = cur_valid_q && (hdr_state_q == HDR_NEED) && !data_wait_q;
   assign data_issue = job_active_q && credit_ok && !hdr_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -287,14 +287,14 @@ module kz_migrate_axi
   // ==========================================================================
   // A burst's beats leave only after its AW, so the count of AWs ahead of
   // the W channel gates WVALID.
-  kz_mig_wbeat_t                        w_in;
-  kz_mig_wbeat_t                        w_out;
-  logic                                 w_valid;
-  logic                                 w_room;
-  logic                                 w_fire;
-  logic          [BURST_COUNT_W-1:0]    aw_ahead_q;
-  logic                                 aw_fire;
-  logic                                 w_last_fire;
+  kz_mig_wbeat_t                     w_in;
+  kz_mig_wbeat_t                     w_out;
+  logic                              w_valid;
+  logic                              w_room;
+  logic                              w_fire;
+  logic          [BURST_COUNT_W-1:0] aw_ahead_q;
+  logic                              aw_fire;
+  logic                              w_last_fire;
 
   // Bytes past the frame's end were never written in the hot page, so the
   // lanes left out of the strobe are sent as zero.
@@ -340,32 +340,32 @@ module kz_migrate_axi
   // Re-issues go first. A new page needs room for its burst counting every
   // burst in flight and every re-issue waiting, so at most eight are ever in
   // flight and a failed burst always finds room to wait.
-  logic                         aw_valid_q;
-  logic [   M_ADDR_W-1:0]       aw_addr_q;
-  logic [            7:0]       aw_len_q;
-  logic                         retry_valid;
-  kz_mig_job_t                  retry_job;
-  logic                         retry_pop;
-  logic [$clog2(BURSTS_MAX+1)-1:0] retry_count;
-  logic [$clog2(BURSTS_MAX+1)-1:0] burst_count;
-  logic                         burst_push;
-  logic                         burst_room;
-  logic                         retry_room;
-  logic                         burst_valid;
-  kz_mig_job_t                  burst_head;
-  logic                         b_fire;
-  logic                         start_free;
-  logic                         room_new;
+  logic                                   aw_valid_q;
+  logic        [            M_ADDR_W-1:0] aw_addr_q;
+  logic        [                     7:0] aw_len_q;
+  logic                                   retry_valid;
+  kz_mig_job_t                            retry_job;
+  logic                                   retry_pop;
+  logic        [$clog2(BURSTS_MAX+1)-1:0] retry_count;
+  logic        [$clog2(BURSTS_MAX+1)-1:0] burst_count;
+  logic                                   burst_push;
+  logic                                   burst_room;
+  logic                                   retry_room;
+  logic                                   burst_valid;
+  kz_mig_job_t                            burst_head;
+  logic                                   b_fire;
+  logic                                   start_free;
+  logic                                   room_new;
 
   // The next burst starts in the cycle of the last read of the one before,
   // so reads run back to back.
   assign start_free = (!job_active_q || job_end) && !aw_valid_q;
   assign room_new   = (BURST_COUNT_W'(burst_count) + BURST_COUNT_W'(retry_count))
                     < BURST_COUNT_W'(BURSTS_MAX);
-  assign retry_pop  = start_free && retry_valid;
+  assign retry_pop = start_free && retry_valid;
   assign page_take  = start_free && !retry_valid && cur_valid_q && (hdr_state_q == HDR_DONE)
                    && room_new;
-  assign job_start  = retry_pop || page_take;
+  assign job_start = retry_pop || page_take;
   assign burst_push = job_start;
 
   always_comb begin

@@ -43,7 +43,7 @@ module kz_migrate_list
   // A local operation and a retire can arrive in one cycle. They touch
   // different frames, so their order does not matter, and the local one goes
   // first.
-  kz_list_op_t                  ops_q     [OPS];
+  kz_list_op_t                  ops_q       [OPS];
   logic        [  OP_PTR_W-1:0] wr_ptr_q;
   logic        [  OP_PTR_W-1:0] rd_ptr_q;
   logic        [OP_COUNT_W-1:0] count_q;
@@ -57,12 +57,12 @@ module kz_migrate_list
   logic        [  OP_PTR_W-1:0] wr_ptr_d;
   kz_list_op_t                  op_head;
 
-  assign local_push      = link_valid_i || unlink_valid_i;
-  assign local_op.link   = link_valid_i;
-  assign local_op.idx    = link_valid_i ? link_idx_i : unlink_idx_i;
-  assign retire_push     = evt_i.valid && (evt_i.kind == TIER_EVT_RETIRE);
-  assign retire_op.link  = 1'b0;
-  assign retire_op.idx   = evt_i.idx;
+  assign local_push = link_valid_i || unlink_valid_i;
+  assign local_op.link = link_valid_i;
+  assign local_op.idx = link_valid_i ? link_idx_i : unlink_idx_i;
+  assign retire_push = evt_i.valid && (evt_i.kind == TIER_EVT_RETIRE);
+  assign retire_op.link = 1'b0;
+  assign retire_op.idx = evt_i.idx;
 
   assign wr_ptr_d = wr_ptr_q + OP_PTR_W'(local_push) + OP_PTR_W'(retire_push);
   assign count_d  = count_q + OP_COUNT_W'(local_push) + OP_COUNT_W'(retire_push)
@@ -94,8 +94,8 @@ module kz_migrate_list
   end
 
   for (genvar i = 0; i < OPS; i++) begin : g_ops
-    logic        local_here;
-    logic        retire_here;
+    logic                local_here;
+    logic                retire_here;
     logic [OP_PTR_W-1:0] retire_ptr;
 
     assign retire_ptr  = wr_ptr_q + OP_PTR_W'(local_push);
@@ -115,12 +115,12 @@ module kz_migrate_list
   // ==========================================================================
   // LIST RAM
   // ==========================================================================
-  logic           ram_cs;
-  logic           ram_we;
-  kz_frame_idx_t  ram_addr;
-  kz_mig_node_t   ram_wdata;
-  kz_mig_node_t   ram_wmask;
-  kz_mig_node_t   ram_rdata;
+  logic          ram_cs;
+  logic          ram_we;
+  kz_frame_idx_t ram_addr;
+  kz_mig_node_t  ram_wdata;
+  kz_mig_node_t  ram_wmask;
+  kz_mig_node_t  ram_rdata;
 
   kz_ram_1p #(
       .DEPTH(FRAMES),
@@ -140,9 +140,9 @@ module kz_migrate_list
   // ==========================================================================
   kz_list_state_e state_q;
   kz_list_state_e state_d;
-  kz_frame_idx_t  cur_q;        // frame of the operation
+  kz_frame_idx_t  cur_q;  // frame of the operation
   logic           cur_en;
-  kz_mig_node_t   node_q;       // node of the frame being unlinked
+  kz_mig_node_t   node_q;  // node of the frame being unlinked
   logic           node_en;
   logic           head_valid_q;
   kz_frame_idx_t  head_q;
@@ -282,11 +282,11 @@ module kz_migrate_list
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_q            <= '0;
-      old_tail_q       <= '0;
+      cur_q      <= '0;
+      old_tail_q <= '0;
     end else if (cur_en) begin
-      cur_q            <= op_head.idx;
-      old_tail_q       <= tail_q;
+      cur_q      <= op_head.idx;
+      old_tail_q <= tail_q;
     end
   end
 

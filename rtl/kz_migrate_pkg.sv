@@ -22,7 +22,7 @@ package kz_migrate_pkg;
   // ==========================================================================
   // Frame handed to the burst engine
   typedef struct packed {
-    logic [FRAME_SLOT_W-1:0]        slot;
+    logic [FRAME_SLOT_W-1:0]  slot;
     logic [PAGE_W-1:0]        first_page;
     logic [FRAME_PAGES_W-1:0] pages;
     logic [BLOCK_W-1:0]       block;
@@ -30,11 +30,11 @@ package kz_migrate_pkg;
 
   // One page burst, new or re-issued
   typedef struct packed {
-    logic [FRAME_SLOT_W-1:0]     slot;
-    logic [PAGE_W-1:0]     page;
-    logic [BLOCK_W-1:0]    block;
-    logic [BEAT_W-1:0]     beats;
-    logic [WORD_BYTES-1:0] last_strb;  // strobe of the burst's last beat
+    logic [FRAME_SLOT_W-1:0] slot;
+    logic [PAGE_W-1:0]       page;
+    logic [BLOCK_W-1:0]      block;
+    logic [BEAT_W-1:0]       beats;
+    logic [WORD_BYTES-1:0]   last_strb;  // strobe of the burst's last beat
   } kz_mig_job_t;
 
   // Word on its way to the W channel
@@ -80,8 +80,8 @@ package kz_migrate_pkg;
   typedef struct packed {
     kz_mig_owner_e   owner;
     kz_mig_tier_op_e op;
-    logic            pop;   // the update takes the queue head
-    logic            push;  // the update queues the frame again
+    logic            pop;    // the update takes the queue head
+    logic            push;   // the update queues the frame again
     kz_frame_idx_t   idx;
     kz_tier_entry_t  entry;
   } kz_mig_tier_req_t;

@@ -67,10 +67,10 @@ module kz_tier
   // ==========================================================================
   // INIT SWEEP
   // ==========================================================================
-  kz_frame_idx_t init_idx_q;
-  logic          init_done_q;
-  logic          init_step;
-  logic          init_finish;
+  kz_frame_idx_t  init_idx_q;
+  logic           init_done_q;
+  logic           init_step;
+  logic           init_finish;
 
   assign init_step   = !init_done_q;
   assign init_finish = init_step && (init_idx_q == INIT_LAST);
@@ -196,14 +196,14 @@ module kz_tier
                   && (evict_old_q.seq == migrate_evict_i.entry.seq)
                   && (evict_old_q.loc == migrate_evict_i.entry.loc);
 
-  assign commit_ready_o        = commit_write_q;
-  assign migrate_upd_ready_o   = upd_grant;
+  assign commit_ready_o = commit_write_q;
+  assign migrate_upd_ready_o = upd_grant;
   assign migrate_evict_ready_o = evict_write_q;
-  assign migrate_evict_hit_o   = evict_hit;
-  assign migrate_free_ready_o  = free_grant;
-  assign migrate_read_ready_o  = read_grant;
-  assign check_ready_o         = check_grant;
-  assign lookup_ready_o        = lookup_grant;
+  assign migrate_evict_hit_o = evict_hit;
+  assign migrate_free_ready_o = free_grant;
+  assign migrate_read_ready_o = read_grant;
+  assign check_ready_o = check_grant;
+  assign lookup_ready_o = lookup_grant;
 
   // dir arrives as a pulse and waits here for the port
   logic dir_pending_en;
@@ -313,12 +313,12 @@ module kz_tier
   assign migrate_read_rsp_valid_o = read_rsp_q;
   assign migrate_read_rsp_o       = ram_rdata;
 
-  assign check_rsp_valid_o  = check_rsp_q;
-  assign check_rsp_o        = ram_rdata;
-  assign lookup_rsp_valid_o = lookup_rsp_q;
-  assign lookup_rsp_o       = ram_rdata;
-  assign dir_rsp_valid_o    = dir_rsp_q;
-  assign dir_rsp_o          = ram_rdata;
+  assign check_rsp_valid_o        = check_rsp_q;
+  assign check_rsp_o              = ram_rdata;
+  assign lookup_rsp_valid_o       = lookup_rsp_q;
+  assign lookup_rsp_o             = ram_rdata;
+  assign dir_rsp_valid_o          = dir_rsp_q;
+  assign dir_rsp_o                = ram_rdata;
 
   // ==========================================================================
   // EVENTS
@@ -374,10 +374,10 @@ module kz_tier
   // Commits and requeues push. They never meet, because a requeue is an
   // update, which the commit's write phase holds off.
   /* verilator lint_off UNUSEDSIGNAL */  // the depth shows in the checker only
-  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic          [QUEUE_COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     queue_push;
-  kz_frame_idx_t            queue_push_idx;
+  logic                              queue_push;
+  kz_frame_idx_t                     queue_push_idx;
 
   assign queue_push     = commit_write_q || (upd_grant && migrate_push_i);
   assign queue_push_idx = commit_write_q ? commit_i.idx : migrate_upd_idx_i;

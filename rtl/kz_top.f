@@ -31,6 +31,7 @@ rtl/kz_migrate_pkg.sv
 rtl/kz_migrate.sv
 rtl/kz_migrate_axi.sv
 rtl/kz_migrate_list.sv
+rtl/kz_migrate_ring.sv
 rtl/kz_read_port.sv
 rtl/kz_decomp.sv
 rtl/kz_top.sv

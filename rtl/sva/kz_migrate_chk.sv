@@ -3,65 +3,65 @@ module kz_migrate_chk
   import kz_pkg::*;
   import kz_migrate_pkg::*;
 (
-    input logic                            clk_i,
+    input logic                                                  clk_i,
     // The reset is sampled by disable iff here and is asynchronous in the design.
     /* verilator lint_off SYNCASYNCNET */
-    input logic                            rst_ni,
+    input logic                                                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input kz_pin_t               [1:0]     pins_i,
-    input logic                  [M_ID_W-1:0] m_axi_awid_o,
-    input logic                  [M_ADDR_W-1:0] m_axi_awaddr_o,
-    input logic                  [7:0]     m_axi_awlen_o,
-    input logic                  [2:0]     m_axi_awsize_o,
-    input logic                  [1:0]     m_axi_awburst_o,
-    input logic                            m_axi_awvalid_o,
-    input logic                            m_axi_awready_i,
-    input logic                  [M_DATA_W-1:0] m_axi_wdata_o,
-    input logic                  [M_STRB_W-1:0] m_axi_wstrb_o,
-    input logic                            m_axi_wlast_o,
-    input logic                            m_axi_wvalid_o,
-    input logic                            m_axi_wready_i,
-    input logic                            m_axi_bvalid_i,
-    input logic                            m_axi_bready_o,
-    input logic                            hot_rd_valid_o,
-    input logic                            hot_rd_ready_i,
-    input logic                            hot_rdata_valid_i,
-    input logic                            hot_free_valid_o,
-    input logic                            hot_free_ready_i,
-    input kz_hot_free_t                    hot_free_o,
-    input logic                            tier_pop_o,
-    input logic                            tier_head_valid_i,
-    input logic                            take_done,
-    input kz_tier_entry_t                  front_entry_q,
-    input logic                            swap_done,
-    input logic                            fault_done,
-    input logic                            head_done,
-    input logic                            head_failed,
-    input logic                  [3:0]     slot_count_q,
-    input logic                            resp_valid,
-    input logic                  [FRAME_SLOT_W-1:0] resp_slot,
-    input logic                  [FRAME_SLOTS-1:0][OUTSTANDING_W-1:0] slot_open_q,
-    input logic                            start_valid,
-    input logic                  [FRAME_SLOT_W-1:0] start_slot,
-    input logic                  [FRAME_SLOTS-1:0] slot_issued_q,
-    input logic                            lock_q,
-    input logic                            axi_burst_push,
-    input logic                            axi_burst_room,
-    input logic                            axi_retry_push,
-    input logic                            axi_retry_room,
-    input logic                            axi_w_push,
-    input logic                            axi_w_room,
-    input logic                            axi_p1_valid_q,
-    input logic                            axi_page_take,
-    input logic                            axi_cur_last,
-    input logic                  [FRAME_BYTES_W-1:0] axi_cur_bytes_q,
-    input logic                  [3:0]     axi_aw_ahead_q,
-    input logic                            list_local_push,
-    input logic                            list_retire_push,
-    input logic                  [4:0]     list_count_q,
-    input logic                            list_engine_idle,
-    input logic                            list_head_valid_q,
-    input logic                            list_tail_valid_q
+    input kz_pin_t        [              1:0]                    pins_i,
+    input logic           [       M_ID_W-1:0]                    m_axi_awid_o,
+    input logic           [     M_ADDR_W-1:0]                    m_axi_awaddr_o,
+    input logic           [              7:0]                    m_axi_awlen_o,
+    input logic           [              2:0]                    m_axi_awsize_o,
+    input logic           [              1:0]                    m_axi_awburst_o,
+    input logic                                                  m_axi_awvalid_o,
+    input logic                                                  m_axi_awready_i,
+    input logic           [     M_DATA_W-1:0]                    m_axi_wdata_o,
+    input logic           [     M_STRB_W-1:0]                    m_axi_wstrb_o,
+    input logic                                                  m_axi_wlast_o,
+    input logic                                                  m_axi_wvalid_o,
+    input logic                                                  m_axi_wready_i,
+    input logic                                                  m_axi_bvalid_i,
+    input logic                                                  m_axi_bready_o,
+    input logic                                                  hot_rd_valid_o,
+    input logic                                                  hot_rd_ready_i,
+    input logic                                                  hot_rdata_valid_i,
+    input logic                                                  hot_free_valid_o,
+    input logic                                                  hot_free_ready_i,
+    input kz_hot_free_t                                          hot_free_o,
+    input logic                                                  tier_pop_o,
+    input logic                                                  tier_head_valid_i,
+    input logic                                                  take_done,
+    input kz_tier_entry_t                                        front_entry_q,
+    input logic                                                  swap_done,
+    input logic                                                  fault_done,
+    input logic                                                  head_done,
+    input logic                                                  head_failed,
+    input logic           [              3:0]                    slot_count_q,
+    input logic                                                  resp_valid,
+    input logic           [ FRAME_SLOT_W-1:0]                    resp_slot,
+    input logic           [  FRAME_SLOTS-1:0][OUTSTANDING_W-1:0] slot_open_q,
+    input logic                                                  start_valid,
+    input logic           [ FRAME_SLOT_W-1:0]                    start_slot,
+    input logic           [  FRAME_SLOTS-1:0]                    slot_issued_q,
+    input logic                                                  lock_q,
+    input logic                                                  axi_burst_push,
+    input logic                                                  axi_burst_room,
+    input logic                                                  axi_retry_push,
+    input logic                                                  axi_retry_room,
+    input logic                                                  axi_w_push,
+    input logic                                                  axi_w_room,
+    input logic                                                  axi_p1_valid_q,
+    input logic                                                  axi_page_take,
+    input logic                                                  axi_cur_last,
+    input logic           [FRAME_BYTES_W-1:0]                    axi_cur_bytes_q,
+    input logic           [              3:0]                    axi_aw_ahead_q,
+    input logic                                                  list_local_push,
+    input logic                                                  list_retire_push,
+    input logic           [              4:0]                    list_count_q,
+    input logic                                                  list_engine_idle,
+    input logic                                                  list_head_valid_q,
+    input logic                                                  list_tail_valid_q
 );
 
   function automatic logic pinned(input kz_pin_t [1:0] pins, input kz_frame_idx_t idx);
@@ -74,13 +74,17 @@ module kz_migrate_chk
   a_aw_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o
-      && $stable({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o}))
+      && $stable(
+      {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o}
+  ))
   else $error("kz_migrate: AW changed before AWREADY");
 
   a_w_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o
-      && $stable({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))
+      && $stable(
+      {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}
+  ))
   else $error("kz_migrate: W changed before WREADY");
 
   a_aw_shape :
@@ -144,8 +148,7 @@ module kz_migrate_chk
   else $error("kz_migrate: hot-tier read data not one cycle after the grant");
 
   a_read_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hot_rdata_valid_i |-> axi_p1_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hot_rdata_valid_i |-> axi_p1_valid_q)
   else $error("kz_migrate: hot-tier read data without a request");
 
   a_page_bytes :
@@ -207,7 +210,9 @@ module kz_migrate_chk
 
   logic unused_chk;
   assign unused_chk = ^{pins_i, lock_q, hot_rd_valid_o, hot_rd_ready_i, hot_free_o.first_page,
-                        hot_free_o.last_page, front_entry_q[$bits(kz_tier_entry_t)-1:3]};
+                        hot_free_o.last_page, front_entry_q[$bits(
+      kz_tier_entry_t
+  )-1:3]};
 
 endmodule
 
@@ -238,7 +243,7 @@ bind kz_migrate kz_migrate_chk u_migrate_chk (
     .tier_pop_o       (tier_pop_o),
     .tier_head_valid_i(tier_head_valid_i),
     .take_done        (take_done),
-    .front_entry_q    (front_entry_q),
+    .front_entry_q    (take_entry),
     .swap_done        (swap_done),
     .fault_done       (fault_done),
     .head_done        (head_done),

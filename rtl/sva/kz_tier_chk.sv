@@ -196,8 +196,9 @@ module kz_tier_chk
   else $error("kz_tier: lookup response not one cycle after the grant");
 
   a_read_rsp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    migrate_read_rsp_valid_o == $past(migrate_read_ready_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) migrate_read_rsp_valid_o == $past(
+      migrate_read_ready_o
+  ))
   else $error("kz_tier: migration read response not one cycle after the grant");
 
   a_evict_phases :
@@ -240,8 +241,9 @@ module kz_tier_chk
   else $error("kz_tier: pinned entry %0d emptied", migrate_upd_idx_i);
 
   a_evict_not_pinned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    evict_grant |-> !pinned(pins_i, migrate_evict_i.idx))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evict_grant |-> !pinned(
+      pins_i, migrate_evict_i.idx
+  ))
   else $error("kz_tier: eviction of pinned entry %0d", migrate_evict_i.idx);
 
   a_evict_only_match :
@@ -252,8 +254,9 @@ module kz_tier_chk
   else $error("kz_tier: eviction of entry %0d that holds another frame", migrate_evict_i.idx);
 
   a_free_not_pinned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    migrate_free_ready_o |-> !pinned(pins_i, migrate_free_idx_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) migrate_free_ready_o |-> !pinned(
+      pins_i, migrate_free_idx_i
+  ))
   else $error("kz_tier: free of pinned entry %0d", migrate_free_idx_i);
 
   a_retire_after_commit :
@@ -282,8 +285,8 @@ module kz_tier_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     migrate_upd_ready_o && migrate_push_i |-> queue_in_ready
                                            && migrate_upd_entry_i.state == TIER_HOT)
-  else $error("kz_tier: requeue of entry %0d while the queue is full or not HOT",
-              migrate_upd_idx_i);
+  else
+    $error("kz_tier: requeue of entry %0d while the queue is full or not HOT", migrate_upd_idx_i);
 
   // ==========================================================================
   // HOT-FRAME QUEUE
@@ -303,49 +306,49 @@ module kz_tier_chk
 endmodule
 
 bind kz_tier kz_tier_chk u_tier_chk (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .init_done_o         (init_done_o),
-    .commit_valid_i      (commit_valid_i),
-    .commit_i            (commit_i),
-    .commit_ready_o      (commit_ready_o),
-    .check_valid_i       (check_valid_i),
-    .check_idx_i         (check_idx_i),
-    .check_ready_o       (check_ready_o),
-    .check_rsp_valid_o   (check_rsp_valid_o),
-    .lookup_valid_i      (lookup_valid_i),
-    .lookup_i            (lookup_i),
-    .lookup_ready_o      (lookup_ready_o),
-    .lookup_rsp_valid_o  (lookup_rsp_valid_o),
-    .pins_i              (pins_i),
-    .dir_rsp_valid_o     (dir_rsp_valid_o),
-    .migrate_head_valid_o(migrate_head_valid_o),
-    .migrate_pop_i       (migrate_pop_i),
-    .migrate_upd_valid_i (migrate_upd_valid_i),
-    .migrate_upd_idx_i   (migrate_upd_idx_i),
-    .migrate_upd_entry_i (migrate_upd_entry_i),
-    .migrate_upd_ready_o (migrate_upd_ready_o),
-    .migrate_push_i      (migrate_push_i),
-    .migrate_read_valid_i(migrate_read_valid_i),
-    .migrate_read_idx_i  (migrate_read_idx_i),
-    .migrate_read_ready_o(migrate_read_ready_o),
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .init_done_o             (init_done_o),
+    .commit_valid_i          (commit_valid_i),
+    .commit_i                (commit_i),
+    .commit_ready_o          (commit_ready_o),
+    .check_valid_i           (check_valid_i),
+    .check_idx_i             (check_idx_i),
+    .check_ready_o           (check_ready_o),
+    .check_rsp_valid_o       (check_rsp_valid_o),
+    .lookup_valid_i          (lookup_valid_i),
+    .lookup_i                (lookup_i),
+    .lookup_ready_o          (lookup_ready_o),
+    .lookup_rsp_valid_o      (lookup_rsp_valid_o),
+    .pins_i                  (pins_i),
+    .dir_rsp_valid_o         (dir_rsp_valid_o),
+    .migrate_head_valid_o    (migrate_head_valid_o),
+    .migrate_pop_i           (migrate_pop_i),
+    .migrate_upd_valid_i     (migrate_upd_valid_i),
+    .migrate_upd_idx_i       (migrate_upd_idx_i),
+    .migrate_upd_entry_i     (migrate_upd_entry_i),
+    .migrate_upd_ready_o     (migrate_upd_ready_o),
+    .migrate_push_i          (migrate_push_i),
+    .migrate_read_valid_i    (migrate_read_valid_i),
+    .migrate_read_idx_i      (migrate_read_idx_i),
+    .migrate_read_ready_o    (migrate_read_ready_o),
     .migrate_read_rsp_valid_o(migrate_read_rsp_valid_o),
-    .migrate_evict_valid_i(migrate_evict_valid_i),
-    .migrate_evict_i     (migrate_evict_i),
-    .migrate_evict_ready_o(migrate_evict_ready_o),
-    .migrate_evict_hit_o (migrate_evict_hit_o),
-    .migrate_free_valid_i(migrate_free_valid_i),
-    .migrate_free_idx_i  (migrate_free_idx_i),
-    .migrate_free_ready_o(migrate_free_ready_o),
-    .evict_grant         (evict_grant),
-    .evict_hold_q        (evict_hold_q),
-    .evict_write_q       (evict_write_q),
-    .evict_old_q         (evict_old_q),
-    .evt_o               (evt_o),
-    .commit_write_q      (commit_write_q),
-    .commit_read_grant   (commit_read_grant),
-    .dir_grant           (dir_grant),
-    .queue_in_ready      (queue_in_ready),
-    .queue_count         (queue_count),
-    .old_state           (ram_rdata.state)
+    .migrate_evict_valid_i   (migrate_evict_valid_i),
+    .migrate_evict_i         (migrate_evict_i),
+    .migrate_evict_ready_o   (migrate_evict_ready_o),
+    .migrate_evict_hit_o     (migrate_evict_hit_o),
+    .migrate_free_valid_i    (migrate_free_valid_i),
+    .migrate_free_idx_i      (migrate_free_idx_i),
+    .migrate_free_ready_o    (migrate_free_ready_o),
+    .evict_grant             (evict_grant),
+    .evict_hold_q            (evict_hold_q),
+    .evict_write_q           (evict_write_q),
+    .evict_old_q             (evict_old_q),
+    .evt_o                   (evt_o),
+    .commit_write_q          (commit_write_q),
+    .commit_read_grant       (commit_read_grant),
+    .dir_grant               (dir_grant),
+    .queue_in_ready          (queue_in_ready),
+    .queue_count             (queue_count),
+    .old_state               (ram_rdata.state)
 );

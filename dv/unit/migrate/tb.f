@@ -7,6 +7,7 @@ rtl/kz_migrate_pkg.sv
 rtl/kz_migrate.sv
 rtl/kz_migrate_axi.sv
 rtl/kz_migrate_list.sv
+rtl/kz_migrate_ring.sv
 rtl/sva/kz_fifo_chk.sv
 rtl/sva/kz_hot_chk.sv
 rtl/sva/kz_tier_chk.sv

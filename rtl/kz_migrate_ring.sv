@@ -1,0 +1,276 @@
+// Cold ring allocation: head frame read, placement, eviction of the oldest COLD frames in the way, and the take.
+module kz_migrate_ring
+  import kz_pkg::*;
+  import kz_migrate_pkg::*;
+(
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic    [BLOCK_COUNT_W-1:0] cold_blocks_i,
+    input kz_pin_t [              1:0] pins_i,
+
+    input logic                        start_i,
+    input kz_frame_idx_t               head_idx_i,
+    input logic                        slots_empty_i,
+    input logic          [BLOCK_W-1:0] oldest_block_i,
+
+    output logic             want_o,
+    output kz_mig_tier_req_t offer_o,
+    input  logic             owned_i,
+    input  logic             ack_i,
+    input  logic             rsp_i,
+    input  kz_tier_entry_t   rsp_entry_i,
+    input  logic             evict_hit_i,
+
+    input logic          list_idle_i,
+    input logic          list_head_valid_i,
+    input kz_frame_idx_t list_head_i,
+    input logic          list_room_i,
+
+    output logic                         take_o,
+    output kz_frame_idx_t                take_idx_o,
+    output kz_tier_entry_t               take_entry_o,
+    output logic           [BLOCK_W-1:0] take_block_o,
+    output logic                         evict_o,
+    output kz_frame_idx_t                victim_idx_o,
+    output logic                         idle_o
+);
+
+  typedef enum logic [3:0] {
+    FRONT_IDLE,
+    FRONT_HEAD,
+    FRONT_ALLOC,
+    FRONT_ROOM,
+    FRONT_EVICT,
+    FRONT_VICTIM,
+    FRONT_COMPARE,
+    FRONT_KILL,
+    FRONT_TAKE
+  } kz_front_state_e;
+
+  function automatic logic pinned(input kz_pin_t [1:0] pins, input kz_frame_idx_t idx);
+    return (pins[0].valid && pins[0].idx == idx) || (pins[1].valid && pins[1].idx == idx);
+  endfunction
+
+  // ==========================================================================
+  // STATE
+  // ==========================================================================
+  kz_front_state_e                     front_state_q;
+  kz_front_state_e                     front_state_d;
+  kz_tier_entry_t                      front_entry_q;  // head frame, HOT
+  kz_frame_idx_t                       front_idx_q;
+  logic            [      BLOCK_W-1:0] ring_ptr_q;  // next block
+  logic            [      BLOCK_W-1:0] alloc_block_q;  // first block of the frame
+  logic            [      BLOCK_W-1:0] alloc_next_q;  // ring pointer after the frame
+  logic            [BLOCK_COUNT_W-1:0] alloc_span_q;  // blocks the pointer passes over
+  logic            [BLOCK_COUNT_W-1:0] alloc_end;
+  logic                                alloc_wrap;
+  logic            [BLOCK_COUNT_W-1:0] alloc_span;
+  logic                                alloc_en;
+  kz_frame_idx_t                       victim_idx_q;
+  kz_tier_entry_t                      victim_entry_q;
+  logic                                victim_hit_q;
+  logic                                victim_cold;
+  logic                                room_ok;
+  logic            [BLOCK_COUNT_W-1:0] ptr_wide;
+  logic            [BLOCK_COUNT_W-1:0] cold_blocks;
+
+  // Ring distance from the pointer to a block
+  function automatic logic [BLOCK_COUNT_W-1:0] ahead(input logic [BLOCK_W-1:0] block,
+                                                     input logic [BLOCK_W-1:0] ptr,
+                                                     input logic [BLOCK_COUNT_W-1:0] blocks);
+    logic [BLOCK_COUNT_W-1:0] diff;
+    diff = {1'b0, block} - {1'b0, ptr};
+    return (block >= ptr) ? diff : diff + blocks;
+  endfunction
+
+  assign cold_blocks = cold_blocks_i;
+  assign ptr_wide    = {1'b0, ring_ptr_q};
+
+  // A frame that does not fit before the end starts at block 0, and the
+  // blocks it skips count as passed over.
+  assign alloc_wrap = (ptr_wide + BLOCK_COUNT_W'(front_entry_q.pages)) > cold_blocks;
+  assign alloc_end  = (alloc_wrap ? '0 : ptr_wide) + BLOCK_COUNT_W'(front_entry_q.pages);
+  always_comb begin
+    alloc_span = BLOCK_COUNT_W'(front_entry_q.pages);
+    if (alloc_wrap && (ptr_wide < cold_blocks)) begin
+      alloc_span = cold_blocks - ptr_wide + BLOCK_COUNT_W'(front_entry_q.pages);
+    end
+  end
+
+  assign alloc_en = front_state_q == FRONT_ALLOC;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_block_q <= '0;
+      alloc_next_q  <= '0;
+      alloc_span_q  <= '0;
+    end else if (alloc_en) begin
+      alloc_block_q <= alloc_wrap ? '0 : ring_ptr_q;
+      alloc_next_q  <= (alloc_end >= cold_blocks) ? '0 : alloc_end[BLOCK_W-1:0];
+      alloc_span_q  <= alloc_span;
+    end
+  end
+
+  // Frames between take and swap are not in the list yet. Their blocks lie
+  // behind the pointer from the oldest one's first block, so a new frame
+  // waits until it passes over none of them.
+  assign room_ok = slots_empty_i || (ahead(
+      oldest_block_i, ring_ptr_q, cold_blocks
+  ) >= alloc_span_q);
+
+  assign victim_cold = victim_entry_q.state == TIER_COLD;
+
+  always_comb begin
+    front_state_d = front_state_q;
+    unique case (front_state_q)
+      FRONT_IDLE: begin
+        if (start_i) begin
+          front_state_d = FRONT_HEAD;
+        end
+      end
+      FRONT_HEAD: begin
+        if (rsp_i) begin
+          front_state_d = FRONT_ALLOC;
+        end
+      end
+      FRONT_ALLOC: begin
+        front_state_d = FRONT_ROOM;
+      end
+      FRONT_ROOM: begin
+        if (room_ok) begin
+          front_state_d = FRONT_EVICT;
+        end
+      end
+      // The list head is looked at only while the list is idle, so every
+      // swap and retire before this point is in it.
+      FRONT_EVICT: begin
+        if (list_idle_i && !list_head_valid_i) begin
+          front_state_d = FRONT_TAKE;
+        end else if (list_idle_i) begin
+          front_state_d = FRONT_VICTIM;
+        end
+      end
+      FRONT_VICTIM: begin
+        if (rsp_i) begin
+          front_state_d = FRONT_COMPARE;
+        end
+      end
+      // A head that is no longer COLD was retired, and its unlink is queued.
+      FRONT_COMPARE: begin
+        if (!victim_cold) begin
+          front_state_d = FRONT_EVICT;
+        end else if (victim_hit_q) begin
+          front_state_d = FRONT_KILL;
+        end else begin
+          front_state_d = FRONT_TAKE;
+        end
+      end
+      FRONT_KILL: begin
+        if (ack_i) begin
+          front_state_d = FRONT_EVICT;
+        end
+      end
+      FRONT_TAKE: begin
+        if (ack_i) begin
+          front_state_d = FRONT_IDLE;
+        end
+      end
+      default: begin
+        front_state_d = FRONT_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_state_q <= FRONT_IDLE;
+    end else if (front_state_d != front_state_q) begin
+      front_state_q <= front_state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_entry_q <= '0;
+      front_idx_q   <= '0;
+    end else if (front_state_q == FRONT_IDLE) begin
+      front_idx_q <= head_idx_i;
+    end else if (rsp_i && (front_state_q == FRONT_HEAD)) begin
+      front_entry_q <= rsp_entry_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_idx_q <= '0;
+    end else if ((front_state_q == FRONT_EVICT) && list_idle_i) begin
+      victim_idx_q <= list_head_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_entry_q <= '0;
+    end else if (rsp_i && (front_state_q == FRONT_VICTIM)) begin
+      victim_entry_q <= rsp_entry_i;
+    end
+  end
+
+  // The victim's blocks are passed over when its first block lies within
+  // the span ahead of the pointer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_hit_q <= 1'b0;
+    end else if (rsp_i && (front_state_q == FRONT_VICTIM)) begin
+      victim_hit_q <= ahead(rsp_entry_i.loc, ring_ptr_q, cold_blocks) < alloc_span_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_ptr_q <= '0;
+    end else if (take_o) begin
+      ring_ptr_q <= alloc_next_q;
+    end
+  end
+
+  always_comb begin
+    offer_o = '{
+        owner: OWNER_FRONT,
+        op: TIER_OP_READ,
+        pop: 1'b0,
+        push: 1'b0,
+        idx: front_idx_q,
+        entry: '0
+    };
+    if (front_state_q == FRONT_VICTIM) begin
+      offer_o.idx = victim_idx_q;
+    end else if (front_state_q == FRONT_KILL) begin
+      offer_o.op    = TIER_OP_EVICT;
+      offer_o.idx   = victim_idx_q;
+      offer_o.entry = victim_entry_q;
+    end else if (front_state_q == FRONT_TAKE) begin
+      offer_o.op          = TIER_OP_UPD;
+      offer_o.pop         = 1'b1;
+      offer_o.entry       = front_entry_q;
+      offer_o.entry.state = TIER_MIGRATING;
+    end
+  end
+
+  assign want_o = !owned_i
+                          && ((front_state_q == FRONT_HEAD) || (front_state_q == FRONT_VICTIM)
+                              || (front_state_q == FRONT_TAKE)
+                              || ((front_state_q == FRONT_KILL) && list_room_i
+                                  && !pinned(
+      pins_i, victim_idx_q
+  )));
+
+  assign take_o = ack_i && (front_state_q == FRONT_TAKE);
+  assign take_idx_o = front_idx_q;
+  assign take_entry_o = front_entry_q;
+  assign take_block_o = alloc_block_q;
+  assign evict_o = ack_i && (front_state_q == FRONT_KILL) && evict_hit_i;
+  assign victim_idx_o = victim_idx_q;
+  assign idle_o = front_state_q == FRONT_IDLE;
+
+endmodule
