@@ -25,10 +25,16 @@ opt
 techmap
 opt_clean -purge
 
-# room_new itself differs and only its use is equal, so it is not a partition.
+# room_new itself differs and only its use is equal, so it is not a partition,
+# and the re-issue queue's valid and count stay with the count register they
+# both come from.
 [match kz_migrate_axi]
 gold-nomatch room_new
+gold-nomatch retry_valid
+gold-nomatch retry_count
 gate-nomatch room_new
+gate-nomatch retry_valid
+gate-nomatch retry_count
 
 [strategy sat]
 use sat
