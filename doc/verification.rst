@@ -27,7 +27,8 @@ agents see with the model.
    AXIS record source     records of random stream, length and gap, bad ``TKEEP``, ``TID`` changes
    APB driver             register accesses, commands, directory reads, unmapped and illegal writes
    AXI4 host reader       bursts of every type, size and alignment, four outstanding, refused writes
-   AXI4 cold memory       latency per burst, SLVERR and DECERR at a set rate or on chosen bursts
+   AXI4 cold memory       latency and stalls per channel, SLVERR, DECERR and read corruption at a set
+                          rate, by address, by burst count or by frame, every write burst checked
    Q-Channel driver       ``qreqn_i`` asynchronous to ``clk_i``, handshake and answer delay
    =====================  ===========================================================================
 
@@ -168,29 +169,49 @@ passes its own tests.
    cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
    ======================  ====================================================  ==============================================
 
-.. table:: Planned tests of the tiers
+.. table:: Tests of the tiers
 
-   ======================  ====================================================  ==============================================
-   test                    drives                                                checks
-   ======================  ====================================================  ==============================================
-   migrate_basic           used pages past ``HOT_HIGH``, random memory latency   8 bursts at most, swap after every OKAY, then
-                                                                                 free, stop at ``HOT_LOW``, cold image
-   migrate_drain           every stream past its 16th frame, ``MIGRATE_ALL``     drains in queue order, slots roll over
-   migrate_retry           SLVERR and DECERR on single bursts                    same blocks re-written, ``MIG_RETRIES``
-   migrate_fault           a frame that always gets SLVERR, then ``REQUEUE``     FAULTED, pages kept, only its stream blocked
-   fault_after_open        a frame that faults after its successor opened        successor waits, no copy lost
-   migrate_read_slverr     host reads of a frame whose migration gets SLVERR     bytes from the hot pages, OKAY beats
-   migrate_read_resume     sequential bursts while the frame migrates and its    no byte from a reused page
-                           pages are freed and reused
-   urgent_migration        a waiting reservation below ``HOT_HIGH``              urgent request starts migration
-   eviction                ring wrap, ``COLD_BLOCKS`` 20, failed attempts, pins  overlap rule, no split, pinned frame waits
-   slow_stream             one slow and many fast streams on a large ring        no eviction while the ring has free blocks
-   cold_read               reads of COLD frames in every mode and window         bytes, staging reuse
-   cold_errors             bad payload, bad header, SLVERR, DECERR on reads      SLVERR beats, ``CRC_ERRORS``, tag cleared
-   cold_stale_tag          sequence repeat, eviction, retirement when staged     no stale staging copy served
-   cold_prefetch           sequential cold reads, LZSS coded to over 42%         prefetch, cold decode rate
-   tiering_random          long random traffic with every error and reads        all three invariants
-   ======================  ====================================================  ==============================================
+   ======================  ==================================================  ============================================  =======
+   test                    drives                                              checks                                        status
+   ======================  ==================================================  ============================================  =======
+   migrate_basic           used pages past ``HOT_HIGH``, random memory         commit order, swap after every OKAY, then     exists
+                           latency                                             free, no frame started below ``HOT_LOW``
+   urgent_migration        a waiting reservation below ``HOT_HIGH`` (TS        urgent request starts migration, used pages   exists
+                           frames reserve more than they write)                stay below ``HOT_HIGH``
+   migrate_drain           every stream past its 16th frame, ``MIGRATE_ALL``   slots roll over, stall of a 17th frame        exists
+                                                                               printed
+   migrate_bursts          ``MIGRATE_ALL`` with write responses 300 to 400     8 bursts in flight reached, never more        exists
+                           cycles late
+   migrate_retry           SLVERR and DECERR on single bursts, one block       same blocks re-written, ``MIG_RETRIES``       exists
+                           failing twice
+   migrate_fault           a frame that always gets SLVERR, then ``REQUEUE``   FAULTED, read back hot, only its stream       exists
+                           on it and on other entries                          blocked, ``DROP_BLOCKED``, interrupts
+   migrate_read_slverr     host reads of frames whose migration gets SLVERR    bytes from the hot pages, OKAY beats          exists
+   migrate_read_resume     a burst held across the swap, sequential bursts     no byte from a reused page                    exists
+                           while the frame migrates and its pages are reused
+   fault_after_open        the record of frame 16 waiting while frame 0        record dropped as blocked, no copy lost       exists
+                           migrates and faults
+   slow_stream             one slow and many fast streams on a large ring      no eviction while the ring has free blocks    exists
+   eviction                ring wrap at ``COLD_BLOCKS`` 20, skipped blocks,    placement, overlap rule, pinned frame waits,  exists
+                           a pin, a failed attempt, retired copies             ``EVICTIONS``
+   fault_one_stream        one frame always failing while others migrate       only its stream blocked, others roll over     exists
+   reset_migration         reset with write bursts in flight and a read held,  no master request in reset, ring restarts at  exists
+                           memory reset with the block                         block 0, fresh run exact
+   tiering_random          long random traffic with write errors, faults,      all three invariants                          exists
+                           requeues and reads, ``MIGRATE_ALL`` at the end
+   cold_read               reads of COLD frames in every mode and window       bytes, staging reuse                          planned
+   cold_errors             bad payload, bad header, SLVERR, DECERR on reads    SLVERR beats, ``CRC_ERRORS``, tag cleared     planned
+   cold_stale_tag          sequence repeat, eviction, retirement when staged   no stale staging copy served                  planned
+   cold_prefetch           sequential cold reads, LZSS coded to over 42%       prefetch, cold decode rate                    planned
+   ======================  ==================================================  ============================================  =======
+
+Every tiering test ends by closing all frames and, except where it checks
+the watermark alone, with ``MIGRATE_ALL``. Each frame is then checked in the
+tier that owns it: through the slave while it is HOT or FAULTED, and
+through its cold image once it went COLD, was evicted or was retired. A
+cold image is compared byte for byte with the model's frame, header and
+CRC included. A test that needs a unit that is not built stays in the list
+and is named in ``dv/known_issues.list``.
 
 .. table:: Planned tests of power control and reset
 
@@ -204,7 +225,6 @@ passes its own tests.
    q_bursts                ``qreqn_i`` falls with 8 write bursts in flight       accept only after the last B response
    q_timeout               a request that cannot quiesce, ``Q_TIMEOUT`` 0        deny after ``Q_TIMEOUT``, none at 0
    q_full_hot              a request with a full hot tier, a commit waiting      drains run, an answer, no hang
-   reset_migration         reset with bursts in flight on both AXI4 ports        clean restart with the memory reset too
    reset_random            reset at random cycles of tiering_random              as reset_traffic, in every unit
    netlist_reset           the synthesized netlist started from X                control outputs known, one test passes
    ======================  ====================================================  ==============================================

@@ -29,7 +29,7 @@
     bit evicted;
     bit retired;
     bit compared;  // image compared with the model frame
-    longint unsigned first_cycle;
+    longint unsigned first_cycle;  // AW of its first burst
     longint unsigned end_cycle;
 
     function string name();
@@ -280,6 +280,11 @@
       end
       attempt.start_block = block;
       pointer = block + attempt.pages;
+
+      // migration has moved on, so a re-issue still owed to a faulted frame will not come
+      foreach (attempts[i])
+      if (attempts[i].state == ATTEMPT_FAULTED)
+        foreach (attempts[i].retry_due[page]) attempts[i].retry_due[page] = 0;
     endfunction
 
     // A burst whose AW and W beats are both in, in AW order
@@ -291,17 +296,19 @@
       int unsigned block = write.block;
       if (!write.in_ring) return;
 
-      // a re-issue of a failed page
+      // A re-issue of a failed page. A failure within RETRY_LIMIT earns its re-issue even when a
+      // later failure of the frame passes the limit, so a re-issue may follow the fault.
       foreach (attempts[i]) begin
         kz_cold_attempt other = attempts[i];
-        if (other.state != ATTEMPT_ACTIVE || !other.covers(block)) continue;
+        if (other.state == ATTEMPT_DONE || !other.covers(block)) continue;
         if (block - other.start_block >= other.issued_pages) continue;
+        if (other.state == ATTEMPT_FAULTED && !other.retry_due[block-other.start_block]) continue;
         write.attempt = other;
         write.page = block - other.start_block;
         if (!other.retry_due[write.page]) begin
           tb_fail($sformatf(
                   "%s page %0d written again with no failure to retry", other.name(), write.page));
-        end else if (other.doomed || other.reissues >= retry_limit) begin
+        end else if (other.reissues >= retry_limit) begin
           tb_fail($sformatf(
                   "%s page %0d re-issued after %0d re-issues, RETRY_LIMIT %0d",
                   other.name(),
@@ -319,7 +326,7 @@
         return;
       end
 
-      // the next page of the frame being issued
+      // the next page of the frame being issued, which goes on after a fault of the frame
       if (current != null && current.state == ATTEMPT_ACTIVE && current.issued_pages < current.pages
           && block == current.start_block + current.issued_pages) begin
         write.attempt = current;
@@ -339,6 +346,7 @@
                 ));
         return;
       end
+      settle_fault(current);
       if (current != null && current.state == ATTEMPT_ACTIVE && !current.doomed &&
           current.issued_pages < current.pages)
         tb_fail($sformatf(
@@ -361,7 +369,7 @@
       attempt.frame_bytes = frame_bytes;
       attempt.pages = ceil_div(frame_bytes, COLD_BLOCK_BYTES);
       attempt.state = ATTEMPT_ACTIVE;
-      attempt.first_cycle = tb_cycle;
+      attempt.first_cycle = write.aw_cycle;
       for (int page = 0; page < attempt.pages; page++) begin
         attempt.page_ok.push_back(0);
         attempt.retry_due.push_back(0);
@@ -395,6 +403,20 @@
       check_shape(attempt, write, 0);
     endfunction
 
+    function void fault(kz_cold_attempt attempt);
+      attempt.state = ATTEMPT_FAULTED;
+      attempt.end_cycle = tb_cycle;
+      faulted++;
+    endfunction
+
+    // A frame that failed beyond its limit before all its pages were issued goes FAULTED once
+    // migration moves on or goes idle without them
+    function void settle_fault(kz_cold_attempt attempt);
+      if (attempt != null && attempt.state == ATTEMPT_ACTIVE && attempt.doomed &&
+          attempt.outstanding == 0)
+        fault(attempt);
+    endfunction
+
     // The B response of a burst has been taken
     function void answered(kz_cold_write write);
       kz_cold_attempt attempt = write.attempt;
@@ -408,7 +430,7 @@
         for (int lane = 0; lane < 8; lane++)
         if (offset + 8 * beat + lane < attempt.frame_bytes)
           attempt.image[offset+8*beat+lane] = write.data[beat][8*lane+:8];
-      end else begin
+      end else if (attempt.state != ATTEMPT_FAULTED) begin
         attempt.page_ok[write.page] = 0;
         attempt.failures++;
         failures++;
@@ -417,12 +439,13 @@
       end
 
       foreach (attempt.page_ok[page]) all_ok &= attempt.page_ok[page];
-      if (attempt.state != ATTEMPT_ACTIVE) begin
+      if (attempt.state == ATTEMPT_FAULTED && write.reissue) begin
+        return;
+      end else if (attempt.state != ATTEMPT_ACTIVE) begin
         tb_fail($sformatf("B response for %s after it went %s", attempt.name(), attempt.state.name()));
-      end else if (attempt.doomed && attempt.outstanding == 0) begin
-        attempt.state = ATTEMPT_FAULTED;
-        attempt.end_cycle = tb_cycle;
-        faulted++;
+      end else if (attempt.doomed && attempt.outstanding == 0 &&
+                   attempt.issued_pages == attempt.pages) begin
+        fault(attempt);
       end else if (!attempt.doomed && all_ok && attempt.issued_pages == attempt.pages) begin
         kz_frame decoded;
         string error = kz_frame::decode(attempt.image, decoded);
@@ -436,7 +459,12 @@
     endfunction
 
     // Faults that remain at the end: a failed page never retried, a frame never finished
+    function void settle_all();
+      foreach (attempts[i]) settle_fault(attempts[i]);
+    endfunction
+
     function void final_check();
+      settle_all();
       foreach (attempts[i]) begin
         kz_cold_attempt attempt = attempts[i];
         if (attempt.state != ATTEMPT_ACTIVE) continue;
@@ -506,6 +534,7 @@
     int unsigned read_number;
     int unsigned in_flight;
     int unsigned max_in_flight;
+    int unsigned valid_in_reset;  // cycles with a master valid high while the block is in reset
     int unsigned responses[4];
     longint unsigned first_active_cycle;
     longint unsigned last_b_cycle;
@@ -617,6 +646,8 @@
       forever begin
         @(vif.cb);
         if (!active) begin
+          if (vif.cb.awvalid === 1'b1 || vif.cb.wvalid === 1'b1 || vif.cb.arvalid === 1'b1)
+            valid_in_reset++;
           clear();
           vif.cb.awready <= 1'b0;
           vif.cb.wready  <= 1'b0;
@@ -713,8 +744,13 @@
         bit [7:0] strb = vif.cb.wstrb;
         bit last = vif.cb.wlast === 1'b1;
         int unsigned waiting = w_done.size();
-        if ($isunknown({vif.cb.wdata, vif.cb.wstrb, vif.cb.wlast}))
-          tb_fail("master W beat with unknown bits");
+        // lanes without a strobe carry no data, so only strobed lanes must be known
+        if ($isunknown({vif.cb.wstrb, vif.cb.wlast})) tb_fail("master WSTRB or WLAST unknown");
+        for (int lane = 0; lane < 8; lane++)
+        if (strb[lane] && $isunknown(vif.cb.wdata[8*lane+:8])) begin
+          tb_fail($sformatf("master W beat with unknown bits in strobed lane %0d", lane));
+          break;
+        end
         if (strb != 8'hFF && !(last && strb != 0 && ((strb + 8'h01) & strb) == 0))
           tb_fail($sformatf("WSTRB 0x%02h on a beat that is not the last of a frame", strb));
         w_open.data.push_back(vif.cb.wdata);

@@ -21,8 +21,7 @@
     kz_frame frames[string];  // model frame of every frame checked
     kz_ts_state ts_state[STREAMS];
     bit blocked_stream[STREAMS];  // records may be dropped as blocked
-    int unsigned faulted_pages;
-    int unsigned hot_pages;
+    int unsigned hot_pages;  // pages of entries still hot at the end
     int unsigned hot_reads;
     int unsigned cold_images;
     int unsigned dropped_blocked;
@@ -46,7 +45,6 @@
         ts_state[s] = new();
         blocked_stream[s] = 0;
       end
-      faulted_pages = 0;
       hot_pages = 0;
       hot_reads = 0;
       cold_images = 0;
@@ -171,6 +169,34 @@
       end
     endfunction
 
+    // An image of a frame that the environment's scoreboard checked through the slave alone, so
+    // that its records are no longer at hand: header fields from the model, and a RAW or TS frame
+    // coded again from the bytes it decodes to
+    function void check_image_alone(kz_cold_attempt attempt);
+      kz_frame decoded;
+      kz_frame frame;
+      bit [31:0] mode_value = env.mode_shadow[attempt.stream];
+      kz_model_mode_e mode = kz_model_mode_e'(mode_value[2:1]);
+      string error = kz_frame::decode(attempt.image, decoded);
+      attempt.compared = 1;
+      if (error != "") return;  // reported when the image was taken
+      frame = new(attempt.stream, mode, mode_value[4:3], attempt.seq);
+      if (mode == MODEL_RAW) begin
+        frame.add_record(kz_record::make(attempt.stream, decoded.data));
+        void'(frame.encode());
+      end else if (kz_frame::is_ts(mode)) begin
+        foreach (decoded.records[i]) frame.add_record(decoded.records[i]);
+        void'(frame.encode(ts_state[attempt.stream]));
+      end else begin
+        frame = decoded;
+        if (decoded.stream != attempt.stream || decoded.seq != attempt.seq || decoded.mode != mode)
+          tb_fail($sformatf("%s: cold header says stream %0d frame %0d mode %0d", attempt.name(),
+                            decoded.stream, decoded.seq, decoded.mode));
+        return;
+      end
+      compare_image(frame, attempt);
+    endfunction
+
     // The ring still holds the image of a COLD frame
     function void check_ring(kz_cold_attempt attempt);
       byte unsigned stored[$];
@@ -253,10 +279,6 @@
           checked = 1;
           if (frame == null) return;
           check_entry(frame, entry, null);
-          if (entry[2:0] == MODEL_FAULTED) faulted_pages += entry[34:30];
-          else hot_pages += entry[34:30];
-          if (final_pass && entry[2:0] == MODEL_MIGRATING)
-            tb_fail($sformatf("%s: still MIGRATING after migration went idle", where));
           return;
         end
 
@@ -307,6 +329,29 @@
       end
     endtask
 
+    // A frame checked before, read again while it is still hot
+    task read_again(kz_frame frame);
+      bit [63:0] entry;
+      byte unsigned bytes[$];
+      bit ok;
+      env.dir_entry(frame.stream, frame.seq, entry);
+      if (!entry_holds(entry, frame.seq) || entry[2:0] == MODEL_COLD) return;
+      read_live(frame.stream, frame.seq, frame.raw_len, bytes, ok);
+      if (!ok) return;
+      foreach (bytes[i])
+      if (bytes[i] != frame.data[i]) begin
+        tb_fail($sformatf(
+                "stream %0d frame %0d read again: byte %0d is 0x%02h, expected 0x%02h",
+                frame.stream,
+                frame.seq,
+                i,
+                bytes[i],
+                frame.data[i]
+                ));
+        break;
+      end
+    endtask
+
     // DIR view against the ring at one moment: a COLD entry has finished its writes
     task sample_owner(int unsigned stream, bit [13:0] seq);
       bit [63:0] entry;
@@ -332,7 +377,7 @@
 
     // Hot pages in use never fall below those of frames not yet fully written. The bound is
     // taken before the read, so it holds at whatever cycle the register is sampled.
-    task sample_usage(int unsigned committed_pages[string]);
+    task sample_usage(input int unsigned committed_pages[string], output int unsigned used);
       int unsigned bound = 0;
       bit [31:0] usage;
       foreach (committed_pages[name]) begin
@@ -344,6 +389,7 @@
         if (!done) bound += committed_pages[name];
       end
       env.reg_read(ADDR_HOT_USAGE, usage);
+      used = usage[8:0];
       if (usage[8:0] < bound)
         tb_fail($sformatf(
                 "HOT_USAGE shows %0d used pages, frames not yet migrated hold %0d", usage[8:0], bound
@@ -375,6 +421,7 @@
     function void fill_expected();
       kz_scoreboard sb = env.sb;
       int unsigned blocked = 0, overflow = 0;
+      if (cold.idle()) tracker.settle_all();
       foreach (sb.skipped[s])
       if (blocked_stream[s]) blocked += sb.skipped[s];
       else overflow += sb.skipped[s];
@@ -454,6 +501,38 @@
       irq_base_read_errors = env.sb.read_error_bursts;
     endtask
 
+    // Owner of every frame checked so far: still in its entry, in the ring, or gone from the
+    // table after it went COLD. Images of frames read while hot are compared here.
+    task check_owners(bit migrated);
+      foreach (frames[name]) begin
+        kz_frame frame = frames[name];
+        kz_cold_attempt attempt = tracker.find(frame.stream, frame.seq, ATTEMPT_DONE);
+        string where = $sformatf("stream %0d frame %0d", frame.stream, frame.seq);
+        bit [63:0] entry;
+        env.dir_entry(frame.stream, frame.seq, entry);
+        if (attempt != null && !attempt.compared) compare_image(frame, attempt);
+        if (entry_holds(entry, frame.seq)) begin
+          case (entry[2:0])
+            MODEL_COLD: begin
+              check_entry(frame, entry, attempt);
+              if (attempt != null && attempt.evicted)
+                tb_fail($sformatf("%s: entry COLD after the ring evicted it", where));
+              else if (attempt != null) check_ring(attempt);
+            end
+            MODEL_FAULTED: ;
+            MODEL_HOT:
+            if (migrated) tb_fail($sformatf("%s: still HOT after MIGRATE_ALL", where));
+            default: tb_fail($sformatf("%s: entry 0x%016h once migration went idle", where, entry));
+          endcase
+        end else if (attempt == null) begin
+          tb_fail($sformatf("%s lost: entry 0x%016h and no migration of it finished", where, entry));
+        end else if (entry[2:0] == MODEL_EMPTY && !attempt.evicted && !attempt.retired) begin
+          tb_fail($sformatf("%s: entry EMPTY with no eviction or retirement of %s", where,
+                            attempt.name()));
+        end
+      end
+    endtask
+
     // MIGRATION CONTROL
     task wait_idle(int unsigned limit = 400000, int unsigned quiet = 600);
       longint unsigned start = tb_cycle;
@@ -492,26 +571,38 @@
         env.cycles(20);
       end
       wait_idle();
-      faulted_pages = 0;
-      hot_pages = 0;
       for (int s = 0; s < STREAMS; s++) begin
         if (!env.sb.used[s]) continue;
         check_stream_frames(s, 1);
+        if (blocked_stream[s]) env.sb.lenient[s] = 1;
         env.sb.close_stream(s);
       end
-      if (migrate && hot_pages != 0)
-        tb_fail($sformatf("%0d pages of frames still HOT after MIGRATE_ALL", hot_pages));
+
+      check_owners(migrate);
 
       // every frame that went COLD belongs to a stream's log
-      foreach (tracker.completed[i])
-      if (!tracker.completed[i].compared)
-        tb_fail($sformatf("%s went COLD but is no frame of its stream's log",
-                          tracker.completed[i].name()));
+      foreach (tracker.completed[i]) begin
+        kz_cold_attempt attempt = tracker.completed[i];
+        if (attempt.compared) continue;
+        if (attempt.seq < env.sb.next_seq[attempt.stream]) check_image_alone(attempt);
+        else tb_fail($sformatf("%s went COLD but is no frame of its stream's log", attempt.name()));
+      end
       tracker.final_check();
 
       check_counters();
+
+      // pages of every entry that still holds hot pages, frames checked elsewhere included
+      hot_pages = 0;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (!env.sb.used[s]) continue;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          bit [63:0] entry;
+          env.dir_entry(s, slot, entry);
+          if (entry[2:0] != MODEL_EMPTY && entry[2:0] != MODEL_COLD) hot_pages += entry[34:30];
+        end
+      end
       env.reg_read(ADDR_HOT_USAGE, usage);
-      tb_check_equal(usage[8:0], faulted_pages + hot_pages, "HOT_USAGE used pages at the end");
+      tb_check_equal(usage[8:0], hot_pages, "HOT_USAGE used pages at the end");
       tb_check_equal(usage[24:16], 0, "HOT_USAGE reserved pages with no frame open");
       check_irq("at the end");
       tb_check(cold.idle(), "write bursts left on the master port at the end");
@@ -533,6 +624,7 @@
   // BASE OF THE TIERING TESTS
   class kz_tier_test extends kz_test;
     kz_tier_board board;
+    byte unsigned last_content[$];  // bytes of the frame that commit_frame sent last
 
     function new(string name, kz_env env);
       super.new(name, env);
@@ -595,8 +687,10 @@
       bit [63:0] entry;
       int unsigned total = 0;
       next_seq(stream, seq);
+      last_content.delete();
       foreach (lengths[i]) begin
-        void'(good(stream, lengths[i]));
+        kz_axis_item item = good(stream, lengths[i]);
+        foreach (item.data[k]) last_content.push_back(item.data[k]);
         total += lengths[i];
       end
       env.wait_source_idle();
@@ -654,6 +748,8 @@
       bit [31:0] usage;
       int unsigned writes;
       bit sampling;
+      longint unsigned low_cycle = 0;
+      int unsigned last_used = 0;
 
       enable_streams(streams);
       set_ring(32'h8000_0000, 4096);
@@ -673,19 +769,25 @@
       tb_check_equal(env.cold.writes, 0, "write bursts below HOT_HIGH");
 
       // the tenth reaches HOT_HIGH, and migration runs down to HOT_LOW
-      commit_frame(streams[9], '{250, 250, 250, 250}, seq, 0);
-      order.push_back(kz_tier_board::key(streams[9], seq));
-      pages[order[9]] = 4;
       sampling = 1;
       fork
         begin
-          while (sampling) begin
-            board.sample_usage(pages);
-            foreach (streams[i]) board.sample_owner(streams[i], 0);
+          commit_frame(streams[9], '{250, 250, 250, 250}, seq, 0);
+          order.push_back(kz_tier_board::key(streams[9], seq));
+          pages[order[9]] = 4;
+        end
+        begin
+          for (int round = 0; sampling; round++) begin
+            int unsigned used;
+            board.sample_usage(pages, used);
+            if (used <= low && low_cycle == 0 && env.cold.writes != 0) low_cycle = tb_cycle;
+            if (used != last_used) tb_note($sformatf("HOT_USAGE used pages %0d", used));
+            last_used = used;
+            if (round % 16 == 15) board.sample_owner(streams[(round / 16) % 10], 0);
           end
         end
         begin
-          env.cycles(200);
+          while (env.cold.writes == 0) env.cycles(10);
           board.wait_idle(100000);
           sampling = 0;
         end
@@ -694,9 +796,17 @@
       env.reg_read(ADDR_HOT_USAGE, usage);
       tb_check(usage[8:0] <= low, $sformatf("%0d used pages once migration stopped, HOT_LOW %0d",
                                             usage[8:0], low));
-      tb_check(usage[8:0] + 4 * COLD_MAX_IN_FLIGHT >= low, $sformatf(
-               "%0d used pages once migration stopped: it ran far past HOT_LOW %0d", usage[8:0], low
-               ));
+      tb_check(low_cycle != 0, "used pages never seen at HOT_LOW during migration");
+
+      // no frame starts once the watermark state has cleared; the slack covers the register read
+      foreach (env.cold.tracker.attempts[i])
+      if (low_cycle != 0 && env.cold.tracker.attempts[i].first_cycle > low_cycle + 16)
+        tb_fail($sformatf(
+                "%s started on cycle %0d, after used pages fell to HOT_LOW on cycle %0d",
+                env.cold.tracker.attempts[i].name(),
+                env.cold.tracker.attempts[i].first_cycle,
+                low_cycle
+                ));
       tb_check(env.cold.tracker.migrated >= 5, $sformatf(
                "%0d frames migrated from 40 pages down to HOT_LOW 20", env.cold.tracker.migrated));
       foreach (env.cold.tracker.attempts[i]) begin
@@ -706,8 +816,13 @@
                    "migration %0d took %s, commit order gives frame %s", i, attempt.name(), order[i]
                    ));
       end
-      tb_note($sformatf("migrated %0d frames, %0d pages left in use", env.cold.tracker.migrated,
-                        usage[8:0]));
+      tb_note($sformatf("migrated %0d frames, %0d pages left in use, HOT_LOW seen on cycle %0d",
+                        env.cold.tracker.migrated, usage[8:0], low_cycle));
+      foreach (env.cold.tracker.attempts[i])
+        tb_note($sformatf("  %s: first AW on cycle %0d, last answer on cycle %0d",
+                          env.cold.tracker.attempts[i].name(),
+                          env.cold.tracker.attempts[i].first_cycle,
+                          env.cold.tracker.attempts[i].end_cycle));
 
       // frames between HOT_LOW and HOT_HIGH stay hot, and reads find them
       writes = env.cold.writes;
@@ -981,6 +1096,17 @@
       wait_state(stream, 16, MODEL_HOT, 60000, entry);
       env.stream_status(stream, status);
       tb_check(!status[5], "STREAM_STATUS.BLOCKED set after the requeued frame migrated");
+
+      // REQUEUE and MIGRATE_ALL written back to back take effect in that order
+      rule = env.cold.fail_frame(6'(other), 2, RESP_SLVERR);
+      commit_frame(other, '{100}, seq);
+      migrate_all();
+      wait_state(other, seq, MODEL_FAULTED, 30000, entry);
+      board.wait_idle();
+      rule.enabled = 0;
+      requeue(other, seq);
+      migrate_all();
+      wait_state(other, seq, MODEL_COLD, 30000, entry);
       board.final_check();
     endtask
   endclass
@@ -1036,7 +1162,6 @@
       int unsigned stream = 22, faulty = 23;
       byte unsigned content[$];
       byte unsigned fault_content[$];
-      kz_axis_item items[$];
       int unsigned okay_bursts, during_retry;
       bit [13:0] seq;
       bit [63:0] entry;
@@ -1052,14 +1177,8 @@
       env.cold.latency_max = 300;
 
       // frame 0 of stream 22 fails three times and then migrates
-      for (int r = 0; r < 4; r++) begin
-        items.push_back(kz_axis_item::from_record(make_record(stream, 200)));
-        env.source.send(items[r]);
-        foreach (items[r].data[i]) content.push_back(items[r].data[i]);
-      end
-      env.wait_source_idle();
-      env.flush_stream(stream);
-      wait_state(stream, 0, MODEL_HOT, 30000, entry);
+      commit_frame(stream, '{200, 200, 200, 200}, seq);
+      content = last_content;
       void'(env.cold.fail_frame(6'(stream), 0, RESP_SLVERR, 3));
       migrate_all();
       read_until_cold(stream, 0, content, okay_bursts, during_retry);
@@ -1069,15 +1188,8 @@
       board.wait_idle();
 
       // frame 0 of stream 23 faults, and reads of it stay OKAY
-      items.delete();
-      for (int r = 0; r < 3; r++) begin
-        items.push_back(kz_axis_item::from_record(make_record(faulty, 180)));
-        env.source.send(items[r]);
-        foreach (items[r].data[i]) fault_content.push_back(items[r].data[i]);
-      end
-      env.wait_source_idle();
-      env.flush_stream(faulty);
-      wait_state(faulty, 0, MODEL_HOT, 30000, entry);
+      commit_frame(faulty, '{180, 180, 180}, seq);
+      fault_content = last_content;
       void'(env.cold.fail_frame(6'(faulty), 0, RESP_SLVERR));
       env.cold.latency = 20;
       env.cold.latency_max = 60;
@@ -1111,9 +1223,7 @@
     virtual task body();
       int unsigned stream = 30, filler = 31;
       byte unsigned content[$];
-      kz_axis_item items[$];
       kz_read_burst held;
-      kz_record log[$];
       bit have[$];
       bit [13:0] seq;
       bit [63:0] entry;
@@ -1130,14 +1240,8 @@
       for (int i = 0; i < 4096; i++) have.push_back(1);
 
       // frame 0: twelve pages of known bytes
-      for (int r = 0; r < 12; r++) begin
-        items.push_back(kz_axis_item::from_record(make_record(stream, 240)));
-        env.source.send(items[r]);
-        foreach (items[r].data[i]) content.push_back(items[r].data[i]);
-      end
-      env.wait_source_idle();
-      env.flush_stream(stream);
-      wait_state(stream, 0, MODEL_HOT, 30000, entry);
+      commit_frame(stream, '{240, 240, 240, 240, 240, 240, 240, 240, 240, 240, 240, 240}, seq);
+      content = last_content;
       while (content.size() < 4096) content.push_back(0);
 
       // a burst held open by RREADY across the swap keeps its pin
@@ -1168,10 +1272,7 @@
       // sequential bursts, slowed by RREADY, through a second frame's migration and free
       env.settle();
       commit_frame(stream, '{240, 240, 240, 240, 240, 240, 240, 240}, seq);
-      content.delete();
-      log = env.sb.expected[stream];
-      for (int i = log.size() - 8; i < log.size(); i++)
-      foreach (log[i].data[k]) content.push_back(log[i].data[k]);
+      content = last_content;
       while (content.size() < 4096) content.push_back(0);
       env.host.rready_percent = 20;
       migrate_all();
@@ -1349,6 +1450,7 @@
       wait_state(second, 0, MODEL_FAULTED, 20000, entry);
       step(stream, 2, seq);
       requeue(second, 0);
+      env.cycles(100);
       migrate_all();
       wait_state(second, 0, MODEL_COLD, 20000, entry);
 
@@ -1381,9 +1483,9 @@
       void'(env.cold.fail_frame(6'(bad), 0, RESP_SLVERR));
       board.blocked_stream[bad] = 1;
 
-      for (int round = 0; round < 24; round++) begin
-        void'(good(bad, $urandom_range(300, 500)));
-        foreach (good_streams[i]) void'(good(good_streams[i], $urandom_range(300, 500)));
+      for (int round = 0; round < 40; round++) begin
+        void'(good(bad, $urandom_range(150, 256)));
+        foreach (good_streams[i]) void'(good(good_streams[i], $urandom_range(150, 256)));
         while (env.source.queue.size() > 8) env.cycles(4);
         if (round % 6 == 5) migrate_all();
       end
@@ -1423,6 +1525,7 @@
       kz_read_burst held;
       bit [63:0] entry;
       longint unsigned start;
+      int unsigned writes;
 
       for (int round = 0; round < 2; round++) begin
         enable_streams(streams);
@@ -1440,10 +1543,13 @@
         env.assert_reset();
         env.cycles($urandom_range(2, 20));
         env.release_reset();
+        writes = env.cold.writes;
         env.host.rready_hold = 0;
         board.clear();
         env.wait_init_done();
-        tb_check_equal(env.cold.writes, 0, "write bursts between reset and the end of the sweep");
+        tb_check_equal(env.cold.writes, writes, "write bursts between reset and the end of the sweep");
+        tb_check_equal(env.cold.valid_in_reset, 0, "cycles with a master valid high in reset");
+        tb_check(held.aborted && !held.done, "the held read was not cut by the reset");
         env.check_reset_values();
         foreach (streams[i]) begin
           env.dir_entry(streams[i], 0, entry);
@@ -1476,10 +1582,15 @@
       while (!traffic_done) begin
         int unsigned s = streams[$urandom_range(streams.size() - 1)];
         bit checked;
-        env.cycles($urandom_range(300, 2000));
+        env.cycles($urandom_range(100, 800));
         env.host.rready_percent = $urandom_range(30, 100);
         board.check_next(s, 0, checked);
         board.sample_owner(s, 14'($urandom_range(0, 40)));
+        if (board.frames.size() != 0) begin
+          string names[$];
+          foreach (board.frames[name]) names.push_back(name);
+          board.read_again(board.frames[names[$urandom_range(names.size() - 1)]]);
+        end
       end
     endtask
 
@@ -1527,11 +1638,11 @@
         reader(streams);
         requeuer(streams);
       join_none
-      for (int n = 0; n < 600; n++) begin
+      for (int n = 0; n < 1200; n++) begin
         kz_axis_item item = good(streams[$urandom_range(streams.size() - 1)], random_length());
         item.gap = $urandom_range(99) < 70 ? 0 : $urandom_range(1, 60);
         while (env.source.queue.size() > 8) env.cycles(4);
-        if (n % 150 == 149) migrate_all();
+        if (n % 300 == 299) migrate_all();
       end
       env.settle();
       traffic_done = 1;
