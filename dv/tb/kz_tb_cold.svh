@@ -271,12 +271,15 @@
                 expected
                 ));
 
-      // evictions from the list head
-      while (alloc_list.size() != 0 && passed_over(from, block, attempt.pages, alloc_list[0]))
-      begin
-        kz_cold_attempt victim = alloc_list.pop_front();
-        victim.evicted = 1;
+      // Evictions: every listed frame whose blocks the pointer passes over. Frames join the list
+      // when they go COLD, so a frame whose retry ended after a later frame's writes sits behind
+      // it, and a search of the head alone would leave its blocks to be overwritten.
+      for (int i = 0; i < alloc_list.size(); i++)
+      if (passed_over(from, block, attempt.pages, alloc_list[i])) begin
+        alloc_list[i].evicted = 1;
         evictions++;
+        alloc_list.delete(i);
+        i--;
       end
       attempt.start_block = block;
       pointer = block + attempt.pages;
@@ -491,8 +494,10 @@
     byte unsigned memory[bit [31:0]];
 
     // latency and stalls
-    int unsigned latency = 8;  // B and R response latency, lower bound
+    int unsigned latency = 8;  // B latency after the last W beat, lower bound
     int unsigned latency_max = 8;
+    int unsigned read_latency = 8;  // R latency after AR, lower bound
+    int unsigned read_latency_max = 8;
     int unsigned aw_delay_max;  // AWREADY held low for up to this many cycles per burst
     int unsigned w_delay_max;  // WREADY low before the first beat of a burst
     int unsigned ar_delay_max;
@@ -594,6 +599,21 @@
       return rule;
     endfunction
 
+    function kz_cold_rule corrupt_read_count(int unsigned number);
+      kz_cold_rule rule = add_rule(INJECT_COUNT, RESP_OKAY, 1);
+      rule.on_read = 1;
+      rule.corrupt = 1;
+      rule.number = number;
+      return rule;
+    endfunction
+
+    function kz_cold_rule fail_read(bit [31:0] low, bit [31:0] high, bit [1:0] resp,
+                                    int unsigned times = 1);
+      kz_cold_rule rule = fail_address(low, high, resp, times);
+      rule.on_read = 1;
+      return rule;
+    endfunction
+
     function bit [1:0] draw_resp();
       int unsigned draw = $urandom_range(999);
       if (draw < slverr_per_mille) return RESP_SLVERR;
@@ -601,8 +621,8 @@
       return RESP_OKAY;
     endfunction
 
-    function int unsigned draw_latency();
-      return latency_max > latency ? $urandom_range(latency, latency_max) : latency;
+    function int unsigned draw_latency(int unsigned low, int unsigned high);
+      return high > low ? $urandom_range(low, high) : low;
     endfunction
 
     function bit draw_ready(int unsigned percent);
@@ -821,7 +841,7 @@
           memory[write.addr+8*beat+lane] = value;
         end
       end
-      write.due = tb_cycle + draw_latency();
+      write.due = tb_cycle + draw_latency(latency, latency_max);
       b_pending.push_back(write);
       writes++;
     endfunction
@@ -866,7 +886,7 @@
           read.resp = draw_resp();
           read.corrupt = $urandom_range(999) < corrupt_per_mille;
         end
-        read.due = tb_cycle + draw_latency();
+        read.due = tb_cycle + draw_latency(read_latency, read_latency_max);
         r_pending.push_back(read);
         read_number++;
         reads++;

@@ -285,7 +285,15 @@
         // in the cold ring, or gone from the table after migration
         if (attempt != null) begin
           string error = kz_frame::decode(attempt.image, decoded);
-          if (error != "") return;  // reported when the image was taken
+
+          // a broken image was reported when it was taken; a RAW payload still gives the records
+          if (error != "") begin
+            for (int i = MODEL_HEADER_BYTES; i < attempt.image.size(); i++)
+            bytes.push_back(attempt.image[i]);
+            void'(build_frame(stream, seq, bytes));
+            checked = 1;
+            return;
+          end
           frame = build_frame(stream, seq, decoded.data);
           checked = 1;
           if (frame == null) return;
@@ -1454,8 +1462,25 @@
       migrate_all();
       wait_state(second, 0, MODEL_COLD, 20000, entry);
 
+      // A frame whose retry ends after the next frame went COLD joins the list behind it. The
+      // ring must still evict it before its blocks are written again.
+      set_retry_limit(1);
+      void'(env.cold.fail_frame(6'(second), 1, RESP_SLVERR, 1));
+      env.cold.latency = 60;
+      env.cold.latency_max = 60;
+      commit_frame(second, lengths_for_pages(2), seq);
+      commit_frame(second, lengths_for_pages(1), seq);
+      migrate_all();
+      board.wait_idle();
+      wait_state(second, seq, MODEL_COLD, 20000, entry);
+      tb_note($sformatf("frames of stream %0d went COLD in the order %s then %s",
+                        second,
+                        env.cold.tracker.completed[env.cold.tracker.completed.size()-2].name(),
+                        env.cold.tracker.completed[env.cold.tracker.completed.size()-1].name()));
+      random_latency(2, 20);
+
       // one-page frames past the 16th of the stream retire old copies around the ring
-      while (seq < 30) step(stream, 1, seq);
+      while (seq < 30 || env.cold.tracker.wraps < 4) step(stream, 1, seq);
       board.final_check();
     endtask
   endclass
