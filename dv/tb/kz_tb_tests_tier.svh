@@ -952,6 +952,18 @@
       check_all();
 
       board.final_check();
+
+      // each stream's frames migrated in sequence order, which is their commit order
+      foreach (streams[i]) begin
+        int last = -1;
+        foreach (env.cold.tracker.attempts[k]) begin
+          kz_cold_attempt attempt = env.cold.tracker.attempts[k];
+          if (attempt.stream != streams[i]) continue;
+          tb_check(int'(attempt.seq) > last, $sformatf(
+                   "%s migrated after frame %0d of its stream", attempt.name(), last));
+          last = attempt.seq;
+        end
+      end
       foreach (streams[i]) begin
         bit [63:0] entry;
         env.dir_entry(streams[i], 5, entry);
@@ -1559,12 +1571,17 @@
         start = tb_cycle;
         while (env.cold.in_flight < 3 && tb_cycle - start < 100000) env.cycles(1);
         tb_check(env.cold.in_flight >= 3, "no write bursts in flight to reset");
-        while (env.cold.w_open.data.size() == 0 && tb_cycle - start < 100000) env.cycles(1);
         held = kz_read_burst::make(read_address(streams[0], 0, 0), 8'(63));
         env.host.rready_hold = 1;
         env.host.read(held);
         env.cycles($urandom_range(0, 30));
 
+        // reset lands inside a W burst
+        while (env.cold.w_open.data.size() == 0 && tb_cycle - start < 100000) env.cycles(1);
+        tb_note($sformatf("reset with %0d write bursts in flight, %0d beats into a W burst",
+                          env.cold.in_flight, env.cold.w_open.data.size()));
+        tb_check(env.cold.in_flight != 0 && env.cold.w_open.data.size() != 0,
+                 "no W burst in progress when reset came");
         env.assert_reset();
         env.cycles($urandom_range(2, 20));
         env.release_reset();
@@ -1761,6 +1778,13 @@
         tiering_random = new(name, env);
         return tiering_random;
       end
-      default: return null;
+      default: begin
+        // further seeds of the random test run under names that extend its own
+        if (name.len() > 14 && name.substr(0, 14) == "tiering_random_") begin
+          tiering_random = new(name, env);
+          return tiering_random;
+        end
+        return null;
+      end
     endcase
   endfunction
