@@ -222,17 +222,33 @@ module kz_migrate
   logic all_d;
   logic drain_active;
   logic start_ok;
+  logic requeue_pending;
+
+  // The watermark ends on the pages that stay once every frame taken so far
+  // is freed, because frees come well after the take and the run would
+  // otherwise overshoot by up to eight frames.
+  logic [PAGE_COUNT_W-1:0] leaving_q;  // pages of taken frames not yet freed
+  logic [PAGE_COUNT_W-1:0] leaving_d;
+  logic                    leaving_en;
+  logic [PAGE_COUNT_W-1:0] staying;
+
+  assign staying = hot_used_pages_i - leaving_q;
 
   always_comb begin
     wm_d = wm_q;
     if (hot_used_pages_i >= cfg_i.hot_high) begin
       wm_d = 1'b1;
-    end else if (hot_used_pages_i <= cfg_i.hot_low) begin
+    end
+    if (staying <= cfg_i.hot_low) begin
       wm_d = 1'b0;
     end
   end
 
-  assign all_d = ((cmd_i.op == CMD_MIGRATE_ALL) || all_q) && tier_head_valid_i;
+
+  // A requeue given just before MIGRATE_ALL lands after it, so the command
+  // also waits for requeues in progress.
+  assign all_d = ((cmd_i.op == CMD_MIGRATE_ALL) || all_q)
+              && (tier_head_valid_i || requeue_pending);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,6 +373,7 @@ module kz_migrate
   logic                                                start_valid;
   logic           [ FRAME_SLOT_W-1:0]                  start_slot;
   logic                                                start_last;
+  logic                                                skip_valid;
   logic                                                resp_valid;
   logic           [ FRAME_SLOT_W-1:0]                  resp_slot;
   logic                                                resp_ok;
@@ -369,7 +386,10 @@ module kz_migrate
     logic                     start_here;
     logic                     resp_here;
     logic                     retry_here;
+    logic                     skip_here;
     logic [OUTSTANDING_W-1:0] open_d;
+
+    assign skip_here  = skip_valid && (start_slot == FRAME_SLOT_W'(s));
 
     assign push_here  = slot_push && (tail_ptr_q == FRAME_SLOT_W'(s));
     assign start_here = start_valid && (start_slot == FRAME_SLOT_W'(s));
@@ -410,8 +430,9 @@ module kz_migrate
       if (!rst_ni) begin
         slot_issued_q[s] <= 1'b0;
         slot_failed_q[s] <= 1'b0;
-      end else if (push_here || (start_here && start_last) || (resp_here && !resp_ok)) begin
-        slot_issued_q[s] <= !push_here && (slot_issued_q[s] || (start_here && start_last));
+      end else if (push_here || (start_here && start_last) || skip_here || (resp_here && !resp_ok)) begin
+        slot_issued_q[s] <= !push_here && (slot_issued_q[s] || (start_here && start_last)
+                                           || skip_here);
         slot_failed_q[s] <= !push_here && (slot_failed_q[s] || (resp_here && !resp_ok
                                                                 && !resp_retry));
       end
@@ -478,6 +499,8 @@ module kz_migrate
       .start_valid_o    (start_valid),
       .start_slot_o     (start_slot),
       .start_last_o     (start_last),
+      .slot_failed_i    (slot_failed_q),
+      .skip_valid_o     (skip_valid),
       .resp_valid_o     (resp_valid),
       .resp_slot_o      (resp_slot),
       .resp_ok_o        (resp_ok),
@@ -674,6 +697,8 @@ module kz_migrate
       requeue_entry_q.state <= TIER_HOT;
     end
   end
+
+  assign requeue_pending = requeue_fifo_valid || (cmd_i.op == CMD_REQUEUE);
 
   assign want[OWNER_REQUEUE]  = (requeue_state_q != REQUEUE_IDLE) && !owned[OWNER_REQUEUE];
   assign offer[OWNER_REQUEUE] = '{
@@ -925,6 +950,23 @@ module kz_migrate
   );
 
   // ==========================================================================
+  // PAGES ON THEIR WAY OUT
+  // ==========================================================================
+  assign leaving_en = take_done || fault_done || hot_free_valid_o;
+  assign leaving_d  = leaving_q
+                    + (take_done ? PAGE_COUNT_W'(front_entry_q.pages) : '0)
+                    - (fault_done ? PAGE_COUNT_W'(head_entry.pages) : '0)
+                    - (hot_free_valid_o ? PAGE_COUNT_W'(free_head.chain.pages) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaving_q <= '0;
+    end else if (leaving_en) begin
+      leaving_q <= leaving_d;
+    end
+  end
+
+  // ==========================================================================
   // EVENTS AND POWER
   // ==========================================================================
   kz_count_t count_d;
@@ -954,7 +996,7 @@ module kz_migrate
     end
   end
 
-  assign power_idle_o = (front_state_q == FRONT_IDLE) && (slot_count_q == '0) && axi_idle
+  assign power_idle_o = (front_state_q == FRONT_IDLE) && !start_ok && (slot_count_q == '0) && axi_idle
                      && list_idle && !free_valid && !requeue_fifo_valid && !drain_fifo_valid
                      && (requeue_state_q == REQUEUE_IDLE) && !lock_q;
 

@@ -14,6 +14,8 @@ module kz_migrate_axi
     output logic                    start_valid_o,
     output logic [FRAME_SLOT_W-1:0] start_slot_o,
     output logic                    start_last_o,
+    input  logic [ FRAME_SLOTS-1:0] slot_failed_i,
+    output logic                    skip_valid_o,
     output logic                    resp_valid_o,
     output logic [FRAME_SLOT_W-1:0] resp_slot_o,
     output logic                    resp_ok_o,
@@ -76,6 +78,7 @@ module kz_migrate_axi
   kz_hdr_state_e                   hdr_state_d;
   logic                            frame_take;
   logic                            page_take;
+  logic                            page_skip;
   logic                            cur_last;
   logic     [        BEAT_W-1:0]   cur_beats;
   logic     [    WORD_BYTES-1:0]   cur_strb;
@@ -101,10 +104,15 @@ module kz_migrate_axi
 
   assign hot_link_page_o = cur_page_q;
 
+  // A frame that failed past its retries writes none of its pages that have
+  // not started.
+  assign page_skip = cur_valid_q && (hdr_state_q == HDR_DONE) && slot_failed_i[cur_slot_q]
+                  && !page_take;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
-    end else if (frame_take || (page_take && cur_last)) begin
+    end else if (frame_take || (page_take && cur_last) || page_skip) begin
       cur_valid_q <= frame_take;
     end
   end
@@ -141,6 +149,7 @@ module kz_migrate_axi
   logic                           data_issue;
   logic                           rd_grant;
   logic                           job_last_word;
+  logic                           job_end;
   logic        [ W_COUNT_W-1:0]   w_count;
   logic                           credit_ok;
 
@@ -157,14 +166,27 @@ module kz_migrate_axi
 
   assign credit_ok = (W_COUNT_W'(w_count) + W_COUNT_W'(p1_valid_q) + W_COUNT_W'(p2_valid_q))
                    < W_COUNT_W'(W_DEPTH);
-  assign data_issue = job_active_q && credit_ok;
-  assign hdr_issue = !job_active_q && cur_valid_q && (hdr_state_q == HDR_NEED);
+  // The next frame's header word goes ahead of the current burst's words,
+  // which costs the W channel at most one beat per frame.
+  // A read that waits for its bank is held until granted.
+  logic data_wait_q;
+
+  assign hdr_issue = cur_valid_q && (hdr_state_q == HDR_NEED) && !data_wait_q;
+  assign data_issue = job_active_q && credit_ok && !hdr_issue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_wait_q <= 1'b0;
+    end else if (data_issue || data_wait_q) begin
+      data_wait_q <= data_issue && !hot_rd_ready_i;
+    end
+  end
 
   assign hot_rd_valid_o = data_issue || hdr_issue;
   always_comb begin
     hot_rd_o.page = job_q.page;
     hot_rd_o.word = PAGE_WORD_W'(job_word_q);
-    if (!job_active_q) begin
+    if (hdr_issue) begin
       hot_rd_o.page = cur_page_q;
       hot_rd_o.word = PAGE_WORD_W'(HDR_LEN_WORD);
     end
@@ -172,11 +194,12 @@ module kz_migrate_axi
 
   assign rd_grant      = hot_rd_valid_o && hot_rd_ready_i;
   assign job_last_word = job_word_q == (job_q.beats - 1'b1);
+  assign job_end       = data_issue && rd_grant && job_last_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_active_q <= 1'b0;
-    end else if (job_start || (data_issue && rd_grant && job_last_word)) begin
+    end else if (job_start || job_end) begin
       job_active_q <= job_start;
     end
   end
@@ -273,7 +296,11 @@ module kz_migrate_axi
   logic                                 aw_fire;
   logic                                 w_last_fire;
 
-  assign w_in.data = p2_data_q;
+  // Bytes past the frame's end were never written in the hot page, so the
+  // lanes left out of the strobe are sent as zero.
+  for (genvar lane = 0; lane < WORD_BYTES; lane++) begin : g_lane
+    assign w_in.data[8*lane+:8] = p2_strb_q[lane] ? p2_data_q[8*lane+:8] : 8'h00;
+  end
   assign w_in.strb = p2_strb_q;
   assign w_in.last = p2_last_q;
 
@@ -330,7 +357,9 @@ module kz_migrate_axi
   logic                         start_free;
   logic                         room_new;
 
-  assign start_free = !job_active_q && !aw_valid_q;
+  // The next burst starts in the cycle of the last read of the one before,
+  // so reads run back to back.
+  assign start_free = (!job_active_q || job_end) && !aw_valid_q;
   assign room_new   = (BURST_COUNT_W'(burst_count) + BURST_COUNT_W'(retry_count))
                     < BURST_COUNT_W'(BURSTS_MAX);
   assign retry_pop  = start_free && retry_valid;
@@ -380,6 +409,7 @@ module kz_migrate_axi
   assign start_valid_o = page_take;
   assign start_slot_o  = cur_slot_q;
   assign start_last_o  = cur_last;
+  assign skip_valid_o  = page_skip;
 
   // ==========================================================================
   // BURSTS IN FLIGHT AND RESPONSES
