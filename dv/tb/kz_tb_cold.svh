@@ -284,10 +284,12 @@
       attempt.start_block = block;
       pointer = block + attempt.pages;
 
-      // migration has moved on, so a re-issue still owed to a faulted frame will not come
+      // a re-issue still owed to a faulted frame cannot come once its blocks are allocated again
       foreach (attempts[i])
       if (attempts[i].state == ATTEMPT_FAULTED)
-        foreach (attempts[i].retry_due[page]) attempts[i].retry_due[page] = 0;
+        foreach (attempts[i].retry_due[page])
+        if (passed_over(from, block, attempt.pages, attempts[i]))
+          attempts[i].retry_due[page] = 0;
     endfunction
 
     // A burst whose AW and W beats are both in, in AW order
@@ -306,6 +308,10 @@
         if (other.state == ATTEMPT_DONE || !other.covers(block)) continue;
         if (block - other.start_block >= other.issued_pages) continue;
         if (other.state == ATTEMPT_FAULTED && !other.retry_due[block-other.start_block]) continue;
+        if (other.state == ATTEMPT_FAULTED && block == other.start_block &&
+            (!parse_header(write, stream, seq, frame_bytes) || stream != other.stream ||
+             seq != other.seq))
+          continue;
         write.attempt = other;
         write.page = block - other.start_block;
         if (!other.retry_due[write.page]) begin

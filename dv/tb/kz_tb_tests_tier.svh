@@ -548,6 +548,7 @@
       longint unsigned still = 0;
       while (tb_cycle - start < limit) begin
         env.cycles(50);
+        if (cold.idle()) tracker.settle_all();
         if (cold.writes != writes || !cold.idle() || tracker.active_count() != 0) begin
           writes = cold.writes;
           still  = 0;
