@@ -355,7 +355,7 @@
                 ));
         return;
       end
-      settle_fault(current);
+      settle_all();
       if (current != null && current.state == ATTEMPT_ACTIVE && !current.doomed &&
           current.issued_pages < current.pages)
         tb_fail($sformatf(
@@ -453,7 +453,7 @@
       end else if (attempt.state != ATTEMPT_ACTIVE) begin
         tb_fail($sformatf("B response for %s after it went %s", attempt.name(), attempt.state.name()));
       end else if (attempt.doomed && attempt.outstanding == 0 &&
-                   attempt.issued_pages == attempt.pages) begin
+                   (attempt.issued_pages == attempt.pages || attempt != current)) begin
         fault(attempt);
       end else if (!attempt.doomed && all_ok && attempt.issued_pages == attempt.pages) begin
         kz_frame decoded;
