@@ -302,7 +302,9 @@
             check_entry(frame, entry, attempt);
             if (!attempt.evicted) check_ring(attempt);
             else tb_fail($sformatf("%s: entry COLD after the ring evicted it", where));
-          end else if (entry[2:0] == MODEL_EMPTY && !attempt.evicted && !attempt.retired) begin
+          end else if (final_pass && entry[2:0] == MODEL_EMPTY && !attempt.evicted &&
+                       !attempt.retired) begin
+            // before the end, the ring may have evicted it ahead of the next frame's first write
             tb_fail($sformatf("%s: entry EMPTY with no eviction or retirement of %s", where,
                               attempt.name()));
           end
@@ -1655,17 +1657,20 @@
     virtual task body();
       int unsigned streams[$];
       int unsigned low = $urandom_range(20, 60);
-      while (streams.size() < 12) begin
+
+      // Enough streams that none passes its 16th frame, so no commit retires a COLD frame while
+      // the ring wraps, and every eviction is known
+      while (streams.size() < 24) begin
         int unsigned s = $urandom_range(STREAMS - 1);
         bit seen = 0;
         foreach (streams[i]) seen |= streams[i] == s;
         if (!seen) streams.push_back(s);
       end
       enable_streams(streams);
-      set_ring({4'($urandom_range(15)), 28'h0}, 65536);
+      set_ring({4'($urandom_range(15)), 28'h0}, $urandom_range(40, 200));
       set_watermarks(low, low + $urandom_range(10, 60));
       set_retry_limit($urandom_range(1, 4));
-      env.set_frame_limit($urandom_range(256, 2048));
+      env.set_frame_limit($urandom_range(1024, 4096));
       env.reg_write(ADDR_TIMEOUT, 20000);
       random_latency(2, 80);
       env.cold.slverr_per_mille = 20;
@@ -1703,6 +1708,15 @@
           requeue(attempt.stream, attempt.seq);
       end
       board.final_check();
+
+      // the expected evictions hold only while no commit retired a COLD frame
+      foreach (streams[i]) begin
+        bit [31:0] status;
+        env.stream_status(streams[i], status);
+        tb_check(status[21:8] <= SLOTS, $sformatf(
+                 "stream %0d opened %0d frames, so commits may have retired COLD frames",
+                 streams[i], status[21:8]));
+      end
     endtask
   endclass
 
