@@ -407,15 +407,11 @@ Every frame is owned by exactly one tier at every commit point:
 - Commit writes HOT with the frame's sequence, raw length, pages and
   location. The previous occupant, which can only be EMPTY or COLD, is
   retired. Its cold copy stays in the cold ring until overwritten.
-- Migration (*later*) writes MIGRATING, then COLD with the cold block after
+- Migration writes MIGRATING, then COLD with the cold block after
   every write response of the frame was OKAY, and only then frees the hot
   pages. A frame whose writes fail ``RETRY_LIMIT`` times goes FAULTED and
   keeps its hot pages.
 - A committed frame enters the hot queue, which gives migration its order.
-
-In this release there is no migration, so a stream's 17th frame waits for
-its first frame's entry forever, and so does every record behind it. The
-README lists this.
 
 Read pins
 ~~~~~~~~~
@@ -425,32 +421,88 @@ sequence pins the frame from the cycle it is granted until the burst's last
 beat. A lookup that misses pins nothing. Two pins exist, for the
 burst being served and the next one. A commit into a pinned entry waits
 until the pin is released; migration's free and the cold ring's eviction
-(*later*) wait the same way.
+wait the same way.
 
-Migration and the cold ring (later)
------------------------------------
+Migration and the cold ring
+---------------------------
 
-Migration starts when the used pages reach ``HOT_HIGH`` and stops at
-``HOT_LOW``. It also runs for an urgent request, a drain request and the
-migrate-all command. It takes frames from the head of the hot queue and
-writes each hot page as one INCR burst of up to 32 beats of 64 bits with
-``AWID`` 0 to a 256-byte cold block, at most 8 bursts in flight.
+Migration moves committed frames from the hot tier to the cold ring over
+the AXI4 master, in commit order, from the head of the hot queue. Writing
+MIGRATING into a frame's entry pops it from the queue. Migration starts
+frames while any of these holds:
 
-- A burst answered SLVERR or DECERR is re-read and re-issued to the same
-  blocks, up to ``RETRY_LIMIT`` times in total for the frame. At the limit
-  the frame goes FAULTED, leaves the hot queue, ``MIG_FAULTS`` counts and
-  interrupt ``MIG_FAULT`` is raised. A requeue command puts a FAULTED
-  frame back in the queue. A drain that reaches a FAULTED frame ends there.
-- The cold tier is a ring of ``COLD_BLOCKS`` blocks of 256 bytes at
-  ``COLD_BASE``. A frame takes consecutive blocks and wraps to the start
-  rather than split.
-- The ring keeps a list of the COLD entries in allocation order, linked
-  through the tier entries. A retired or evicted frame leaves the list.
-  Before blocks are reused, the frames at the list head whose blocks
-  overlap them are evicted: the entry goes EMPTY, ``EVICTIONS`` counts and
-  interrupt ``EVICTION`` is raised. A pinned frame's eviction waits. A
-  frame is never evicted while the ring has free blocks, whatever the
-  number of frames.
+- the watermark state is set. It is set when the used pages reach
+  ``HOT_HIGH`` and cleared when the used pages, not counting the pages of
+  frames already taken for migration, fall to ``HOT_LOW`` or below,
+- a record waits for space (the urgent request),
+- a drain request is pending. A drain up to frame index X ends once X's
+  entry is no longer HOT, and also when the hot queue is empty. A drain
+  that reaches a FAULTED frame therefore ends there,
+- a ``MIGRATE_ALL`` command was given and the hot queue is not yet empty.
+
+A frame of P pages takes the P consecutive cold blocks b to b + P - 1. The
+ring pointer is 0 after reset. When the pointer plus P would pass
+``COLD_BLOCKS``, the frame starts at block 0 instead and the blocks up to
+the end are skipped for this lap. Block k is at byte address
+``(COLD_BASE << 8) + 256 * k``.
+
+Page i of the frame, in chain order, is written as one INCR burst to block
+b + i with ``AWID`` 0 and ``AWSIZE`` 3. The burst has 32 beats, except on
+the frame's last page, where it has as many beats as needed to hold the
+rest of the frame. ``WSTRB`` is 0xFF except on the frame's last beat, which
+strobes only the frame's own bytes. The cold copy of a frame is therefore
+its 24-byte header and payload, contiguous from the start of block b. At
+most 8 bursts are in flight, and they may belong to two or more frames.
+Because one ID is used, the responses return in order.
+
+.. table:: Outcome of a frame's migration
+
+   ===============================  ===============================================
+   responses                        outcome
+   ===============================  ===============================================
+   every burst OKAY                 entry COLD with location b and the page count
+                                    as block count, ``FRAMES_MIGRATED`` counts,
+                                    then the hot pages are freed once no read pin
+                                    holds the frame
+   a burst SLVERR or DECERR         the page is read again and the burst re-issued
+                                    to the same block, ``MIG_RETRIES`` counts
+   a failure after ``RETRY_LIMIT``  once every burst of the frame has answered,
+   re-issues of the frame           the entry goes FAULTED and keeps its pages,
+                                    ``MIG_FAULTS`` counts and interrupt
+                                    ``MIG_FAULT`` is raised, and migration moves on
+   ===============================  ===============================================
+
+A failure within the limit always gets its re-issue, even when a later
+burst of the same frame has already failed beyond it. A FAULTED frame stays readable from the hot tier. Its cold blocks are given
+up, and a later attempt allocates new ones. ``REQUEUE`` with the frame
+index of a FAULTED entry makes it HOT and appends it to the hot queue. On
+any other entry the command does nothing. Up to four REQUEUE commands wait
+for the table, and one given while four wait is ignored. A ``MIGRATE_ALL``
+given while the hot queue is empty does nothing. Commands take effect in
+the order they are written. Frames go COLD or FAULTED in the order they
+were taken, even when a later frame's responses arrive first.
+
+A record that finds its entry FAULTED sets ``STREAM_STATUS.BLOCKED``, which
+stays set until the stream's next entry check finds another state. After a
+requeue the stream's next record finds the entry HOT, waits with a drain
+request, clears ``BLOCKED`` and opens its frame once the requeued frame is
+COLD.
+
+The ring keeps the COLD entries in allocation order in a list linked
+through their frame indices. A frame joins the list's tail when it goes
+COLD, and leaves the list when it is retired by a commit or evicted.
+Before a frame's blocks are written, every frame at the head of the list
+whose blocks lie in the stretch that the ring pointer passes over (from the
+pointer up to b + P - 1, skipped blocks included) is evicted: its entry
+goes EMPTY, ``EVICTIONS`` counts and interrupt ``EVICTION`` is raised. An
+eviction waits while a read pin holds the frame. No frame is evicted while
+the ring has free blocks, whatever the number of frames. A frame that left
+the table stays in the ring with its header until it is overwritten.
+
+A write of ``COLD_BASE`` or ``COLD_BLOCKS`` applies to later allocations.
+Software must write them only while no entry is COLD or MIGRATING, because
+the blocks of such entries are counted from the base in force when they are
+read.
 
 Host reads
 ----------
@@ -577,8 +629,8 @@ sequence its next frame will take.
    ====  =============  ==============================================
    1     FLUSH          stream in bits 25:20, bits 19:16 ignored
    2     FLUSH_ALL      ignored
-   3     MIGRATE_ALL    ignored (*later*)
-   4     REQUEUE        frame index of a FAULTED frame (*later*)
+   3     MIGRATE_ALL    ignored
+   4     REQUEUE        frame index of a FAULTED frame
    ====  =============  ==============================================
 
 .. table:: Counters
@@ -701,9 +753,8 @@ Requests that meet
    host read and a commit to the    the commit waits until the pin is released
    same entry
    host read and migration's swap   the read keeps decoding from the hot pages,
-   (*later*)                        which are not freed while pinned
+                                    which are not freed while pinned
    host read and eviction           the eviction waits for the pin
-   (*later*)
    counter read and increment       the read returns the value before the
                                     increment
    IRQ_STATUS clear and a new       the bit stays set
