@@ -711,7 +711,7 @@ Tiering protocol model
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A Murphi model of the tier rules (``make model``, outside CI) checks at
-one stream, two entries, three hot pages and two cold blocks that every
+one stream, two entries, three hot pages and three cold blocks that every
 committed frame has exactly one owner, that a pinned frame's pages and
 entry are kept, that a read returns its own frame's bytes, and that the
 block makes progress. It fixed these rules:
@@ -732,8 +732,9 @@ block makes progress. It fixed these rules:
 
 The model does not cover the watermark and migrate-all triggers, bursts of
 two frames in flight, cold read errors, staging buffers, reservations and
-the Q-Channel. It still models the plan's eviction FIFO, and shows the
-early eviction that the allocation list removes.
+the Q-Channel, and it has a single stream. It models the cold ring's
+allocation list, which evicts the list head only when the ring pointer
+passes over its blocks.
 
 Requests that meet
 ------------------
