@@ -6,6 +6,8 @@ module tb;
   localparam real THROUGHPUT_TARGET = 0.95;
   localparam int unsigned FRAME_BYTES_MAX = 4096;
   localparam int unsigned BAD_KINDS = 6;  // magic, stream, sequence, raw length, mode, payload length
+  localparam int unsigned BAD_PAGES = 7;  // coded frames only
+  localparam int unsigned BAD_TS_LENGTH = 8;
 
   // ==========================================================================
   // CLOCK AND RESET
@@ -702,7 +704,7 @@ module tb;
   task automatic make_coded_frame(input int unsigned stream, input int unsigned mode,
                                   input int unsigned window, input content_e content,
                                   input break_e broken, input int unsigned size,
-                                  output kz_frame_idx_t idx);
+                                  output kz_frame_idx_t idx, input int unsigned bad = 0);
     kz_model_pkg::kz_frame    frame;
     kz_model_pkg::kz_ts_state state;
     kz_model_pkg::kz_ts_state opened;
@@ -768,6 +770,17 @@ module tb;
       checks++;
       if (f.fault_pos != f.raw_len) fail($sformatf("model round trip failed: %s", f.fault));
       foreach (f.data[k]) if (f.data[k] != frame.data[k]) fail("model round trip differs");
+    end
+    // Headers that disagree with the entry: a payload length of another page
+    // count, or a time-series raw length that is not a multiple of 8.
+    f.bad = bad;
+    if (bad == BAD_PAGES) begin
+      image[16] = 8'(frame.payload_len + PAGE_BYTES);
+      image[17] = 8'((frame.payload_len + PAGE_BYTES) >> 8);
+    end else if (bad == BAD_TS_LENGTH) begin
+      f.raw_len = frame.raw_len - 4;
+      image[6]  = 8'(f.raw_len);
+      image[7]  = 8'(f.raw_len >> 8);
     end
     if (broken != BREAK_NONE && f.fault_pos < f.raw_len) broken_frames[mode]++;
     if (broken != BREAK_NONE) begin
@@ -1488,6 +1501,25 @@ module tb;
     end
   endtask
 
+  // Coded frames whose header disagrees with the entry answer SLVERR on every beat.
+  task automatic coded_header_faults();
+    kz_frame_idx_t idx;
+    frame_c        f;
+    for (int mode = MODE_LZSS; mode <= MODE_TS_LZSS; mode++) begin
+      for (int bad = BAD_PAGES; bad <= BAD_TS_LENGTH; bad++) begin
+        if (bad == BAD_TS_LENGTH && mode == MODE_LZSS) continue;
+        make_coded_frame(44, mode, $urandom_range(0, 2),
+                         (mode == MODE_LZSS) ? CONTENT_TEXT : CONTENT_SENSOR, BREAK_NONE,
+                         8 * $urandom_range(40, 300), idx, bad);
+        f = frames[idx];
+        ar_pending.push_back(make_burst(f.stream, f.seq, 0, 15, 2, AXI_BURST_INCR));
+        ar_pending.push_back(make_burst(f.stream, f.seq, 64, 15, 2, AXI_BURST_INCR));
+        ar_pending.push_back(make_burst(f.stream, f.seq, f.raw_len / 2, 3, 0, AXI_BURST_INCR));
+        wait_idle();
+      end
+    end
+  endtask
+
   // Every fault kind in every coded mode, read whole and in sequential and
   // random bursts
   task automatic directed_breaks();
@@ -1775,6 +1807,7 @@ module tb;
     measure_mode(MODE_TS_LZSS, 6, 16);
     event_wait_test();
     directed_breaks();
+    coded_header_faults();
     run_random(600, 40);
     port_block_test();
     pin_test();
