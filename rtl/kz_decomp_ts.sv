@@ -70,7 +70,7 @@ module kz_decomp_ts
 
   always_comb begin
     take = 2'd0;
-    if (run_i && (step_q == STEP_TIME || step_q == STEP_VALUE)) begin
+    if (run_i && step_q != STEP_PAD && step_q != STEP_DONE) begin
       if (count_q <= COUNT_W'(ACC_W - 16)) begin
         take = in_avail_i;
       end else if (count_q <= COUNT_W'(ACC_W - 8) && in_avail_i != 2'd0) begin

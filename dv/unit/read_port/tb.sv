@@ -1556,7 +1556,7 @@ module tb;
   // Sequential bursts over frames of one coded mode, read one frame after
   // another from a quiet start.
   task automatic measure_mode(input int unsigned mode, input int unsigned count,
-                              input int unsigned beats);
+                              input int unsigned beats, input bit wild = 0);
     kz_frame_idx_t idx;
     kz_frame_idx_t picked[$];
     frame_c        f;
@@ -1567,7 +1567,8 @@ module tb;
 
     clear_hot();
     for (int n = 0; n < count; n++) begin
-      make_coded_frame(52 + n, mode, 2, (mode == MODE_LZSS) ? CONTENT_TEXT : CONTENT_SENSOR,
+      make_coded_frame(52 + n, mode, 2,
+                       wild ? CONTENT_WILD : ((mode == MODE_LZSS) ? CONTENT_TEXT : CONTENT_SENSOR),
                        BREAK_NONE, FRAME_BYTES_MAX, idx);
       picked.push_back(idx);
     end
@@ -1599,10 +1600,13 @@ module tb;
     wait_idle();
     rate = real'(total) / real'(last_r_cycle - measure_start);
     $display(
-        "tb: sequential %0d-beat bursts over %0d frames of mode %0d, %0d bytes: %0.3f bytes per cycle (%0d cycles), %0d frame starts",
-        beats, count, mode, total, rate, last_r_cycle - measure_start, restarts - restarts_before);
+        "tb: sequential %0d-beat bursts over %0d frames of mode %0d%s, %0d bytes: %0.3f bytes per cycle (%0d cycles), %0d frame starts",
+        beats, count, mode, wild ? " with random timestamps and values" : "", total, rate,
+        last_r_cycle - measure_start, restarts - restarts_before);
     checks++;
-    if (rate < THROUGHPUT_TARGET) begin
+    // Random timestamps and values code to up to 9 bytes a record, above the
+    // LZSS stage's byte a cycle in TS+LZSS, so that figure is shown only.
+    if (rate < THROUGHPUT_TARGET && !wild) begin
       fail($sformatf("decode rate of mode %0d is %0.3f, below %0.2f", mode, rate,
                      THROUGHPUT_TARGET));
     end
@@ -1805,6 +1809,8 @@ module tb;
     measure_mode(MODE_LZSS, 6, 16);
     measure_mode(MODE_TS, 6, 16);
     measure_mode(MODE_TS_LZSS, 6, 16);
+    measure_mode(MODE_TS, 2, 16, 1'b1);
+    measure_mode(MODE_TS_LZSS, 2, 16, 1'b1);
     event_wait_test();
     directed_breaks();
     coded_header_faults();
