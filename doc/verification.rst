@@ -100,9 +100,9 @@ the unit's ports at random against a small model of the unit.
    common         FIFO, RAM wrappers, reset synchronizer and clock gate           exists
    ram_macro      RAM wrappers with the PDK's SRAM macro models behind them       exists
    tier_cases     the tiering model's commit-against-lookup and resume cases      exists
-   ts_enc         timestamp and value codes, context across frames and at wrap    planned
-   cam            match choice against a brute-force search, window sets, swap    planned
-   migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   planned
+   ts_enc         timestamp and value codes, context across frames and at wrap    exists
+   cam            match choice against a brute-force search, window sets, swap    exists
+   migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   exists
    cold_fetch     staging buffers, tags, CRC and header checks, prefetch          planned
    =============  ==============================================================  ========
 
@@ -452,20 +452,21 @@ Sign-off
 
 .. table:: Make targets
 
-   ===========  ==================================================================  ===============
-   target       checks                                                              when
-   ===========  ==================================================================  ===============
-   lint         Verilator ``-Wall`` and slang, with and without the checkers        CI, now
-   elab         no unintended latch, loop, undriven or multiply driven net          CI, now
-   test         unit and top-level tests, assertions on, targets measured           CI, now
-   coverage     90% of lines and branches, required cover point bins hit            CI, planned
-   formal       the SymbiYosys proofs above                                         CI, planned
-   mutants      every fault of the table killed, proved equivalent or waived        CI, planned
-   model        the Murphi models                                                   outside CI, now
-   synth        the full design synthesized and timed                               planned
-   pnr          routed, no DRC violation or negative slack at either corner,        release, planned
-                routed netlist equal to the RTL, ``netlist_reset``
-   ===========  ==================================================================  ===============
+   ==============  ==================================================================  ================
+   target          checks                                                              when
+   ==============  ==================================================================  ================
+   lint            Verilator ``-Wall`` and slang, with and without the checkers        CI, now
+   elab            no unintended latch, loop, undriven or multiply driven net          CI, now
+   test            unit and top-level tests, assertions on, targets measured           CI, now
+   test-verilator  six top-level tests built and run in Verilator from a random start  CI, now
+   coverage        90% of lines and branches, required cover point bins hit            CI, planned
+   formal          the SymbiYosys proofs above (the CAM choice proof exists)           outside CI, now
+   mutants         every fault of the table killed, proved equivalent or waived        CI, now
+   model           the Murphi models                                                   outside CI, now
+   synth           the full design synthesized and timed                               outside CI, now
+   pnr             routed, no DRC violation or negative slack at either corner,        release, planned
+                   routed netlist equal to the RTL, ``netlist_reset``
+   ==============  ==================================================================  ================
 
 Every lint waiver and coverage exclusion carries its reason. CI runs
 ``lint``, ``elab`` and ``test`` today and aims at ten minutes. Once every
