@@ -309,9 +309,19 @@ frame decodes back exactly.
    worst stream    1.472        1.435        1.411
    ==============  ===========  ===========  ===========
 
-The target of 1.5 bits per timestamp holds for every stream. Without the
-re-anchor at a zero delta, a period-1 stream paid 500 to 1,200 bits in its
-first frame and the worst stream reached 1.477.
+The target of 1.5 bits per timestamp is met as the mean over the streams
+of each period and frame size. Without the re-anchor at a zero delta, a
+period-1 stream paid 500 to 1,200 bits in its first frame and the worst
+stream reached 1.477.
+
+Single streams can exceed the target. Over many shorter streams (2,048
+records) the reference model puts 1 to 5% of them above 1.5, at most 1.64
+seen. A re-anchor that takes its delta from a jittered previous timestamp
+leaves the delta off by a few ticks, the residuals then ramp (e, 2e, 3e and
+so on), and because each differs from the last the grid is kept until they
+leave the 7-bit class. The top-level test ``ts_bits`` checks the mean of
+each frame size over the frames that the design wrote and prints the worst
+stream.
 
 TS+LZSS payload
 ~~~~~~~~~~~~~~~
