@@ -337,9 +337,10 @@ module kz_migrate_axi
   // ==========================================================================
   // BURST START
   // ==========================================================================
-  // Re-issues go first. A new page needs room for its burst counting every
-  // burst in flight and every re-issue waiting, so at most eight are ever in
-  // flight and a failed burst always finds room to wait.
+  // Re-issues go first, so a new page starts only while none waits and needs
+  // just a free place among the eight bursts in flight. Bursts in flight and
+  // re-issues waiting then never exceed eight together, and a failed burst
+  // always finds room to wait.
   logic                                   aw_valid_q;
   logic        [            M_ADDR_W-1:0] aw_addr_q;
   logic        [                     7:0] aw_len_q;
@@ -360,8 +361,7 @@ module kz_migrate_axi
   // The next burst starts in the cycle of the last read of the one before,
   // so reads run back to back.
   assign start_free = (!job_active_q || job_end) && !aw_valid_q;
-  assign room_new   = (BURST_COUNT_W'(burst_count) + BURST_COUNT_W'(retry_count))
-                    < BURST_COUNT_W'(BURSTS_MAX);
+  assign room_new = burst_count < BURST_COUNT_W'(BURSTS_MAX);
   assign retry_pop = start_free && retry_valid;
   assign page_take  = start_free && !retry_valid && cur_valid_q && (hdr_state_q == HDR_DONE)
                    && room_new;
@@ -456,7 +456,7 @@ module kz_migrate_axi
                && !p2_valid_q;
 
   logic unused_axi;
-  assign unused_axi = ^{m_axi_bid_i, m_axi_bresp_i[0], hot_rdata_valid_i, w_room, burst_room,
+  assign unused_axi = ^{retry_count, m_axi_bid_i, m_axi_bresp_i[0], hot_rdata_valid_i, w_room, burst_room,
                         retry_room, job_q.slot, job_q.block};
 
 endmodule

@@ -49,6 +49,8 @@ module kz_migrate_chk
     input logic                                                  axi_burst_room,
     input logic                                                  axi_retry_push,
     input logic                                                  axi_retry_room,
+    input logic           [              3:0]                    axi_burst_count,
+    input logic           [              3:0]                    axi_retry_count,
     input logic                                                  axi_w_push,
     input logic                                                  axi_w_room,
     input logic                                                  axi_p1_valid_q,
@@ -134,6 +136,16 @@ module kz_migrate_chk
   a_burst_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_burst_push |-> axi_burst_room)
   else $error("kz_migrate: burst table overflow");
+
+  a_bursts_and_retries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_burst_count + axi_retry_count <= 4'(BURSTS_MAX))
+  else
+    $error(
+        "kz_migrate: %0d bursts in flight and %0d re-issues waiting",
+        axi_burst_count,
+        axi_retry_count
+    );
 
   a_retry_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_retry_push |-> axi_retry_room)
@@ -260,6 +272,8 @@ bind kz_migrate kz_migrate_chk u_migrate_chk (
     .axi_burst_room   (u_axi.burst_room),
     .axi_retry_push   (u_axi.b_fire && u_axi.m_axi_bresp_i[1] && u_axi.resp_retry_i),
     .axi_retry_room   (u_axi.retry_room),
+    .axi_burst_count  (u_axi.burst_count),
+    .axi_retry_count  (u_axi.retry_count),
     .axi_w_push       (u_axi.p2_valid_q && !u_axi.p2_hdr_q),
     .axi_w_room       (u_axi.w_room),
     .axi_p1_valid_q   (u_axi.p1_valid_q),
