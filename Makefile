@@ -309,7 +309,7 @@ model:
 # mutant-run for it. A unit's rows join CI here once its own tests pass.
 MUTANT_DIR := $(BUILD_DIR)/mutants
 export MUTANT_DIR
-MUTANT_UNITS := kz_regs kz_power kz_ingest kz_ts_enc kz_frame_build kz_hot kz_tier kz_read_port kz_decomp
+MUTANT_UNITS := kz_regs kz_power kz_ingest kz_ts_enc kz_frame_build kz_hot kz_tier kz_migrate kz_read_port kz_decomp
 MUTANT_JOBS ?= $(JOBS)
 
 MUTANT_PROOFS := $(sort $(wildcard dv/mutants/*.sby dv/mutants/*.eqy))
