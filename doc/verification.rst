@@ -218,9 +218,10 @@ passes its own tests.
    fault_one_stream        one frame always failing while others migrate       only its stream blocked, others roll over     exists
    reset_migration         reset with write bursts in flight and a read held,  no master request in reset, ring restarts at  exists
                            memory reset with the block                         block 0, fresh run exact
-   tiering_random          long random traffic on 24 streams with write        all three invariants, every eviction          exists
-                           errors, faults, requeues, reads and a ring of 40
-                           to 200 blocks, ``MIGRATE_ALL`` at the end
+   tiering_random          long random traffic on 24 streams in every mode     all three invariants, every eviction          exists
+                           and window, with write errors, faults, requeues,
+                           reads and a ring of 40 to 200 blocks,
+                           ``MIGRATE_ALL`` at the end
    cold_read               reads of COLD frames in every mode and window       bytes, staging reuse                          planned
    cold_errors             bad payload, bad header, SLVERR, DECERR on reads    SLVERR beats, ``CRC_ERRORS``, tag cleared     planned
    cold_stale_tag          sequence repeat, eviction, retirement when staged   no stale staging copy served                  planned

@@ -217,7 +217,8 @@
     // Raw bytes of a frame read whole through the slave. A frame that went COLD during the read
     // answers SLVERR from then on: ok is 0, and the error bursts are counted.
     task read_live(input int unsigned stream, input bit [13:0] seq, input int unsigned raw_len,
-                   output byte unsigned bytes[$], output bit ok);
+                   output byte unsigned bytes[$], output bit ok,
+                   input kz_read_pattern_e pattern = READ_SEQUENTIAL);
       kz_read_burst bursts[$];
       bit have[$];
       bit [63:0] entry;
@@ -226,7 +227,7 @@
         bytes.push_back(0);
         have.push_back(0);
       end
-      env.plan_reads(stream, seq, raw_len, READ_SEQUENTIAL, bursts);
+      env.plan_reads(stream, seq, raw_len, pattern, bursts);
       env.issue_and_wait(bursts);
       env.dir_entry(stream, seq, entry);
       ok = entry_holds(entry, seq) && entry[2:0] != MODEL_COLD;
@@ -234,6 +235,22 @@
         bit all_error = 1;
         foreach (bursts[i].resp[beat]) all_error &= bursts[i].resp[beat] == RESP_SLVERR;
         if (!ok && all_error) begin
+          env.sb.read_error_bursts++;
+          continue;
+        end
+        env.check_burst(bursts[i], 1, raw_len, bytes, have);
+      end
+      if (!ok) return;
+
+      // bytes that a random plan skipped
+      bursts.delete();
+      for (int offset = 0; offset < raw_len; offset++)
+      if (!have[offset]) bursts.push_back(kz_read_burst::make(read_address(stream, seq, offset), 0, 0));
+      env.issue_and_wait(bursts);
+      env.dir_entry(stream, seq, entry);
+      ok = entry_holds(entry, seq) && entry[2:0] != MODEL_COLD;
+      foreach (bursts[i]) begin
+        if (!ok && bursts[i].resp[0] == RESP_SLVERR) begin
           env.sb.read_error_bursts++;
           continue;
         end
@@ -346,7 +363,7 @@
       bit ok;
       env.dir_entry(frame.stream, frame.seq, entry);
       if (!entry_holds(entry, frame.seq) || entry[2:0] == MODEL_COLD) return;
-      read_live(frame.stream, frame.seq, frame.raw_len, bytes, ok);
+      read_live(frame.stream, frame.seq, frame.raw_len, bytes, ok, READ_RANDOM);
       if (!ok) return;
       foreach (bytes[i])
       if (bytes[i] != frame.data[i]) begin
@@ -1627,7 +1644,7 @@
       while (!traffic_done) begin
         int unsigned s = streams[$urandom_range(streams.size() - 1)];
         bit checked;
-        env.cycles($urandom_range(100, 800));
+        env.cycles($urandom_range(50, 400));
         env.host.rready_percent = $urandom_range(30, 100);
         board.check_next(s, 0, checked);
         board.sample_owner(s, 14'($urandom_range(0, 40)));
@@ -1656,6 +1673,7 @@
 
     virtual task body();
       int unsigned streams[$];
+      kz_model_mode_e modes[STREAMS];
       int unsigned low = $urandom_range(20, 60);
 
       // Enough streams that none passes its 16th frame, so no commit retires a COLD frame while
@@ -1666,7 +1684,11 @@
         foreach (streams[i]) seen |= streams[i] == s;
         if (!seen) streams.push_back(s);
       end
-      enable_streams(streams);
+      // every mode and window, TS streams with records of 8 bytes
+      foreach (streams[i]) begin
+        modes[streams[i]] = kz_model_mode_e'($urandom_range(3));
+        env.set_mode(streams[i], 1, modes[streams[i]], 2'($urandom_range(2)));
+      end
       set_ring({4'($urandom_range(15)), 28'h0}, $urandom_range(40, 200));
       set_watermarks(low, low + $urandom_range(10, 60));
       set_retry_limit($urandom_range(1, 4));
@@ -1687,7 +1709,8 @@
         requeuer(streams);
       join_none
       for (int n = 0; n < 1200; n++) begin
-        kz_axis_item item = good(streams[$urandom_range(streams.size() - 1)], random_length());
+        int unsigned stream = streams[$urandom_range(streams.size() - 1)];
+        kz_axis_item item = good(stream, kz_frame::is_ts(modes[stream]) ? 8 : random_length());
         item.gap = $urandom_range(99) < 70 ? 0 : $urandom_range(1, 60);
         while (env.source.queue.size() > 8) env.cycles(4);
         if (n % 300 == 299) migrate_all();
