@@ -177,6 +177,7 @@ module kz_frame_build
   ctx_t                                   ctx_victim;
   ctx_t                                   ctx_loaded;
 
+  logic [           SETS-1:0][      31:0] set_crc_q;
   logic [           SETS-1:0][      31:0] set_crc;
 
   always_comb begin
@@ -233,8 +234,7 @@ module kz_frame_build
 
   // Only DATA and CLOSE read the context, and they always hit, so the hit
   // alone selects it. The select comes from a register that holds the hit of
-  // the beat in the stage, because the stream compare in front of the packer
-  // and the CRC network would not fit the cycle.
+  // the beat in the stage, to keep the stream compare off the packer's path.
   logic hit_set_q;
 
   assign ctx_cur = set_ctx_q[hit_set_q];
@@ -295,14 +295,14 @@ module kz_frame_build
   logic       [    31:0] crc_updated;
 
   kz_crc32_d64 u_crc (
-      .crc_i (set_ctx_q[crc_set_q].crc),
+      .crc_i (set_crc_q[crc_set_q]),
       .data_i(wr_q.data),
       .crc_o (crc_updated)
   );
 
   for (genvar set = 0; set < SETS; set++) begin : g_crc
     assign crc_owed[set] = crc_owed_q && (crc_set_q == 1'(set));
-    assign set_crc[set]  = crc_owed[set] ? crc_updated : set_ctx_q[set].crc;
+    assign set_crc[set]  = crc_owed[set] ? crc_updated : set_crc_q[set];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -324,14 +324,6 @@ module kz_frame_build
   // ==========================================================================
   // SET UPDATE
   // ==========================================================================
-
-  logic [SETS-1:0]               set_change;
-  // Only set 1 is compared for the registered hit, so set 0's lanes are unread.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SETS-1:0]               set_valid_next;
-  logic [SETS-1:0][STREAM_W-1:0] set_stream_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   for (genvar set = 0; set < SETS; set++) begin : g_set
     logic beat_write;
     logic load_write;
@@ -344,17 +336,14 @@ module kz_frame_build
     logic fresh_d;
     logic [STREAM_W-1:0] stream_d;
 
-    assign beat_write           = beat_step && (target == 1'(set));
-    assign load_write           = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
-    assign evict                = load_read && (victim == 1'(set));
-    assign clean                = writeback && (victim == 1'(set));
-    assign flags_en             = beat_write || load_write || evict || clean;
-    assign stream_en            = beat_write || load_write;
-    assign stream_d             = beat_write ? beat_q.stream : load_stream_q;
+    assign beat_write = beat_step && (target == 1'(set));
+    assign load_write = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
+    assign evict      = load_read && (victim == 1'(set));
+    assign clean      = writeback && (victim == 1'(set));
+    assign flags_en   = beat_write || load_write || evict || clean;
+    assign stream_en  = beat_write || load_write;
+    assign stream_d   = beat_write ? beat_q.stream : load_stream_q;
 
-    assign set_change[set]      = flags_en || stream_en;
-    assign set_valid_next[set]  = flags_en ? valid_d : set_valid_q[set];
-    assign set_stream_next[set] = stream_en ? stream_d : set_stream_q[set];
 
     always_comb begin
       valid_d = set_valid_q[set] && !evict;
@@ -390,26 +379,24 @@ module kz_frame_build
       end
     end
 
-    // The CRC of a set may still owe the word in the write register, so it is
-    // taken from set_crc whenever the context is kept.
-    logic ctx_en;
-    ctx_t ctx_d;
+    // The CRC sits in a register of its own, because a set that owes a word
+    // updates only its CRC. The context field of that name stays zero.
+    logic        ctx_en;
+    logic        crc_en;
+    ctx_t        ctx_d;
+    logic [31:0] crc_d;
 
-    assign ctx_en = (beat_write && !(beat_close && !close_drain)) || load_write || crc_owed[set];
+    assign ctx_en = (beat_write && !(beat_close && !close_drain)) || load_write;
+    assign crc_en = ctx_en || crc_owed[set];
 
     always_comb begin
-      ctx_d     = set_ctx_q[set];
-      ctx_d.crc = set_crc[set];
-      if (load_write) begin
-        ctx_d = ctx_loaded;
-      end else if (beat_write && beat_open) begin
-        ctx_d = ctx_open;
-      end else if (beat_write && !beat_close) begin
-        ctx_d     = pack_ctx;
-        ctx_d.crc = set_crc[set];
-      end else if (beat_write && close_drain) begin
-        ctx_d     = pack_ctx;
-        ctx_d.crc = set_crc[set];
+      ctx_d     = beat_write ? (beat_open ? ctx_open : pack_ctx) : ctx_loaded;
+      ctx_d.crc = '0;
+      crc_d     = set_crc[set];
+      if (beat_write && beat_open) begin
+        crc_d = CRC_INIT;
+      end else if (load_write) begin
+        crc_d = ctx_loaded.crc;
       end
     end
 
@@ -418,6 +405,14 @@ module kz_frame_build
         set_ctx_q[set] <= '0;
       end else if (ctx_en) begin
         set_ctx_q[set] <= ctx_d;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        set_crc_q[set] <= '0;
+      end else if (crc_en) begin
+        set_crc_q[set] <= crc_d;
       end
     end
   end
@@ -430,14 +425,38 @@ module kz_frame_build
     end
   end
 
-  // hit of the beat in the stage next cycle
-  logic [STREAM_W-1:0] beat_stream_next;
+  // ==========================================================================
+  // HIT OF THE NEXT BEAT
+  // ==========================================================================
+  // Set 1 is compared as it will be in the next cycle, once for a new beat and
+  // once for the beat that stays, and beat_load picks one at the end. A new
+  // beat follows a step of the old one into its target set, if there was an
+  // old one. A beat that stays keeps its own set, and only a load can change
+  // set 1 under it. Neither case waits for the packer.
+  logic                load_lands;
+  logic                after_go_write;
+  logic                after_go_load;
+  logic                after_go_valid;
+  logic [STREAM_W-1:0] after_go_stream;
+  logic                staying_valid;
+  logic [STREAM_W-1:0] staying_stream;
   logic                hit_set_en;
   logic                hit_set_d;
 
-  assign beat_stream_next = beat_load ? beat_i.stream : beat_q.stream;
-  assign hit_set_en       = beat_load || (set_change != '0);
-  assign hit_set_d        = set_valid_next[1] && (set_stream_next[1] == beat_stream_next);
+  assign load_lands = load_pending_q && load_set_q;
+  assign after_go_write = beat_valid_q && target;
+  assign after_go_load = load_lands && !after_go_write;
+  assign after_go_valid  = after_go_write || after_go_load
+                        || (set_valid_q[1] && !(load_read && victim));
+  assign after_go_stream = after_go_write ? beat_q.stream
+                         : after_go_load ? load_stream_q : set_stream_q[1];
+
+  assign staying_valid = load_lands || (set_valid_q[1] && !(load_read && victim));
+  assign staying_stream = load_lands ? load_stream_q : set_stream_q[1];
+
+  assign hit_set_en = beat_load || load_pending_q || load_read;
+  assign hit_set_d       = beat_load ? after_go_valid && (after_go_stream == beat_i.stream)
+                         : staying_valid && (staying_stream == beat_q.stream);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -29,7 +29,7 @@
     bit evicted;
     bit retired;
     bit compared;  // image compared with the model frame
-    longint unsigned first_cycle;
+    longint unsigned first_cycle;  // AW of its first burst
     longint unsigned end_cycle;
 
     function string name();
@@ -271,15 +271,25 @@
                 expected
                 ));
 
-      // evictions from the list head
-      while (alloc_list.size() != 0 && passed_over(from, block, attempt.pages, alloc_list[0]))
-      begin
-        kz_cold_attempt victim = alloc_list.pop_front();
-        victim.evicted = 1;
+      // Evictions: every listed frame whose blocks the pointer passes over. Frames join the list
+      // when they go COLD, so a frame whose retry ended after a later frame's writes sits behind
+      // it, and a search of the head alone would leave its blocks to be overwritten.
+      for (int i = 0; i < alloc_list.size(); i++)
+      if (passed_over(from, block, attempt.pages, alloc_list[i])) begin
+        alloc_list[i].evicted = 1;
         evictions++;
+        alloc_list.delete(i);
+        i--;
       end
       attempt.start_block = block;
       pointer = block + attempt.pages;
+
+      // a re-issue still owed to a faulted frame cannot come once its blocks are allocated again
+      foreach (attempts[i])
+      if (attempts[i].state == ATTEMPT_FAULTED)
+        foreach (attempts[i].retry_due[page])
+        if (passed_over(from, block, attempt.pages, attempts[i]))
+          attempts[i].retry_due[page] = 0;
     endfunction
 
     // A burst whose AW and W beats are both in, in AW order
@@ -291,17 +301,23 @@
       int unsigned block = write.block;
       if (!write.in_ring) return;
 
-      // a re-issue of a failed page
+      // A re-issue of a failed page. A failure within RETRY_LIMIT earns its re-issue even when a
+      // later failure of the frame passes the limit, so a re-issue may follow the fault.
       foreach (attempts[i]) begin
         kz_cold_attempt other = attempts[i];
-        if (other.state != ATTEMPT_ACTIVE || !other.covers(block)) continue;
+        if (other.state == ATTEMPT_DONE || !other.covers(block)) continue;
         if (block - other.start_block >= other.issued_pages) continue;
+        if (other.state == ATTEMPT_FAULTED && !other.retry_due[block-other.start_block]) continue;
+        if (other.state == ATTEMPT_FAULTED && block == other.start_block &&
+            (!parse_header(write, stream, seq, frame_bytes) || stream != other.stream ||
+             seq != other.seq))
+          continue;
         write.attempt = other;
         write.page = block - other.start_block;
         if (!other.retry_due[write.page]) begin
           tb_fail($sformatf(
                   "%s page %0d written again with no failure to retry", other.name(), write.page));
-        end else if (other.doomed || other.reissues >= retry_limit) begin
+        end else if (other.reissues >= retry_limit) begin
           tb_fail($sformatf(
                   "%s page %0d re-issued after %0d re-issues, RETRY_LIMIT %0d",
                   other.name(),
@@ -319,7 +335,7 @@
         return;
       end
 
-      // the next page of the frame being issued
+      // the next page of the frame being issued, which goes on after a fault of the frame
       if (current != null && current.state == ATTEMPT_ACTIVE && current.issued_pages < current.pages
           && block == current.start_block + current.issued_pages) begin
         write.attempt = current;
@@ -339,6 +355,7 @@
                 ));
         return;
       end
+      settle_all();
       if (current != null && current.state == ATTEMPT_ACTIVE && !current.doomed &&
           current.issued_pages < current.pages)
         tb_fail($sformatf(
@@ -361,7 +378,7 @@
       attempt.frame_bytes = frame_bytes;
       attempt.pages = ceil_div(frame_bytes, COLD_BLOCK_BYTES);
       attempt.state = ATTEMPT_ACTIVE;
-      attempt.first_cycle = tb_cycle;
+      attempt.first_cycle = write.aw_cycle;
       for (int page = 0; page < attempt.pages; page++) begin
         attempt.page_ok.push_back(0);
         attempt.retry_due.push_back(0);
@@ -395,6 +412,20 @@
       check_shape(attempt, write, 0);
     endfunction
 
+    function void fault(kz_cold_attempt attempt);
+      attempt.state = ATTEMPT_FAULTED;
+      attempt.end_cycle = tb_cycle;
+      faulted++;
+    endfunction
+
+    // A frame that failed beyond its limit before all its pages were issued goes FAULTED once
+    // migration moves on or goes idle without them
+    function void settle_fault(kz_cold_attempt attempt);
+      if (attempt != null && attempt.state == ATTEMPT_ACTIVE && attempt.doomed &&
+          attempt.outstanding == 0)
+        fault(attempt);
+    endfunction
+
     // The B response of a burst has been taken
     function void answered(kz_cold_write write);
       kz_cold_attempt attempt = write.attempt;
@@ -408,7 +439,7 @@
         for (int lane = 0; lane < 8; lane++)
         if (offset + 8 * beat + lane < attempt.frame_bytes)
           attempt.image[offset+8*beat+lane] = write.data[beat][8*lane+:8];
-      end else begin
+      end else if (attempt.state != ATTEMPT_FAULTED) begin
         attempt.page_ok[write.page] = 0;
         attempt.failures++;
         failures++;
@@ -417,12 +448,13 @@
       end
 
       foreach (attempt.page_ok[page]) all_ok &= attempt.page_ok[page];
-      if (attempt.state != ATTEMPT_ACTIVE) begin
+      if (attempt.state == ATTEMPT_FAULTED && write.reissue) begin
+        return;
+      end else if (attempt.state != ATTEMPT_ACTIVE) begin
         tb_fail($sformatf("B response for %s after it went %s", attempt.name(), attempt.state.name()));
-      end else if (attempt.doomed && attempt.outstanding == 0) begin
-        attempt.state = ATTEMPT_FAULTED;
-        attempt.end_cycle = tb_cycle;
-        faulted++;
+      end else if (attempt.doomed && attempt.outstanding == 0 &&
+                   (attempt.issued_pages == attempt.pages || attempt != current)) begin
+        fault(attempt);
       end else if (!attempt.doomed && all_ok && attempt.issued_pages == attempt.pages) begin
         kz_frame decoded;
         string error = kz_frame::decode(attempt.image, decoded);
@@ -436,7 +468,12 @@
     endfunction
 
     // Faults that remain at the end: a failed page never retried, a frame never finished
+    function void settle_all();
+      foreach (attempts[i]) settle_fault(attempts[i]);
+    endfunction
+
     function void final_check();
+      settle_all();
       foreach (attempts[i]) begin
         kz_cold_attempt attempt = attempts[i];
         if (attempt.state != ATTEMPT_ACTIVE) continue;
@@ -463,8 +500,10 @@
     byte unsigned memory[bit [31:0]];
 
     // latency and stalls
-    int unsigned latency = 8;  // B and R response latency, lower bound
+    int unsigned latency = 8;  // B latency after the last W beat, lower bound
     int unsigned latency_max = 8;
+    int unsigned read_latency = 8;  // R latency after AR, lower bound
+    int unsigned read_latency_max = 8;
     int unsigned aw_delay_max;  // AWREADY held low for up to this many cycles per burst
     int unsigned w_delay_max;  // WREADY low before the first beat of a burst
     int unsigned ar_delay_max;
@@ -506,6 +545,7 @@
     int unsigned read_number;
     int unsigned in_flight;
     int unsigned max_in_flight;
+    int unsigned valid_in_reset;  // cycles with a master valid high while the block is in reset
     int unsigned responses[4];
     longint unsigned first_active_cycle;
     longint unsigned last_b_cycle;
@@ -565,6 +605,21 @@
       return rule;
     endfunction
 
+    function kz_cold_rule corrupt_read_count(int unsigned number);
+      kz_cold_rule rule = add_rule(INJECT_COUNT, RESP_OKAY, 1);
+      rule.on_read = 1;
+      rule.corrupt = 1;
+      rule.number = number;
+      return rule;
+    endfunction
+
+    function kz_cold_rule fail_read(bit [31:0] low, bit [31:0] high, bit [1:0] resp,
+                                    int unsigned times = 1);
+      kz_cold_rule rule = fail_address(low, high, resp, times);
+      rule.on_read = 1;
+      return rule;
+    endfunction
+
     function bit [1:0] draw_resp();
       int unsigned draw = $urandom_range(999);
       if (draw < slverr_per_mille) return RESP_SLVERR;
@@ -572,8 +627,8 @@
       return RESP_OKAY;
     endfunction
 
-    function int unsigned draw_latency();
-      return latency_max > latency ? $urandom_range(latency, latency_max) : latency;
+    function int unsigned draw_latency(int unsigned low, int unsigned high);
+      return high > low ? $urandom_range(low, high) : low;
     endfunction
 
     function bit draw_ready(int unsigned percent);
@@ -617,6 +672,8 @@
       forever begin
         @(vif.cb);
         if (!active) begin
+          if (vif.cb.awvalid === 1'b1 || vif.cb.wvalid === 1'b1 || vif.cb.arvalid === 1'b1)
+            valid_in_reset++;
           clear();
           vif.cb.awready <= 1'b0;
           vif.cb.wready  <= 1'b0;
@@ -713,8 +770,13 @@
         bit [7:0] strb = vif.cb.wstrb;
         bit last = vif.cb.wlast === 1'b1;
         int unsigned waiting = w_done.size();
-        if ($isunknown({vif.cb.wdata, vif.cb.wstrb, vif.cb.wlast}))
-          tb_fail("master W beat with unknown bits");
+        // lanes without a strobe carry no data, so only strobed lanes must be known
+        if ($isunknown({vif.cb.wstrb, vif.cb.wlast})) tb_fail("master WSTRB or WLAST unknown");
+        for (int lane = 0; lane < 8; lane++)
+        if (strb[lane] && $isunknown(vif.cb.wdata[8*lane+:8])) begin
+          tb_fail($sformatf("master W beat with unknown bits in strobed lane %0d", lane));
+          break;
+        end
         if (strb != 8'hFF && !(last && strb != 0 && ((strb + 8'h01) & strb) == 0))
           tb_fail($sformatf("WSTRB 0x%02h on a beat that is not the last of a frame", strb));
         w_open.data.push_back(vif.cb.wdata);
@@ -785,7 +847,7 @@
           memory[write.addr+8*beat+lane] = value;
         end
       end
-      write.due = tb_cycle + draw_latency();
+      write.due = tb_cycle + draw_latency(latency, latency_max);
       b_pending.push_back(write);
       writes++;
     endfunction
@@ -830,7 +892,7 @@
           read.resp = draw_resp();
           read.corrupt = $urandom_range(999) < corrupt_per_mille;
         end
-        read.due = tb_cycle + draw_latency();
+        read.due = tb_cycle + draw_latency(read_latency, read_latency_max);
         r_pending.push_back(read);
         read_number++;
         reads++;
