@@ -171,12 +171,6 @@ Tests
                            hot tier                                              frame it enters closed last, no deadlock
    ======================  ====================================================  ==============================================
 
-The mode tests fail until the time-series encoder, the CAM, the token
-packer and the decoder are merged, and are listed in
-``dv/known_issues.list`` until then, as are ``malformed`` and
-``dispatch_drop``, which check the dispatch rules of the release that
-builds every mode.
-
 The tests below are planned. Each joins the list when the unit it needs
 passes its own tests.
 
