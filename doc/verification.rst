@@ -165,7 +165,8 @@ Tests
    rate_decode             sequential 1 KiB bursts over hot LZSS, TS and         decode rate per mode (Targets), bytes
                            TS+LZSS frames
    ts_bits                 fixed-period streams with jitter, frames of 128,      bits per timestamp parsed from the payloads
-                           256 and 512 records                                   the design wrote (Targets)
+                           256 and 512 records                                   the design wrote, mean over the streams of
+                                                                                 each frame size (Targets)
    cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
    pressure_modes          LZSS and TS+LZSS frames whose worst cases fill the    pressure close, waiting record goes on, the
                            hot tier                                              frame it enters closed last, no deadlock
