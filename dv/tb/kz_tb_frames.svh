@@ -227,6 +227,9 @@
       mode_bits = config_word[2:1];
       frame.model = new(stream, kz_model_mode_e'(mode_bits), config_word[4:3], next_seq[stream]);
       foreach (frame.records[i]) frame.model.add_record(frame.records[i]);
+      if (frame.model.data.size() > sb.expected_limit[stream][frame.first_record])
+        fail($sformatf("%s: %0d raw bytes past FRAME_LIMIT %0d", where, frame.model.data.size(),
+                       sb.expected_limit[stream][frame.first_record]));
       compare_image(frame, where);
       begin
         kz_tier_entry_model model_entry = kz_tier_entry_model::from_frame(
