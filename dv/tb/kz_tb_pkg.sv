@@ -1192,6 +1192,8 @@ package kz_tb_pkg;
       source.completed.delete();
       sb.clear();
       frames.clear();
+      cold.active_cycles = 0;
+      cold.first_active_cycle = 0;
       foreach (mode_shadow[s]) mode_shadow[s] = 32'h10;
       foreach (source.mode_cfg[s]) source.mode_cfg[s] = 32'h10;
       frame_limit = 4096;
