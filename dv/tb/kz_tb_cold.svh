@@ -643,8 +643,10 @@
       foreach (responses[i]) responses[i] = 0;
     endfunction
 
-    // Reset with the block: bursts in flight are dropped, the stored bytes stay
+    // Reset with the block: bursts in flight and the counts are dropped, the stored bytes stay
     function void clear();
+      clear_stats();
+      first_active_cycle = 0;
       aw_pending.delete();
       w_open = new();
       w_done.delete();

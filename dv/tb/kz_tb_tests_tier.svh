@@ -637,13 +637,14 @@
       tb_check(cold.reads == 0, $sformatf(
                "%0d read bursts on the master port, which has no cold fetch", cold.reads));
       tb_note($sformatf(
-              "cold ring: %0d frames migrated, %0d faulted, %0d re-issues, %0d evictions, %0d wraps, %0d images compared, most bursts in flight %0d",
+              "cold ring: %0d frames migrated, %0d faulted, %0d re-issues, %0d evictions, %0d wraps, %0d images compared, %0d frames read hot, most bursts in flight %0d",
               tracker.migrated,
               tracker.faulted,
               tracker.reissues,
               tracker.evictions,
               tracker.wraps,
               cold_images,
+              hot_reads,
               cold.max_in_flight
               ));
     endtask
