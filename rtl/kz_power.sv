@@ -1,12 +1,13 @@
-// Power control: Q-Channel endpoint that denies every quiescence request in this release.
+// Power control: Q-Channel endpoint that accepts a quiescence request once the block is idle.
 module kz_power
   import kz_pkg::*;
 (
     input logic    clk_i,
     input logic    rst_ni,
-    /* verilator lint_off UNUSEDSIGNAL */  // Q_POLICY and Q_TIMEOUT apply once requests can be accepted
+    /* verilator lint_off UNUSEDSIGNAL */  // only the policy and the time-out are read here
     input kz_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic    init_done_i,
 
     // Q-Channel
     input  logic qreqn_i,
@@ -14,83 +15,206 @@ module kz_power
     output logic qdeny_o,
     output logic qactive_o,
 
-    // Port and unit activity
+    // Port activity
     input logic axis_tvalid_i,
     input logic axi_arvalid_i,
     input logic axi_awvalid_i,
     input logic psel_i,
+
+    // Unit state
     input logic ingest_idle_i,
     input logic ingest_open_i,
+    input logic ts_idle_i,
+    input logic cam_idle_i,
     input logic build_idle_i,
+    input logic migrate_idle_i,
+    input logic bursts_idle_i,
     input logic read_idle_i,
 
     output logic      ingest_flush_o,
+    output logic      migrate_hold_o,
     output logic      port_block_o,
+    output logic      stopped_o,
     output kz_count_t count_o,
     output kz_irq_t   irq_o
 );
 
+  typedef enum logic [1:0] {
+    Q_RUN,      // no request, or a new one seen in this cycle
+    Q_REQUEST,  // request pending, waiting for quiescence
+    Q_STOPPED,  // accepted, ports blocked until QREQn rises
+    Q_DENIED    // denied, until QREQn rises
+  } q_state_e;
+
   // ==========================================================================
   // REQUEST SYNCHRONIZER
   // ==========================================================================
-  logic [1:0] qreqn_sync_q;
-  logic       qreqn_s2;
+  logic qreqn_sync;
 
-  // The controller may run on another clock. These two flops have no enable,
-  // because an enable mux would put the asynchronous input through logic
-  // ahead of the first flop.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) qreqn_sync_q <= 2'b11;
-    else qreqn_sync_q <= {qreqn_sync_q[0], qreqn_i};
+  // Reset to the run level, so that a request held across reset is taken as
+  // a new request once the synchronizer passes it.
+  kz_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_qreqn_sync (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .async_i(qreqn_i),
+      .sync_o (qreqn_sync)
+  );
+
+  // ==========================================================================
+  // QUIESCENCE
+  // ==========================================================================
+  logic port_active;
+  logic units_idle;
+  logic open_allowed;
+  logic quiescent;
+  logic open_deny;
+
+  assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || psel_i;
+
+  assign units_idle = init_done_i
+                   && ingest_idle_i
+                   && ts_idle_i
+                   && cam_idle_i
+                   && build_idle_i
+                   && migrate_idle_i
+                   && bursts_idle_i
+                   && read_idle_i;
+
+  assign open_allowed = cfg_i.q_policy == Q_POLICY_RETAIN;
+  assign quiescent = units_idle && !port_active && (open_allowed || !ingest_open_i);
+  assign open_deny = (cfg_i.q_policy == Q_POLICY_DENY) && ingest_open_i;
+
+  // ==========================================================================
+  // TIME-OUT
+  // ==========================================================================
+  // Cycles left for the request, counting the current one. The first cycle
+  // of a request is spent in Q_RUN, so the count starts one lower in
+  // Q_REQUEST. Zero means no time-out.
+  logic [31:0] timeout_left_q;
+  logic [31:0] timeout_left_d;
+  logic        timeout_en;
+  logic        timeout_first;
+  logic        timeout_end;
+
+  assign timeout_first = cfg_i.q_timeout == 32'd1;
+  assign timeout_end   = timeout_left_q == 32'd1;
+
+  // ==========================================================================
+  // HANDSHAKE
+  // ==========================================================================
+  q_state_e state_q;
+  q_state_e state_d;
+  logic     deciding;
+  logic     expired;
+  logic     deny;
+  logic     accept;
+
+  assign deciding = !qreqn_sync && ((state_q == Q_RUN) || (state_q == Q_REQUEST));
+  assign expired  = (state_q == Q_RUN) ? timeout_first : timeout_end;
+  assign deny     = deciding && (port_active || open_deny || (expired && !quiescent));
+  assign accept   = deciding && !deny && quiescent;
+
+  // A controller that raises QREQn while its request is pending breaks the
+  // protocol. The request is then dropped without an answer, which leaves
+  // both outputs at their run levels.
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      Q_RUN, Q_REQUEST: begin
+        if (qreqn_sync) state_d = Q_RUN;
+        else if (deny) state_d = Q_DENIED;
+        else if (accept) state_d = Q_STOPPED;
+        else state_d = Q_REQUEST;
+      end
+      Q_STOPPED, Q_DENIED: begin
+        if (qreqn_sync) state_d = Q_RUN;
+      end
+      default: state_d = Q_RUN;
+    endcase
   end
 
-  assign qreqn_s2 = qreqn_sync_q[1];
+  always_comb begin
+    timeout_en     = 1'b0;
+    timeout_left_d = timeout_left_q - 1'b1;
+    if (state_q == Q_RUN) begin
+      timeout_en     = deciding;
+      timeout_left_d = (cfg_i.q_timeout == '0) ? '0 : cfg_i.q_timeout - 1'b1;
+    end else if (state_q == Q_REQUEST) begin
+      timeout_en = timeout_left_q > 32'd1;
+    end
+  end
 
-  // ==========================================================================
-  // DENY HANDSHAKE
-  // ==========================================================================
+  // The outputs have flops of their own, so the controller sees no glitch
+  // from the state decode.
+  logic qacceptn_q;
   logic qdeny_q;
-  logic qdeny_en;
-  logic deny_pulse;
+  logic state_en;
 
-  // RUN -> REQUEST -> DENIED -> CONTINUE -> RUN. QDENY follows the
-  // synchronized request one cycle later, so it rises only after QREQn has
-  // been seen low and falls only after it has been seen high again.
-  assign qdeny_en   = qdeny_q == qreqn_s2;
-  assign deny_pulse = !qreqn_s2 && !qdeny_q;
+  assign state_en = state_d != state_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) qdeny_q <= 1'b0;
-    else if (qdeny_en) qdeny_q <= !qreqn_s2;
+    if (!rst_ni) begin
+      state_q    <= Q_RUN;
+      qacceptn_q <= 1'b1;
+      qdeny_q    <= 1'b0;
+    end else if (state_en) begin
+      state_q    <= state_d;
+      qacceptn_q <= state_d != Q_STOPPED;
+      qdeny_q    <= state_d == Q_DENIED;
+    end
   end
 
-  assign qacceptn_o = 1'b1;
-  assign qdeny_o = qdeny_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) timeout_left_q <= '0;
+    else if (timeout_en) timeout_left_q <= timeout_left_d;
+  end
+
+  assign qacceptn_o = qacceptn_q;
+  assign qdeny_o    = qdeny_q;
 
   // ==========================================================================
   // ACTIVITY
   // ==========================================================================
-  // Combinational from the ports, so it works while unit clocks are gated
-  assign qactive_o = axis_tvalid_i
-                  || axi_arvalid_i
-                  || axi_awvalid_i
-                  || psel_i
-                  || !ingest_idle_i
-                  || !build_idle_i
-                  || !read_idle_i
-                  || ingest_open_i;
+  // Combinational from the ports and from unit flops, so it works while unit
+  // clocks are gated. Open frames alone do not make the block active.
+  assign qactive_o = port_active || !units_idle;
 
   // ==========================================================================
-  // UNIT CONTROLS AND EVENTS
+  // UNIT CONTROLS
   // ==========================================================================
-  assign ingest_flush_o = 1'b0;
-  assign port_block_o = 1'b0;
+  assign ingest_flush_o = (state_q == Q_REQUEST) && (cfg_i.q_policy == Q_POLICY_FLUSH);
+  assign migrate_hold_o = (state_q == Q_REQUEST) || (state_q == Q_STOPPED);
+  assign port_block_o   = state_q == Q_STOPPED;
+  assign stopped_o      = state_q == Q_STOPPED;
+
+  // ==========================================================================
+  // EVENTS
+  // ==========================================================================
+  // Registered, so each pulse falls in the first cycle of its answer
+  kz_count_t count_d;
+  kz_irq_t   irq_d;
+  logic      event_en;
 
   always_comb begin
-    count_o        = '0;
-    count_o.q_deny = deny_pulse;
-    irq_o          = '0;
-    irq_o.q_deny   = deny_pulse;
+    count_d          = '0;
+    count_d.q_accept = accept;
+    count_d.q_deny   = deny;
+    irq_d            = '0;
+    irq_d.q_deny     = deny;
+  end
+
+  assign event_en = accept || deny || (count_o != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_o <= '0;
+      irq_o   <= '0;
+    end else if (event_en) begin
+      count_o <= count_d;
+      irq_o   <= irq_d;
+    end
   end
 
 endmodule

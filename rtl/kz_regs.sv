@@ -5,6 +5,7 @@ module kz_regs
     input logic clk_i,
     input logic rst_ni,
     input logic init_done_i,
+    input logic q_stopped_i,
 
     // APB4 slave
     input  logic                  psel_i,
@@ -53,6 +54,7 @@ module kz_regs
   localparam int unsigned CTRL_OVF_DROP = 0;
   localparam int unsigned CTRL_Q_POLICY_LSB = 1;
   localparam int unsigned STATUS_INIT_DONE = 0;
+  localparam int unsigned STATUS_Q_STOPPED = 1;
   localparam int unsigned HOT_WM_HIGH_LSB = 16;
   localparam int unsigned COLD_BASE_LSB = 8;
   localparam int unsigned CMD_ARG_LSB = 16;
@@ -541,7 +543,10 @@ module kz_regs
           read_word[CTRL_OVF_DROP]        = ovf_drop_q;
           read_word[CTRL_Q_POLICY_LSB+:2] = q_policy_q;
         end
-        REG_STATUS:      read_word[STATUS_INIT_DONE] = init_done_i;  // Q_STOPPED stays 0
+        REG_STATUS: begin
+          read_word[STATUS_INIT_DONE] = init_done_i;
+          read_word[STATUS_Q_STOPPED] = q_stopped_i;
+        end
         REG_FRAME_LIMIT: read_word[RAW_LEN_W-1:0] = frame_limit_q;
         REG_TIMEOUT:     read_word = timeout_q;
         REG_HOT_WM: begin

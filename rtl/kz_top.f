@@ -5,6 +5,7 @@ rtl/kz_ram_2p.sv
 rtl/kz_fifo.sv
 rtl/kz_axis_slice.sv
 rtl/kz_rst_sync.sv
+rtl/kz_sync.sv
 rtl/kz_icg.sv
 rtl/kz_crc32_d8.sv
 rtl/kz_crc32_d64.sv

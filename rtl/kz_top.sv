@@ -227,10 +227,8 @@ module kz_top
   kz_count_t                             migrate_regs_count;
   kz_irq_t                               migrate_regs_irq;
   logic                                  power_migrate_hold;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the power controller once it stops the clock
   logic                                  migrate_power_idle;
   logic                                  migrate_power_bursts_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // read path
   logic                                  read_decomp_req_valid;
@@ -251,13 +249,11 @@ module kz_top
   logic                                  ingest_power_idle;
   logic                                  ingest_power_open;
   logic                                  build_power_idle;
-  // not yet among the idle inputs of the power unit
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                  ts_power_idle;
   logic                                  cam_power_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                  read_power_idle;
   logic                                  power_ingest_flush;
+  logic                                  power_regs_stopped;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
                           | power_regs_count | migrate_regs_count;
@@ -276,9 +272,6 @@ module kz_top
   assign m_axi_rready_o = 1'b1;
 
 
-  // Power control: migration is never held in this release.
-  assign power_migrate_hold = 1'b0;
-
   // ==========================================================================
   // UNITS
   // ==========================================================================
@@ -286,6 +279,7 @@ module kz_top
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .init_done_i        (tier_init_done),
+      .q_stopped_i        (power_regs_stopped),
       .psel_i             (psel_i),
       .penable_i          (penable_i),
       .pwrite_i           (pwrite_i),
@@ -626,6 +620,7 @@ module kz_top
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .cfg_i         (regs_cfg),
+      .init_done_i   (tier_init_done),
       .qreqn_i       (qreqn_i),
       .qacceptn_o    (qacceptn_o),
       .qdeny_o       (qdeny_o),
@@ -636,10 +631,16 @@ module kz_top
       .psel_i        (psel_i),
       .ingest_idle_i (ingest_power_idle),
       .ingest_open_i (ingest_power_open),
+      .ts_idle_i     (ts_power_idle),
+      .cam_idle_i    (cam_power_idle),
       .build_idle_i  (build_power_idle),
+      .migrate_idle_i(migrate_power_idle),
+      .bursts_idle_i (migrate_power_bursts_idle),
       .read_idle_i   (read_power_idle),
       .ingest_flush_o(power_ingest_flush),
+      .migrate_hold_o(power_migrate_hold),
       .port_block_o  (power_port_block),
+      .stopped_o     (power_regs_stopped),
       .count_o       (power_regs_count),
       .irq_o         (power_regs_irq)
   );

@@ -4,6 +4,10 @@ module kz_power_chk
 (
     input logic      clk_i,
     input logic      rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the policy and the time-out are checked
+    input kz_cfg_t   cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      init_done_i,
     input logic      qreqn_i,
     input logic      qacceptn_o,
     input logic      qdeny_o,
@@ -14,24 +18,53 @@ module kz_power_chk
     input logic      psel_i,
     input logic      ingest_idle_i,
     input logic      ingest_open_i,
+    input logic      ts_idle_i,
+    input logic      cam_idle_i,
     input logic      build_idle_i,
+    input logic      migrate_idle_i,
+    input logic      bursts_idle_i,
     input logic      read_idle_i,
     input logic      ingest_flush_o,
+    input logic      migrate_hold_o,
     input logic      port_block_o,
+    input logic      stopped_o,
     input kz_count_t count_o,
     input kz_irq_t   irq_o
 );
 
-  localparam int unsigned ANSWER_CYCLES = 4;
+  // QREQn passes two flops, and the answer one more
+  localparam int unsigned SYNC_CYCLES = 2;
+  localparam int unsigned RELEASE_CYCLES = SYNC_CYCLES + 1;
 
   kz_count_t count_other;
   kz_irq_t   irq_other;
+  logic      port_active;
+  logic      units_idle;
+  logic      quiescent;
+  logic      pending;
 
   always_comb begin
-    count_other        = count_o;
-    count_other.q_deny = 1'b0;
-    irq_other          = irq_o;
-    irq_other.q_deny   = 1'b0;
+    count_other          = count_o;
+    count_other.q_deny   = 1'b0;
+    count_other.q_accept = 1'b0;
+    irq_other            = irq_o;
+    irq_other.q_deny     = 1'b0;
+  end
+
+  assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || psel_i;
+  assign units_idle = init_done_i && ingest_idle_i && ts_idle_i && cam_idle_i && build_idle_i
+                   && migrate_idle_i && bursts_idle_i && read_idle_i;
+  assign quiescent = units_idle && !port_active
+                  && ((cfg_i.q_policy == Q_POLICY_RETAIN) || !ingest_open_i);
+  assign pending = !qreqn_i && qacceptn_o && !qdeny_o;
+
+  // Cycles of the current request without an answer
+  logic [32:0] pending_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pending_cycles_q <= '0;
+    else if (pending) pending_cycles_q <= pending_cycles_q + 1'b1;
+    else pending_cycles_q <= '0;
   end
 
   // ==========================================================================
@@ -60,12 +93,16 @@ module kz_power_chk
   // ==========================================================================
   // BLOCK SIDE
   // ==========================================================================
+  a_no_accept_with_deny :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(qdeny_o && !qacceptn_o))
+  else $error("kz_power: QACCEPTn low with QDENY high");
+
   a_accept_fall :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       qacceptn_o
   ) |-> $past(
       !qreqn_i && !qdeny_o
-  ))
+  ) && !qreqn_i)
   else $error("kz_power: QACCEPTn fell outside Q_REQUEST");
 
   a_accept_rise :
@@ -92,36 +129,45 @@ module kz_power_chk
   ))
   else $error("kz_power: QDENY fell outside Q_CONTINUE");
 
-  a_no_accept_with_deny :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(qdeny_o && !qacceptn_o))
-  else $error("kz_power: QACCEPTn low with QDENY high");
+  a_accept_quiescent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(qacceptn_o) |-> $past(quiescent))
+  else $error("kz_power: request accepted while the block was not quiescent");
 
-  a_never_accept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) qacceptn_o)
-  else $error("kz_power: request accepted, which this release does not do");
+  a_deny_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      qdeny_o
+  ) |-> $past(
+      port_active || !quiescent
+  ))
+  else $error("kz_power: request denied while quiescent and quiet");
 
   a_request_answered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cfg_i.q_timeout != '0) |-> pending_cycles_q <= {1'b0, cfg_i.q_timeout} + SYNC_CYCLES)
+  else $error("kz_power: request pending longer than Q_TIMEOUT");
+
+  a_accept_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       qreqn_i
-  ) |-> ##[1:ANSWER_CYCLES] qdeny_o)
-  else $error("kz_power: request not denied within %0d cycles", ANSWER_CYCLES);
+  ) && !qacceptn_o |-> ##[1:RELEASE_CYCLES] qacceptn_o)
+  else $error("kz_power: QACCEPTn held %0d cycles after QREQn rose", RELEASE_CYCLES);
 
   a_deny_released :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       qreqn_i
-  ) |-> ##[1:ANSWER_CYCLES] !qdeny_o)
-  else $error("kz_power: QDENY held %0d cycles after QREQn rose", ANSWER_CYCLES);
+  ) && qdeny_o |-> ##[1:RELEASE_CYCLES] !qdeny_o)
+  else $error("kz_power: QDENY held %0d cycles after QREQn rose", RELEASE_CYCLES);
 
   // ==========================================================================
   // EVENTS AND CONTROLS
   // ==========================================================================
   a_deny_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(qdeny_o) |-> $past(count_o.q_deny))
-  else $error("kz_power: deny without a count pulse");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o.q_deny == $rose(qdeny_o))
+  else $error("kz_power: Q_DENIES pulse and QDENY rise differ");
 
-  a_count_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o.q_deny |-> !qdeny_o ##1 qdeny_o)
-  else $error("kz_power: count pulse without a deny");
+  a_accept_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o.q_accept == $fell(qacceptn_o))
+  else $error("kz_power: Q_ACCEPTS pulse and QACCEPTn fall differ");
 
   a_irq_with_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o.q_deny == count_o.q_deny)
@@ -129,16 +175,50 @@ module kz_power_chk
 
   a_other_events_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_other == '0 && irq_other == '0)
-  else $error("kz_power: event other than a deny");
+  else $error("kz_power: event of another unit");
 
-  a_controls_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_block_o && !ingest_flush_o)
-  else $error("kz_power: port block or flush raised");
+  a_block_when_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    port_block_o == !qacceptn_o && stopped_o == !qacceptn_o)
+  else $error("kz_power: port block or STATUS.Q_STOPPED differs from QACCEPTn");
+
+  // QREQn reaches the decision in the third cycle after it falls
+  a_hold_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) migrate_hold_o && qacceptn_o |-> !qdeny_o && !$past(
+      qreqn_i, RELEASE_CYCLES
+  ))
+  else $error("kz_power: migration hold without a request");
+
+  a_hold_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !qacceptn_o |-> migrate_hold_o)
+  else $error("kz_power: migration not held while stopped");
+
+  a_hold_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) qdeny_o |-> !migrate_hold_o)
+  else $error("kz_power: migration held while denied");
+
+  a_hold_while_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending && $past(
+      pending
+  ) && $past(
+      pending, 2
+  ) && $past(
+      pending, RELEASE_CYCLES
+  ) |-> migrate_hold_o)
+  else $error("kz_power: request pending without a migration hold");
+
+  a_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_flush_o |-> (cfg_i.q_policy == Q_POLICY_FLUSH) && qacceptn_o && !qdeny_o && !qreqn_i)
+  else $error("kz_power: flush outside a pending request under the flush policy");
+
+  a_flush_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    migrate_hold_o && qacceptn_o && (cfg_i.q_policy == Q_POLICY_FLUSH) |-> ingest_flush_o)
+  else $error("kz_power: pending request under the flush policy without a flush");
 
   a_active :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    qactive_o == (axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || psel_i
-                  || !ingest_idle_i || !build_idle_i || !read_idle_i || ingest_open_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) qactive_o == (port_active || !units_idle))
   else $error("kz_power: qactive_o differs from port and unit activity");
 
 endmodule
@@ -146,6 +226,8 @@ endmodule
 bind kz_power kz_power_chk u_power_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .cfg_i         (cfg_i),
+    .init_done_i   (init_done_i),
     .qreqn_i       (qreqn_i),
     .qacceptn_o    (qacceptn_o),
     .qdeny_o       (qdeny_o),
@@ -156,10 +238,16 @@ bind kz_power kz_power_chk u_power_chk (
     .psel_i        (psel_i),
     .ingest_idle_i (ingest_idle_i),
     .ingest_open_i (ingest_open_i),
+    .ts_idle_i     (ts_idle_i),
+    .cam_idle_i    (cam_idle_i),
     .build_idle_i  (build_idle_i),
+    .migrate_idle_i(migrate_idle_i),
+    .bursts_idle_i (bursts_idle_i),
     .read_idle_i   (read_idle_i),
     .ingest_flush_o(ingest_flush_o),
+    .migrate_hold_o(migrate_hold_o),
     .port_block_o  (port_block_o),
+    .stopped_o     (stopped_o),
     .count_o       (count_o),
     .irq_o         (irq_o)
 );

@@ -10,6 +10,7 @@ rtl/sva/kz_hot_chk.sv
 rtl/sva/kz_ingest_chk.sv
 rtl/sva/kz_migrate_chk.sv
 rtl/sva/kz_power_chk.sv
+rtl/sva/kz_power_ports_chk.sv
 rtl/sva/kz_read_port_chk.sv
 rtl/sva/kz_regs_chk.sv
 rtl/sva/kz_tier_chk.sv
