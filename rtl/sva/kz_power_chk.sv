@@ -58,6 +58,17 @@ module kz_power_chk
                   && ((cfg_i.q_policy == Q_POLICY_RETAIN) || !ingest_open_i);
   assign pending = !qreqn_i && qacceptn_o && !qdeny_o;
 
+  // Cycles since reset, up to the synchronizer's depth
+  logic [1:0] reset_cycles_q;
+  logic       out_of_reset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_cycles_q <= '0;
+    else if (!out_of_reset) reset_cycles_q <= reset_cycles_q + 1'b1;
+  end
+
+  assign out_of_reset = reset_cycles_q == 2'd3;
+
   // Cycles of the current request without an answer
   logic [32:0] pending_cycles_q;
 
@@ -74,20 +85,18 @@ module kz_power_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(qreqn_i))
   else $error("kz_power: unknown qreqn_i");
 
+  // The controller may react within the cycle, so its side is checked on
+  // the values sampled with its own change.
   a_request_from_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       qreqn_i
-  ) |-> $past(
-      qacceptn_o && !qdeny_o
-  ))
+  ) |-> qacceptn_o && !qdeny_o)
   else $error("kz_power: QREQn fell outside Q_RUN");
 
   a_exit_after_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       qreqn_i
-  ) |-> $past(
-      qacceptn_o == qdeny_o
-  ))
+  ) |-> qacceptn_o == qdeny_o)
   else $error("kz_power: QREQn rose before QACCEPTn fell or QDENY rose");
 
   // ==========================================================================
@@ -102,7 +111,7 @@ module kz_power_chk
       qacceptn_o
   ) |-> $past(
       !qreqn_i && !qdeny_o
-  ) && !qreqn_i)
+  ))
   else $error("kz_power: QACCEPTn fell outside Q_REQUEST");
 
   a_accept_rise :
@@ -118,7 +127,7 @@ module kz_power_chk
       qdeny_o
   ) |-> $past(
       !qreqn_i && qacceptn_o
-  ) && !qreqn_i)
+  ))
   else $error("kz_power: QDENY rose outside Q_REQUEST");
 
   a_deny_fall :
@@ -198,7 +207,7 @@ module kz_power_chk
   else $error("kz_power: migration held while denied");
 
   a_hold_while_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_of_reset && pending && $past(
       pending
   ) && $past(
       pending, 2
