@@ -1,11 +1,10 @@
-// Unit testbench of the register block and the Q-Channel endpoint.
+// Unit testbench of the register block.
 module tb;
   import kz_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned ACCESS_LIMIT = 1000;  // cycles one access may wait after init
   localparam int unsigned HISTORY = 16;
-  localparam int unsigned Q_ANSWER_LIMIT = 32;
 
   // Register map of the interface specification, kept apart from the package
   localparam logic [11:0] A_ID = 12'h000;
@@ -33,8 +32,6 @@ module tb;
   localparam int unsigned NUM_COUNTERS = 16;
   localparam int unsigned NUM_IRQS = 9;
   localparam int unsigned IRQ_BIT_CFG_ERROR = 6;
-  localparam int unsigned IRQ_BIT_Q_DENY = 8;
-  localparam int unsigned COUNTER_Q_DENIES = 15;
 
   // ==========================================================================
   // CLOCK AND DEVICES
@@ -62,10 +59,8 @@ module tb;
   kz_stream_cfg_t    [     STREAMS-1:0] stream_cfg;
   kz_cmd_t                              cmd;
   kz_count_t                            tb_count;
-  kz_count_t                            power_count;
   kz_count_t                            regs_count;
   kz_irq_t                              tb_irq;
-  kz_irq_t                              power_irq;
   kz_irq_t                              regs_irq;
   logic                                 irq;
   logic              [PAGE_COUNT_W-1:0] hot_used;
@@ -79,28 +74,17 @@ module tb;
   logic                                 dir_rsp_valid;
   kz_tier_entry_t                       dir_rsp;
 
-  logic                                 qreqn;
-  logic                                 qacceptn;
-  logic                                 qdeny;
-  logic                                 qactive;
-  logic                                 axis_tvalid;
-  logic                                 axi_arvalid;
-  logic                                 axi_awvalid;
-  logic                                 ingest_idle;
-  logic                                 ingest_open;
-  logic                                 build_idle;
-  logic                                 read_idle;
-  logic                                 ingest_flush;
-  logic                                 port_block;
+  logic                                 q_stopped;
 
-  // Events reach the registers as in the top level: OR of all units
-  assign regs_count = tb_count | power_count;
-  assign regs_irq   = tb_irq | power_irq;
+  // Events of every unit, the power unit's included
+  assign regs_count = tb_count;
+  assign regs_irq   = tb_irq;
 
   kz_regs u_regs (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .init_done_i        (init_done),
+      .q_stopped_i        (q_stopped),
       .psel_i             (psel),
       .penable_i          (penable),
       .pwrite_i           (pwrite),
@@ -127,28 +111,6 @@ module tb;
       .dir_req_idx_o      (dir_req_idx),
       .dir_rsp_valid_i    (dir_rsp_valid),
       .dir_rsp_i          (dir_rsp)
-  );
-
-  kz_power u_power (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .cfg_i         (cfg),
-      .qreqn_i       (qreqn),
-      .qacceptn_o    (qacceptn),
-      .qdeny_o       (qdeny),
-      .qactive_o     (qactive),
-      .axis_tvalid_i (axis_tvalid),
-      .axi_arvalid_i (axi_arvalid),
-      .axi_awvalid_i (axi_awvalid),
-      .psel_i        (psel),
-      .ingest_idle_i (ingest_idle),
-      .ingest_open_i (ingest_open),
-      .build_idle_i  (build_idle),
-      .read_idle_i   (read_idle),
-      .ingest_flush_o(ingest_flush),
-      .port_block_o  (port_block),
-      .count_o       (power_count),
-      .irq_o         (power_irq)
   );
 
   // ==========================================================================
@@ -266,6 +228,7 @@ module tb;
   logic        [ 8:0] used_at       [     HISTORY];
   logic        [ 8:0] resv_at       [     HISTORY];
   logic               init_at       [     HISTORY];
+  logic               stopped_at    [     HISTORY];
 
   typedef struct {
     logic [2:0] op;
@@ -287,8 +250,7 @@ module tb;
   int unsigned n_counter_races;
   int unsigned n_irq_high;
   int unsigned n_waits_before_init;
-  int unsigned n_q_requests;
-  int unsigned n_q_denies;
+  int unsigned n_stopped_reads;
   int unsigned n_w1c_races;
 
   function automatic void fail(input string message);
@@ -365,7 +327,7 @@ module tb;
     case (addr)
       A_ID: word = ID_VALUE;
       A_CTRL: word = {29'd0, m_q_policy, m_ovf_drop};
-      A_STATUS: word = {30'd0, 1'b0, init_at[slot]};
+      A_STATUS: word = {30'd0, stopped_at[slot], init_at[slot]};
       A_FRAME_LIMIT: word = {19'd0, m_frame_limit};
       A_TIMEOUT: word = m_timeout;
       A_HOT_WM: word = {7'd0, m_hot_high, 7'd0, m_hot_low};
@@ -537,13 +499,6 @@ module tb;
     tb_irq      <= source;
     hot_used    <= 9'($urandom_range(0, 256));
     hot_resv    <= 9'($urandom_range(0, 256));
-    axis_tvalid <= $urandom_range(0, 7) == 0;
-    axi_arvalid <= $urandom_range(0, 7) == 0;
-    axi_awvalid <= $urandom_range(0, 7) == 0;
-    ingest_idle <= $urandom_range(0, 7) != 0;
-    ingest_open <= $urandom_range(0, 7) == 0;
-    build_idle  <= $urandom_range(0, 7) != 0;
-    read_idle   <= $urandom_range(0, 7) != 0;
   end
 
   // ==========================================================================
@@ -562,11 +517,6 @@ module tb;
   logic [31:0] status_rsp_word;
   logic        init_prev;
 
-  logic        qreqn_prev;
-  logic        qdeny_prev;
-  int          qreqn_fell;
-  int          q_deny_pulses;
-  int          q_irq_pulses;
 
   function automatic void start_access();
     in_access     = 1'b1;
@@ -616,6 +566,7 @@ module tb;
       if (prdata !== expected) begin
         fail($sformatf("read of %03h: %08h, expected %08h", paddr, prdata, expected));
       end
+      if (paddr == A_STATUS && expected[1]) n_stopped_reads++;
       if (paddr >= 12'h080 && paddr <= 12'h0BC && paddr[1:0] == 2'b00
           && counter_at[cycle % HISTORY][paddr[5:2]] != counter_at[at_cycle % HISTORY][paddr[5:2]]) begin
         n_counter_races++;  // the counter stepped in the cycle it was sampled
@@ -668,45 +619,6 @@ module tb;
     if (irq) n_irq_high++;
   endfunction
 
-  function automatic void check_power();
-    logic      expected_active;
-    kz_count_t count_other = power_count;
-    kz_irq_t   irq_other = power_irq;
-    count_other.q_deny = 1'b0;
-    irq_other.q_deny = 1'b0;
-
-    expected_active = axis_tvalid || axi_arvalid || axi_awvalid || psel || !ingest_idle
-                   || !build_idle || !read_idle || ingest_open;
-    if (qactive !== expected_active) fail("qactive_o differs from port and unit activity");
-    if (qacceptn !== 1'b1) fail("qacceptn_o low");
-    if (port_block !== 1'b0 || ingest_flush !== 1'b0) fail("port block or flush raised");
-    if (count_other != '0 || irq_other != '0)
-      fail("power unit reported an event other than a deny");
-
-    if (!qreqn && qreqn_prev) qreqn_fell = cycle;
-    if (power_count.q_deny) q_deny_pulses++;
-    if (power_irq.q_deny) q_irq_pulses++;
-    if (qdeny && !qdeny_prev) begin
-      if (qreqn || qreqn_prev) fail("QDENY rose without QREQn low for a cycle before");
-      else if (cycle - qreqn_fell < 1) fail("QDENY rose in the cycle QREQn fell");
-    end
-    if (!qdeny && qdeny_prev && !qreqn_prev) fail("QDENY fell before QREQn rose");
-    if (qreqn && !qreqn_prev) begin
-      if (!qdeny_prev) fail("QREQn rose before the deny");
-      if (q_deny_pulses != 1 || q_irq_pulses != 1) begin
-        fail(
-            $sformatf(
-            "request gave %0d deny count and %0d deny interrupt pulses", q_deny_pulses, q_irq_pulses
-            ));
-      end
-      n_q_denies++;
-      q_deny_pulses = 0;
-      q_irq_pulses  = 0;
-    end
-    qreqn_prev = qreqn;
-    qdeny_prev = qdeny;
-  endfunction
-
   // HOT_HIGH is set when the used pages climb to the mark. The mark is taken from cfg_o, which is
   // checked against the register model on its own.
   logic hot_above_prev;
@@ -719,16 +631,13 @@ module tb;
       model_reset();
       in_access     = 1'b0;
       init_prev     = 1'b0;
-      qreqn_prev    = 1'b1;
-      qdeny_prev    = 1'b0;
-      q_deny_pulses = 0;
-      q_irq_pulses  = 0;
     end else begin
       // inputs as they stand in this cycle
       for (int i = 0; i < NUM_COUNTERS; i++) counter_at[slot][i] = counter_total[i];
       used_at[slot] = hot_used;
       resv_at[slot] = hot_resv;
       init_at[slot] = init_done;
+      stopped_at[slot] = q_stopped;
       if (init_done && !init_prev) init_rise = cycle;
       init_prev = init_done;
 
@@ -778,7 +687,6 @@ module tb;
 
       check_cmd();
       check_outputs();
-      check_power();
     end
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
@@ -1017,28 +925,14 @@ module tb;
   endtask
 
   // ==========================================================================
-  // Q-CHANNEL CONTROLLER
+  // Q-CHANNEL STATE
   // ==========================================================================
-  task automatic q_request();
-    int waited;
-    do @(posedge clk); while (!(qacceptn && !qdeny));
-    repeat ($urandom_range(0, 5)) @(posedge clk);
-    qreqn <= 1'b0;
-    n_q_requests++;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!qdeny && waited < Q_ANSWER_LIMIT);
-    if (!qdeny) fail("Q-Channel request not answered");
-    repeat ($urandom_range(0, 12)) @(posedge clk);
-    qreqn <= 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (qdeny && waited < Q_ANSWER_LIMIT);
-    if (qdeny) fail("QDENY held after QREQn rose");
+  // STATUS.Q_STOPPED follows the power unit's state, which stays for a while
+  task automatic q_stop_period();
+    repeat ($urandom_range(0, 40)) @(posedge clk);
+    q_stopped <= 1'b1;
+    repeat ($urandom_range(1, 60)) @(posedge clk);
+    q_stopped <= 1'b0;
   endtask
 
   // ==========================================================================
@@ -1057,7 +951,7 @@ module tb;
     pwdata    <= '0;
     pstrb     <= '0;
     pprot     <= '0;
-    qreqn     <= 1'b1;
+    q_stopped <= 1'b0;
     wait_cycles(3);
     rst_n <= 1'b1;
     fork
@@ -1172,7 +1066,7 @@ module tb;
       if ($urandom_range(0, 3) == 0) gap();
     end
 
-    // everything at once, with Q-Channel requests alongside
+    // everything at once, with Q_STOPPED changing alongside
     fork
       begin
         for (int k = 0; k < 4000; k++) begin
@@ -1186,10 +1080,7 @@ module tb;
         end
       end
       begin
-        for (int k = 0; k < 60; k++) begin
-          q_request();
-          repeat ($urandom_range(0, 40)) @(posedge clk);
-        end
+        for (int k = 0; k < 60; k++) q_stop_period();
       end
     join
     count_density = 0;
@@ -1198,9 +1089,6 @@ module tb;
     for (int i = 0; i < NUM_COUNTERS; i++) apb_read(A_COUNTER + 12'(i * 4));
 
     apb_read(A_IRQ_STATUS);
-    if (counter_total[COUNTER_Q_DENIES] < n_q_requests) begin
-      fail("Q_DENIES counter model below the number of denied requests");
-    end
 
     // counters across the 32-bit wrap
     preload_counters();
@@ -1231,15 +1119,13 @@ module tb;
     if (n_counter_races == 0) fail("no counter read met an increment");
     if (n_irq_high == 0) fail("irq_o was never high");
     if (n_waits_before_init < 8) fail("too few accesses waited for init");
-    if (n_q_requests == 0 || n_q_denies != n_q_requests) begin
-      fail($sformatf("%0d Q-Channel requests, %0d denies", n_q_requests, n_q_denies));
-    end
+    if (n_stopped_reads == 0) fail("STATUS was never read with Q_STOPPED set");
     $display(
         "tb: %0d reads, %0d writes, %0d PSLVERR, %0d CFG_ERROR, %0d commands, %0d DIR, %0d STREAM_STATUS",
         n_reads, n_writes, n_slverr, n_cfg_error, n_cmd, n_dir, n_status);
     $display(
-        "tb: %0d counter reads met an increment, %0d W1C met a new event, %0d waited for init, %0d Q denies",
-        n_counter_races, n_w1c_races, n_waits_before_init, n_q_denies);
+        "tb: %0d counter reads met an increment, %0d W1C met a new event, %0d waited for init, %0d reads of Q_STOPPED set",
+        n_counter_races, n_w1c_races, n_waits_before_init, n_stopped_reads);
     if (errors == 0) $display("tb: PASS after %0d cycles", cycle);
     else $error("tb: FAIL with %0d errors", errors);
     $finish;
