@@ -164,7 +164,7 @@ A frame is closed by:
   closes it first and opens the next frame,
 - the age timeout (``TIMEOUT``),
 - an APB flush command for the stream or for all streams,
-- a Q-Channel flush (*later*),
+- a Q-Channel request under ``Q_POLICY`` 1 (see Q-Channel),
 - pressure, when a record cannot reserve space (see below).
 
 The timeout is coarse. While any frame is open, an epoch counter counts
@@ -625,6 +625,11 @@ holds for ``FRAME_LIMIT``, ``HOT_WM`` (both fields are checked together),
 0 denies while a frame is open, 1 closes them and then accepts, 2 accepts
 with frames left open.
 
+``STATUS.Q_STOPPED`` reads 1 while the block is in the Q-Channel's stopped state, that is from the
+cycle after ``qacceptn_o`` falls until ``qacceptn_o`` rises again. It reads 0 while a request is pending
+or denied. The APB port stays open while the block is stopped, but an APB access is port activity and
+raises ``qactive_o``.
+
 A write of ``DIR_INDEX`` reads that tier entry into ``DIR_LO`` and
 ``DIR_HI``, and the write's access phase waits until the entry is there. A
 read of ``STREAM_STATUS`` waits the same way. ``STREAM_STATUS`` shows
@@ -697,25 +702,111 @@ combinationally from the port valids (``s_axis_tvalid_i``,
 ``s_axi_arvalid_i``, ``s_axi_awvalid_i``, ``psel_i``) and from the units'
 busy state, so it works while clocks are gated.
 
-``qreqn_i`` may be asynchronous to ``clk_i`` and passes a two-flop
-synchronizer, so the block answers three cycles after it changes.
+``qreqn_i`` may be asynchronous to ``clk_i`` and passes a two-flop synchronizer. The block's answer to a
+change of ``qreqn_i`` shows at the earliest after the third rising edge of ``clk_i`` that samples the new
+level, counting the first edge that samples it as edge 1.
 
-In this release every request is denied: when ``qreqn_i`` falls,
-``qdeny_o`` rises, ``Q_DENIES`` counts and interrupt ``Q_DENY`` is raised;
-``qdeny_o`` falls after ``qreqn_i`` rises again.
+A request is accepted only when the block is quiescent, and ``CTRL.Q_POLICY`` decides what happens to
+open frames. The states follow the AMBA Q-Channel names.
 
-The full behaviour (*later*): a request is accepted only when the block is
-quiescent, which means every buffered record is encoded, the open frames
-are handled by ``Q_POLICY``, every burst in flight on the master port is
-answered and no host read is open. While a request is pending, migration
-starts no frame for the watermark or the migrate-all command, but drains
-for a waiting commit or reservation still run. Activity on the ingest,
-slave or APB port while a request is pending denies it, and so does a
-request that is not quiescent within ``Q_TIMEOUT`` cycles. Responses on the
-master port are not activity. After accept the ingest and slave ports take
-no transfer until ``qreqn_i`` rises, and ``STATUS.Q_STOPPED`` reads 1.
-Accept permits the clock to stop, not the power to be removed: with policy
-2 open frames and every context stay in place.
+.. table:: Q-Channel states
+
+   ==========  ========  ==========  =======  ==============================================
+   state       qreqn_i   qacceptn_o  qdeny_o  block
+   ==========  ========  ==========  =======  ==============================================
+   Q_RUN       1         1           0        normal operation
+   Q_REQUEST   0         1           0        request pending: normal operation, migration
+                                              held, open frames flushed under policy 1
+   Q_STOPPED   0         0           0        ingest and slave ports refuse transfers,
+                                              migration held, ``STATUS.Q_STOPPED`` 1
+   Q_EXIT      1         0           0        as Q_STOPPED until the synchronizer passes
+                                              ``qreqn_i``
+   Q_DENIED    0         1           1        normal operation
+   Q_CONTINUE  1         1           1        normal operation
+   ==========  ========  ==========  =======  ==============================================
+
+An accepted request runs Q_RUN, Q_REQUEST, Q_STOPPED, Q_EXIT, Q_RUN: ``qreqn_i`` falls, ``qacceptn_o``
+falls, ``qreqn_i`` rises, ``qacceptn_o`` rises. A denied request runs Q_RUN, Q_REQUEST, Q_DENIED,
+Q_CONTINUE, Q_RUN: ``qreqn_i`` falls, ``qdeny_o`` rises, ``qreqn_i`` rises, ``qdeny_o`` falls.
+``qacceptn_o`` and ``qdeny_o`` are never asserted together, ``qacceptn_o`` falls and ``qdeny_o`` rises
+only while ``qreqn_i`` is low, and both return only after ``qreqn_i`` has risen. The controller may lower
+``qreqn_i`` only in Q_RUN and raise it only in Q_STOPPED or Q_DENIED.
+
+Judging a request
+~~~~~~~~~~~~~~~~~
+
+The block judges a request once per cycle from the cycle after the second edge that samples
+``qreqn_i`` low, until it answers. In each judged cycle the first of these rules that applies decides:
+
+1. A port valid is high (``s_axis_tvalid_i``, ``s_axi_arvalid_i``, ``s_axi_awvalid_i`` or ``psel_i``):
+   the request is denied.
+2. ``Q_POLICY`` is 0 and a frame is open: the request is denied.
+3. The block is quiescent: the request is accepted.
+4. This is the ``Q_TIMEOUT``-th judged cycle: the request is denied. ``Q_TIMEOUT`` of 0 means no time-out.
+
+Otherwise the request stays pending. The answer shows after the edge that ends the judged cycle, so an
+answer in the first judged cycle shows after edge 3, and a time-out shows after edge ``Q_TIMEOUT + 2``
+(counting from the first edge that samples ``qreqn_i`` low). Responses on the master port are not
+activity, and neither are the block's own frame closes, commits and migration.
+
+The block is quiescent in a cycle when all of these hold:
+
+- the tier table's init sweep has ended (``STATUS.INIT_DONE`` reads 1),
+- the ingest buffer holds no record, and the receiver, the classifier (no close pending) and the output
+  stage of the ingest unit are idle,
+- the time-series encoder, the CAM and the frame builder hold no beat and no work, so every closed frame
+  has been committed to the tier table,
+- migration has no frame in progress, no free or eviction pending and no trigger that may start a
+  frame, and every burst it issued on the master port has had its write response,
+- the read port has no read burst accepted and not completed and no write burst in progress,
+- no port valid is high,
+- no frame is open, unless ``Q_POLICY`` is 2.
+
+Policies
+~~~~~~~~
+
+Under ``Q_POLICY`` 0 a request is denied as soon as a judged cycle finds a frame open, including a frame
+opened meanwhile by a record that was already in the ingest buffer.
+
+Under ``Q_POLICY`` 1 the block closes every open frame while the request is pending, starting with the
+second judged cycle. Frames opened meanwhile by buffered records are closed too. These closes are not
+activity, so the request stays pending while the frames close and commit, and it is accepted once the
+block is quiescent, or denied by a rule above. A frame closed this way stays closed when the request is
+denied, and the stream's next record opens a new frame with the next sequence.
+
+Under ``Q_POLICY`` 2 the request is accepted with frames left open. Every stream context stays in place,
+and the open frames continue when the block runs again. Accept permits the clock to stop, not the power
+to be removed. The age timeout (``TIMEOUT``) counts clock cycles, so it stops with the clock. If the
+clock keeps running while the block is stopped, an age close can still run and makes ``qactive_o`` high.
+
+While a request is pending or accepted, migration starts no frame for the watermark or for
+``MIGRATE_ALL``. Such a start waits until the block leaves Q_STOPPED or the request is denied. Drains
+asked for by a waiting commit or reservation still run. Bursts already issued on the master port
+complete, and the request waits for their responses, up to the time-out.
+
+After accept
+~~~~~~~~~~~~
+
+From the edge that lowers ``qacceptn_o`` until the edge that raises it, ``s_axis_tready_o``,
+``s_axi_arready_o``, ``s_axi_awready_o`` and ``s_axi_wready_o`` are low. A valid raised in this time
+waits and makes ``qactive_o`` high. The APB port keeps working. ``Q_ACCEPTS`` counts each accept and
+``Q_DENIES`` each deny, both in the cycle the answer shows, and each deny sets ``IRQ_STATUS.Q_DENY``.
+
+``qactive_o`` is driven combinationally, so it works while clocks are gated. It is high while a port
+valid is high or any of the unit conditions of quiescence above does not hold (init sweep included).
+Open frames alone do not raise it.
+
+Reset during a handshake
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reset drives ``qacceptn_o`` high and ``qdeny_o`` low at once, opens the ports and ends the migration
+hold. The request that was pending, accepted or denied is lost, as is every counter. A controller that is
+reset with the block drives ``qreqn_i`` high during the reset. A controller that keeps ``qreqn_i`` low
+through the reset sees Q_REQUEST, and the block judges the request as a new one once the synchronizer
+passes it after the reset. It is not quiescent before the init sweep ends, so such a request is
+accepted after the sweep (1,024 cycles, below the reset value of ``Q_TIMEOUT``), or denied by activity
+or the time-out. A controller that raises ``qreqn_i`` while a request is pending breaks the protocol.
+The block then drops the request without an answer and returns to Q_RUN.
 
 Tiering protocol model
 ~~~~~~~~~~~~~~~~~~~~~~
