@@ -15,7 +15,7 @@ module kz_ts_enc
     output logic         power_idle_o
 );
 
-  localparam int unsigned JOB_DEPTH = 2;  // behind the head register
+  localparam int unsigned JOB_DEPTH = 4;  // behind the head register
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned REC_HELD_W = 8 * (RECORD_TS - 1);
 
@@ -24,6 +24,7 @@ module kz_ts_enc
   // ==========================================================================
   // TS DATA bytes gather into a record. Every other beat is a job of its own.
   logic       [   STREAMS-1:0] ts_open_q;
+  logic       [   STREAMS-1:0] pass_open_q;  // frame open in RAW or LZSS mode
   logic       [           2:0] rec_pos_q;
   logic       [REC_HELD_W-1:0] rec_bytes_q;
   logic       [  STREAM_W-1:0] rec_stream_q;
@@ -69,6 +70,14 @@ module kz_ts_enc
       ts_open_q <= '0;
     end else if (beat_take && beat_i.kind != BEAT_DATA) begin
       ts_open_q[beat_i.stream] <= beat_i.kind == BEAT_OPEN && beat_ts;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_open_q <= '0;
+    end else if (beat_take && beat_i.kind != BEAT_DATA) begin
+      pass_open_q[beat_i.stream] <= beat_i.kind == BEAT_OPEN && !beat_ts;
     end
   end
 
@@ -204,6 +213,7 @@ module kz_ts_enc
   assign head_hit = ctx_valid_q && ctx_stream_q == head_q.beat.stream;
   assign x_ts     = x_valid_q && x_q.kind != JOB_PASS;
   assign c_ts     = c_valid_q && c_q.kind != JOB_PASS;
+
   always_comb begin
     if (head_valid_q) begin
       next_valid  = head_ts;
@@ -216,14 +226,23 @@ module kz_ts_enc
       next_stream = rec_stream_q;
     end
   end
+
   assign swap_want = next_valid && !(ctx_valid_q && ctx_stream_q == next_stream);
   assign swap      = swap_want && pf_full && pf_stream == next_stream && !x_ts && !c_ts;
   assign demand    = swap_want && !(pf_full && pf_stream == next_stream);
 
+  // A stream whose open frame is RAW or LZSS needs no context, so its
+  // announce is not followed and the prefetch register stays free for the
+  // next time-series stream.
+  kz_announce_t announce_ts;
+
+  assign announce_ts.valid  = announce_i.valid && !pass_open_q[announce_i.stream];
+  assign announce_ts.stream = announce_i.stream;
+
   kz_ts_enc_ctx u_ctx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .announce_i     (announce_i),
+      .announce_i     (announce_ts),
       .work_valid_i   (ctx_valid_q),
       .work_stream_i  (ctx_stream_q),
       .work_ctx_i     (ctx_q),
@@ -261,6 +280,8 @@ module kz_ts_enc
   // only when that stage holds no job of the working stream. The expected
   // timestamp ref + delta is registered to keep the adder off the residual
   // path, and a record waits for it one cycle after ref or delta change.
+  // OPEN and CLOSE read the context only in the next stage, so they issue in
+  // the cycle of their own swap.
   logic           x_ready;
   logic           issue_ok;
   logic           expect_stale_q;
@@ -268,7 +289,16 @@ module kz_ts_enc
   logic    [31:0] expect_q;
   x_item_t        x_d;
 
-  assign issue_ok = !head_ts || (head_hit && !(head_q.kind == JOB_REC && (x_ts || expect_stale_q)));
+  always_comb begin
+    if (!head_ts) begin
+      issue_ok = 1'b1;
+    end else if (head_q.kind == JOB_REC) begin
+      issue_ok = head_hit && !x_ts && !expect_stale_q;
+    end else begin
+      issue_ok = head_hit || swap;
+    end
+  end
+
   assign x_ready = !x_valid_q || x_fire;
   assign issue = head_valid_q && x_ready && issue_ok;
   assign expect_stale_d = swap || (x_fire && x_q.kind == JOB_REC);

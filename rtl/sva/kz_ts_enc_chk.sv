@@ -24,6 +24,7 @@ module kz_ts_enc_chk
     input logic       [        31:0] ctx_ref_t,
     input logic       [        31:0] ctx_delta,
     input logic       [        31:0] expect_q,
+    input logic                      expect_stale_q,
     input logic                      issue,
     input kz_ts_job_e                head_kind,
     input logic       [STREAM_W-1:0] head_stream,
@@ -166,7 +167,12 @@ module kz_ts_enc_chk
   else $error("kz_ts_enc: a job in the packing stage is not of the working stream");
 
   a_issue_on_working :
-  assert property (issue && head_kind != JOB_PASS |-> ctx_valid_q && head_stream == ctx_stream_q)
+  assert property (issue && head_kind == JOB_REC |-> ctx_valid_q && head_stream == ctx_stream_q)
+  else $error("kz_ts_enc: record issued without its context");
+
+  a_frame_issue_on_working :
+  assert property (issue && (head_kind == JOB_OPEN || head_kind == JOB_CLOSE)
+                   |-> swap || ctx_valid_q && head_stream == ctx_stream_q)
   else $error("kz_ts_enc: job issued without its context");
 
   a_record_after_state :
@@ -210,7 +216,7 @@ module kz_ts_enc_chk
   a_reset_empty :
   assert property (!started_q |-> !ctx_valid_q && !pf_full && !pf_read_q && !x_valid_q
                    && !c_valid_q && rec_pos_q == '0 && ts_open_q == '0 && written_q == '0
-                   && ctx_pend_count == '0 && power_idle_o)
+                   && ctx_pend_count == '0 && !expect_stale_q && power_idle_o)
   else $error("kz_ts_enc: state held across reset");
 
   // ==========================================================================
@@ -253,6 +259,7 @@ bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
     .ctx_ref_t      (ctx_q.ref_t),
     .ctx_delta      (ctx_q.delta),
     .expect_q       (expect_q),
+    .expect_stale_q (expect_stale_q),
     .issue          (issue),
     .head_kind      (head_q.kind),
     .head_stream    (head_q.beat.stream),

@@ -94,6 +94,7 @@ module tb;
     bit             small_codes;    // periodic timestamps and small value steps only
     bit             worst_codes;    // every record takes 70 bits
     measure_e       measure;
+    bit             output_limits;  // the output may limit at times, so only own stalls fail
   } phase_t;
 
   phase_t          phase;
@@ -590,6 +591,7 @@ module tb;
   int unsigned     in_data;
   int unsigned     in_frame_beats;
   int unsigned     in_stalls;
+  int unsigned     own_stalls;  // input held while the output sends nothing
   int unsigned     out_beats;
   int unsigned     out_idle_cycles;  // output idle while the input is held
   longint unsigned window_cycles;
@@ -607,6 +609,7 @@ module tb;
             else in_frame_beats++;
           end else begin
             in_stalls++;
+            if (!(out_valid && out_ready)) own_stalls++;
           end
           if (out_valid && out_ready) out_beats++;
           else if (!beat_ready) out_idle_cycles++;
@@ -748,6 +751,7 @@ module tb;
     in_data = 0;
     in_frame_beats = 0;
     in_stalls = 0;
+    own_stalls = 0;
     out_beats = 0;
     out_idle_cycles = 0;
     window_cycles = 0;
@@ -760,11 +764,15 @@ module tb;
         real data_rate = real'(in_data) / real'(window_cycles);
         real bound = 1.0 - real'(in_frame_beats) / real'(in_data + in_frame_beats);
         $display(
-            "ts_enc %s: %0d input beats in %0d cycles, %0.4f beats per cycle; %0.4f record bytes per cycle against 1 - OPEN/CLOSE share = %0.4f; %0d input stall cycles",
+            "ts_enc %s: %0d input beats in %0d cycles, %0.4f beats per cycle; %0.4f record bytes per cycle against 1 - OPEN/CLOSE share = %0.4f; %0d input stall cycles, %0d of them without an output beat",
             setup.name, in_data + in_frame_beats, window_cycles, accepted, data_rate, bound,
-            in_stalls);
+            in_stalls, own_stalls);
         check(window_cycles > 1000, {setup.name, ": measured window too short"});
-        check(in_stalls == 0, $sformatf("%s: %0d input stall cycles", setup.name, in_stalls));
+        check(own_stalls == 0, $sformatf(
+              "%s: input held in %0d cycles without an output beat", setup.name, own_stalls));
+        if (!setup.output_limits) begin
+          check(in_stalls == 0, $sformatf("%s: %0d input stall cycles", setup.name, in_stalls));
+        end
       end
       MEASURE_OUTPUT_BOUND: begin
         real rate = real'(out_beats) / real'(window_cycles);
@@ -801,7 +809,26 @@ module tb;
       announce_mode: ANNOUNCE_ON,
       small_codes: 1,
       worst_codes: 0,
-      measure: MEASURE_NO_STALL
+      measure: MEASURE_NO_STALL,
+      output_limits: 0
+  };
+  phase_t switching_mixed = '{
+      name: "TS and RAW/LZSS frames, 16 streams switching every record",
+      records: 6000,
+      streams: 16,
+      switch_every: 1,
+      run_max: 0,
+      ts_percent: 50,
+      frame_min: 1,
+      frame_max: 24,
+      gap_percent: 0,
+      ready_percent: 100,
+      close_percent: 0,
+      announce_mode: ANNOUNCE_ON,
+      small_codes: 1,
+      worst_codes: 0,
+      measure: MEASURE_NO_STALL,
+      output_limits: 1
   };
   phase_t one_stream = '{
       name: "TS, one stream",
@@ -818,7 +845,8 @@ module tb;
       announce_mode: ANNOUNCE_ON,
       small_codes: 1,
       worst_codes: 0,
-      measure: MEASURE_NO_STALL
+      measure: MEASURE_NO_STALL,
+      output_limits: 0
   };
   phase_t worst = '{
       name: "TS, 70-bit records, 8 streams switching every record",
@@ -835,7 +863,8 @@ module tb;
       announce_mode: ANNOUNCE_ON,
       small_codes: 0,
       worst_codes: 1,
-      measure: MEASURE_OUTPUT_BOUND
+      measure: MEASURE_OUTPUT_BOUND,
+      output_limits: 0
   };
   phase_t random_on = '{
       name: "random",
@@ -852,7 +881,8 @@ module tb;
       announce_mode: ANNOUNCE_ON,
       small_codes: 0,
       worst_codes: 0,
-      measure: MEASURE_NONE
+      measure: MEASURE_NONE,
+      output_limits: 0
   };
   phase_t random_long = '{
       name: "random, long runs of few streams",
@@ -869,7 +899,8 @@ module tb;
       announce_mode: ANNOUNCE_LATE,
       small_codes: 0,
       worst_codes: 0,
-      measure: MEASURE_NONE
+      measure: MEASURE_NONE,
+      output_limits: 0
   };
   phase_t random_off = '{
       name: "random without announce",
@@ -886,7 +917,8 @@ module tb;
       announce_mode: ANNOUNCE_OFF,
       small_codes: 0,
       worst_codes: 0,
-      measure: MEASURE_NONE
+      measure: MEASURE_NONE,
+      output_limits: 0
   };
   phase_t random_noise = '{
       name: "random with a false announce",
@@ -903,7 +935,8 @@ module tb;
       announce_mode: ANNOUNCE_NOISE,
       small_codes: 0,
       worst_codes: 0,
-      measure: MEASURE_NONE
+      measure: MEASURE_NONE,
+      output_limits: 0
   };
 
   // ==========================================================================
@@ -923,6 +956,7 @@ module tb;
     start_threads();
 
     run_phase(switching);
+    run_phase(switching_mixed);
     run_phase(one_stream);
     run_phase(worst);
     run_phase(random_on);
