@@ -3,46 +3,49 @@ module kz_ts_enc_chk
   import kz_pkg::*;
   import kz_ts_enc_pkg::*;
 (
-    input logic                      clk_i,
+    input logic                        clk_i,
     // The reset is sampled by disable iff here and is asynchronous in the design.
     /* verilator lint_off SYNCASYNCNET */
-    input logic                      rst_ni,
+    input logic                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input kz_beat_t                  beat_i,
-    input logic                      beat_valid_i,
-    input logic                      beat_ready_o,
-    input kz_beat_t                  beat_o,
-    input logic                      beat_valid_o,
-    input logic                      beat_ready_i,
-    input logic                      power_idle_o,
-    input logic       [ STREAMS-1:0] ts_open_q,
-    input logic       [         2:0] rec_pos_q,
-    input logic                      ctx_valid_q,
-    input logic       [STREAM_W-1:0] ctx_stream_q,
-    input logic       [         2:0] ctx_pend_count,
-    input logic       [  PEND_W-1:0] ctx_pend_bits,
-    input logic       [        31:0] ctx_ref_t,
-    input logic       [        31:0] ctx_delta,
-    input logic       [        31:0] expect_q,
-    input logic                      expect_stale_q,
-    input logic                      issue,
-    input kz_ts_job_e                head_kind,
-    input logic       [STREAM_W-1:0] head_stream,
-    input logic                      x_valid_q,
-    input kz_ts_job_e                x_kind,
-    input logic       [STREAM_W-1:0] x_stream,
-    input logic                      c_valid_q,
-    input kz_ts_job_e                c_kind,
-    input logic       [STREAM_W-1:0] c_stream,
-    input logic                      c_fire,
-    input logic                      swap,
-    input logic                      pf_full,
-    input logic       [STREAM_W-1:0] pf_stream,
-    input logic                      ram_write,
-    input logic                      ram_read,
-    input logic       [STREAM_W-1:0] ram_read_stream,
-    input logic                      pf_read_q,
-    input logic       [ STREAMS-1:0] written_q
+    input kz_beat_t                    beat_i,
+    input logic                        beat_valid_i,
+    input logic                        beat_ready_o,
+    input kz_beat_t                    beat_o,
+    input logic                        beat_valid_o,
+    input logic                        beat_ready_i,
+    input logic                        power_idle_o,
+    input logic         [ STREAMS-1:0] ts_open_q,
+    input logic         [         2:0] rec_pos_q,
+    input logic                        ctx_valid_q,
+    input logic         [STREAM_W-1:0] ctx_stream_q,
+    input logic         [         2:0] ctx_pend_count,
+    input logic         [  PEND_W-1:0] ctx_pend_bits,
+    input logic         [        31:0] ctx_ref_t,
+    input logic         [        31:0] ctx_delta,
+    input logic         [        31:0] expect_q,
+    input logic                        expect_stale_q,
+    input kz_announce_t                announce_i,
+    input logic         [ STREAMS-1:0] pass_open_q,
+    input logic                        ram_demand,
+    input logic                        issue,
+    input kz_ts_job_e                  head_kind,
+    input logic         [STREAM_W-1:0] head_stream,
+    input logic                        x_valid_q,
+    input kz_ts_job_e                  x_kind,
+    input logic         [STREAM_W-1:0] x_stream,
+    input logic                        c_valid_q,
+    input kz_ts_job_e                  c_kind,
+    input logic         [STREAM_W-1:0] c_stream,
+    input logic                        c_fire,
+    input logic                        swap,
+    input logic                        pf_full,
+    input logic         [STREAM_W-1:0] pf_stream,
+    input logic                        ram_write,
+    input logic                        ram_read,
+    input logic         [STREAM_W-1:0] ram_read_stream,
+    input logic                        pf_read_q,
+    input logic         [ STREAMS-1:0] written_q
 );
 
   default clocking @(posedge clk_i);
@@ -230,6 +233,15 @@ module kz_ts_enc_chk
   assert property (ram_read |-> !(ctx_valid_q && ram_read_stream == ctx_stream_q))
   else $error("kz_ts_enc: stale RAM copy of the working stream read");
 
+  a_prefetch_announced :
+  assert property (ram_read && !ram_demand |-> announce_i.valid && !pass_open_q[ram_read_stream]
+                   && ram_read_stream == announce_i.stream)
+  else
+    $error(
+        "kz_ts_enc: prefetch of stream %0d that was not announced or has a pass-through frame",
+        ram_read_stream
+    );
+
   a_ram_capture :
   assert property (pf_read_q |-> $past(ram_read))
   else $error("kz_ts_enc: RAM data taken without a read");
@@ -260,6 +272,9 @@ bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
     .ctx_delta      (ctx_q.delta),
     .expect_q       (expect_q),
     .expect_stale_q (expect_stale_q),
+    .announce_i     (announce_i),
+    .pass_open_q    (pass_open_q),
+    .ram_demand     (u_ctx.want_demand),
     .issue          (issue),
     .head_kind      (head_q.kind),
     .head_stream    (head_q.beat.stream),

@@ -592,6 +592,7 @@ module tb;
   int unsigned     in_frame_beats;
   int unsigned     in_stalls;
   int unsigned     own_stalls;  // input held while the output sends nothing
+  int unsigned     demand_reads;  // context reads not ahead of need, seen inside the encoder
   int unsigned     out_beats;
   int unsigned     out_idle_cycles;  // output idle while the input is held
   longint unsigned window_cycles;
@@ -611,6 +612,7 @@ module tb;
             in_stalls++;
             if (!(out_valid && out_ready)) own_stalls++;
           end
+          if (u_dut.u_ctx.read && u_dut.u_ctx.want_demand) demand_reads++;
           if (out_valid && out_ready) out_beats++;
           else if (!beat_ready) out_idle_cycles++;
         end
@@ -752,6 +754,7 @@ module tb;
     in_frame_beats = 0;
     in_stalls = 0;
     own_stalls = 0;
+    demand_reads = 0;
     out_beats = 0;
     out_idle_cycles = 0;
     window_cycles = 0;
@@ -772,6 +775,16 @@ module tb;
               "%s: input held in %0d cycles without an output beat", setup.name, own_stalls));
         if (!setup.output_limits) begin
           check(in_stalls == 0, $sformatf("%s: %0d input stall cycles", setup.name, in_stalls));
+        end
+        // With an exact announce and only time-series frames, every context
+        // comes from the prefetch.
+        $display("ts_enc %s: %0d context reads on demand", setup.name, demand_reads);
+        if (setup.ts_percent == 100) begin
+          check(demand_reads == 0, $sformatf(
+                "%s: %0d context reads on demand although every stream was announced",
+                setup.name,
+                demand_reads
+                ));
         end
       end
       MEASURE_OUTPUT_BOUND: begin
