@@ -27,7 +27,8 @@ agents see with the model.
    AXIS record source     records of random stream, length and gap, bad ``TKEEP``, ``TID`` changes
    APB driver             register accesses, commands, directory reads, unmapped and illegal writes
    AXI4 host reader       bursts of every type, size and alignment, four outstanding, refused writes
-   AXI4 cold memory       latency per burst, SLVERR and DECERR at a set rate or on chosen bursts
+   AXI4 cold memory       latency and stalls per channel, SLVERR, DECERR and read corruption at a set
+                          rate, by address, by burst count or by frame, every write burst checked
    Q-Channel driver       ``qreqn_i`` asynchronous to ``clk_i``, handshake and answer delay
    =====================  ===========================================================================
 
@@ -53,9 +54,13 @@ The scoreboard holds the three invariants of the requirements in every test.
 - Every OKAY read beat carries the original record bytes of its frame and
   offset, and every SLVERR beat is one that the specification makes SLVERR.
 - Every frame that the hardware writes matches the model bit for bit,
-  header and CRC included, in every mode and window. Frames are compared
-  where they leave the block on the cold port and, before migration
-  exists, by a monitor on the frame builder's page writes (*planned*).
+  header and CRC included, in every mode and window. A passive monitor
+  keeps a shadow of the pages that the frame builder writes into the hot
+  tier and, at every commit to the tier table, rebuilds the frame from its
+  page chain. It checks the header, the payload and the tier entry against
+  the model's frame of the same records, and the CRC field against zlib
+  over the payload. It runs in every test. Frames are also compared where
+  they leave the block on the cold port.
 - Every committed frame is owned by exactly one tier, and no frame is lost
   or duplicated across commit, migration, fault, requeue and eviction. The
   check reads the tier entries through ``DIR_INDEX`` and compares the cold
@@ -95,9 +100,9 @@ the unit's ports at random against a small model of the unit.
    common         FIFO, RAM wrappers, reset synchronizer and clock gate           exists
    ram_macro      RAM wrappers with the PDK's SRAM macro models behind them       exists
    tier_cases     the tiering model's commit-against-lookup and resume cases      exists
-   ts_enc         timestamp and value codes, context across frames and at wrap    planned
-   cam            match choice against a brute-force search, window sets, swap    planned
-   migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   planned
+   ts_enc         timestamp and value codes, context across frames and at wrap    exists
+   cam            match choice against a brute-force search, window sets, swap    exists
+   migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   exists
    cold_fetch     staging buffers, tags, CRC and header checks, prefetch          planned
    =============  ==============================================================  ========
 
@@ -140,7 +145,38 @@ Tests
    q_deny                  Q-Channel requests with and without traffic           deny handshake, ``Q_DENIES``, ``Q_DENY``
    rate_write              RAW records at full rate                              write rate against 0.95 bytes per cycle
    rate_read               sequential 1 KiB bursts over hot RAW frames           read rate against 0.95 bytes per cycle
+   modes_random            16 streams in every mode and window, interleaved,     every frame bit for bit, CRC by zlib, bytes,
+                           record errors, reads, a reset in traffic              counters, each mode and window seen
+   lzss_windows            LZSS at each window on text, binary, repetitive       frames bit for bit, repeats at 200 and 400
+                           data and blocks repeated at 200 and 400 bytes         bytes matched only inside the window
+   lzss_matches            runs, short periods, distances ``W`` and ``W + 1``,   longest and nearest choice, cut at record
+                           ties, length 34, records that continue a match        end, each case reached in the tokens
+   ts_codes                residuals and zigzag values at every class edge       codes, grid kept, moved and re-anchored,
+                                                                                 every class coded
+   ts_wrap                 timestamps across 2^32, escapes across the wrap,      escape at the wrap, context across frames
+                           negative and random steps, equal timestamps
+   ts_lzss_segments        TS+LZSS records whose codes repeat                    no match past a segment, a match cut at a
+                                                                                 segment end
+   mode_change             ``MODE`` writes while frames are open and while       frame keeps its mode and window, checks use
+                           records arrive                                        that mode, ``STREAM_STATUS``
+   mode_size               TS and TS+LZSS records of the wrong size, open and    ``DROP_MODE``, no open by a drop, frames
+                           closed frames                                         around the drops bit for bit
+   rate_lzss               text-like logs at window 512, one stream, then a      LZSS input rate (Targets)
+                           stream switch every 80-byte record
+   rate_decode             sequential 1 KiB bursts over hot LZSS, TS and         decode rate per mode (Targets), bytes
+                           TS+LZSS frames
+   ts_bits                 fixed-period streams with jitter, frames of 128,      bits per timestamp parsed from the payloads
+                           256 and 512 records                                   the design wrote (Targets)
+   cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
+   pressure_modes          LZSS and TS+LZSS frames whose worst cases fill the    pressure close, waiting record goes on, the
+                           hot tier                                              frame it enters closed last, no deadlock
    ======================  ====================================================  ==============================================
+
+The mode tests fail until the time-series encoder, the CAM, the token
+packer and the decoder are merged, and are listed in
+``dv/known_issues.list`` until then, as are ``malformed`` and
+``dispatch_drop``, which check the dispatch rules of the release that
+builds every mode.
 
 The tests below are planned. Each joins the list when the unit it needs
 passes its own tests.
@@ -150,47 +186,54 @@ passes its own tests.
    ======================  ====================================================  ==============================================
    test                    drives                                                checks
    ======================  ====================================================  ==============================================
-   modes_random            64 streams in random modes and windows, interleaved   every frame bit for bit, CRC by zlib, bytes
-   lzss_windows            LZSS at each window on text, binary, repetitive data  frames bit for bit, match choice
-   lzss_matches            overlapping runs, distances ``W`` and ``W + 1``,      longest and nearest choice, cut at record
-                           ties, length 34, a partial last group                 end, unused flag bits zero
-   ts_codes                residuals and zigzag values at every class edge       codes, grid kept, moved and re-anchored
-   ts_wrap                 timestamps across 2^32, non-monotonic timestamps      escape at the wrap, context across frames
-   ts_lzss_segments        TS+LZSS records whose repeats cross segment ends      no match past a segment, pad byte segment
-   mode_change             ``MODE`` writes while frames open and at an open      frame keeps its mode, checks use that mode
-   pressure_modes          pressure closes with LZSS and TS+LZSS frames          close tail reserved, no deadlock
-   rate_lzss               text-like logs at window 512, one stream, then a      LZSS input rate (Targets)
-                           stream switch every 80-byte record
-   rate_decode             sequential bursts over hot frames of every mode       decode rate (Targets), bytes
    read_interleave         two readers interleaving bursts of two frames         bytes, rate printed with no target
-   ts_bits                 fixed-period streams with jitter (Targets)            bits per timestamp (Targets)
    idle_activity           traffic, then ingest idle with no migration due       enabled flop bits per cycle (Targets)
-   cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
    ======================  ====================================================  ==============================================
 
-.. table:: Planned tests of the tiers
+.. table:: Tests of the tiers
 
-   ======================  ====================================================  ==============================================
-   test                    drives                                                checks
-   ======================  ====================================================  ==============================================
-   migrate_basic           used pages past ``HOT_HIGH``, random memory latency   8 bursts at most, swap after every OKAY, then
-                                                                                 free, stop at ``HOT_LOW``, cold image
-   migrate_drain           every stream past its 16th frame, ``MIGRATE_ALL``     drains in queue order, slots roll over
-   migrate_retry           SLVERR and DECERR on single bursts                    same blocks re-written, ``MIG_RETRIES``
-   migrate_fault           a frame that always gets SLVERR, then ``REQUEUE``     FAULTED, pages kept, only its stream blocked
-   fault_after_open        a frame that faults after its successor opened        successor waits, no copy lost
-   migrate_read_slverr     host reads of a frame whose migration gets SLVERR     bytes from the hot pages, OKAY beats
-   migrate_read_resume     sequential bursts while the frame migrates and its    no byte from a reused page
-                           pages are freed and reused
-   urgent_migration        a waiting reservation below ``HOT_HIGH``              urgent request starts migration
-   eviction                ring wrap, ``COLD_BLOCKS`` 20, failed attempts, pins  overlap rule, no split, pinned frame waits
-   slow_stream             one slow and many fast streams on a large ring        no eviction while the ring has free blocks
-   cold_read               reads of COLD frames in every mode and window         bytes, staging reuse
-   cold_errors             bad payload, bad header, SLVERR, DECERR on reads      SLVERR beats, ``CRC_ERRORS``, tag cleared
-   cold_stale_tag          sequence repeat, eviction, retirement when staged     no stale staging copy served
-   cold_prefetch           sequential cold reads, LZSS coded to over 42%         prefetch, cold decode rate
-   tiering_random          long random traffic with every error and reads        all three invariants
-   ======================  ====================================================  ==============================================
+   ======================  ==================================================  ============================================  =======
+   test                    drives                                              checks                                        status
+   ======================  ==================================================  ============================================  =======
+   migrate_basic           used pages past ``HOT_HIGH``, random memory         commit order, swap after every OKAY, then     exists
+                           latency                                             free, no frame started below ``HOT_LOW``
+   urgent_migration        a waiting reservation below ``HOT_HIGH`` (TS        urgent request starts migration, used pages   exists
+                           frames reserve more than they write)                stay below ``HOT_HIGH``
+   migrate_drain           every stream past its 16th frame, ``MIGRATE_ALL``   slots roll over, stall of a 17th frame        exists
+                                                                               printed
+   migrate_bursts          ``MIGRATE_ALL`` with write responses 300 to 400     8 bursts in flight reached, never more        exists
+                           cycles late
+   migrate_retry           SLVERR and DECERR on single bursts, one block       same blocks re-written, ``MIG_RETRIES``       exists
+                           failing twice
+   migrate_fault           a frame that always gets SLVERR, then ``REQUEUE``   FAULTED, read back hot, only its stream       exists
+                           on it and on other entries                          blocked, ``DROP_BLOCKED``, interrupts
+   migrate_read_slverr     host reads of frames whose migration gets SLVERR    bytes from the hot pages, OKAY beats          exists
+   migrate_read_resume     a burst held across the swap, sequential bursts     no byte from a reused page                    exists
+                           while the frame migrates and its pages are reused
+   fault_after_open        the record of frame 16 waiting while frame 0        record dropped as blocked, no copy lost       exists
+                           migrates and faults
+   slow_stream             one slow and many fast streams on a large ring      no eviction while the ring has free blocks    exists
+   eviction                ring wrap at ``COLD_BLOCKS`` 20, skipped blocks,    placement, overlap rule, pinned frame waits,  exists
+                           a pin, a failed attempt, retired copies             ``EVICTIONS``
+   fault_one_stream        one frame always failing while others migrate       only its stream blocked, others roll over     exists
+   reset_migration         reset with write bursts in flight and a read held,  no master request in reset, ring restarts at  exists
+                           memory reset with the block                         block 0, fresh run exact
+   tiering_random          long random traffic on 24 streams with write        all three invariants, every eviction          exists
+                           errors, faults, requeues, reads and a ring of 40
+                           to 200 blocks, ``MIGRATE_ALL`` at the end
+   cold_read               reads of COLD frames in every mode and window       bytes, staging reuse                          planned
+   cold_errors             bad payload, bad header, SLVERR, DECERR on reads    SLVERR beats, ``CRC_ERRORS``, tag cleared     planned
+   cold_stale_tag          sequence repeat, eviction, retirement when staged   no stale staging copy served                  planned
+   cold_prefetch           sequential cold reads, LZSS coded to over 42%       prefetch, cold decode rate                    planned
+   ======================  ==================================================  ============================================  =======
+
+Every tiering test ends by closing all frames and, except where it checks
+the watermark alone, with ``MIGRATE_ALL``. Each frame is then checked in the
+tier that owns it: through the slave while it is HOT or FAULTED, and
+through its cold image once it went COLD, was evicted or was retired. A
+cold image is compared byte for byte with the model's frame, header and
+CRC included. A test that needs a unit that is not built stays in the list
+and is named in ``dv/known_issues.list``.
 
 .. table:: Planned tests of power control and reset
 
@@ -204,7 +247,6 @@ passes its own tests.
    q_bursts                ``qreqn_i`` falls with 8 write bursts in flight       accept only after the last B response
    q_timeout               a request that cannot quiesce, ``Q_TIMEOUT`` 0        deny after ``Q_TIMEOUT``, none at 0
    q_full_hot              a request with a full hot tier, a commit waiting      drains run, an answer, no hang
-   reset_migration         reset with bursts in flight on both AXI4 ports        clean restart with the memory reset too
    reset_random            reset at random cycles of tiering_random              as reset_traffic, in every unit
    netlist_reset           the synthesized netlist started from X                control outputs known, one test passes
    ======================  ====================================================  ==============================================
@@ -248,7 +290,7 @@ first cycle after the sweep.
    DR-8   ``q_full_hot``
    DR-9   ``overflow_drop``
    DR-10  ``cold_prefetch``
-   DR-11  ``malformed``, ``mode_change``
+   DR-11  ``malformed``, ``mode_change``, ``mode_size``
    DR-12  ``malformed``
    DR-13  ``pressure``, ``urgent_migration``, regs unit test
    DR-14  ``cold_stale_tag``, ``cold_errors``
@@ -410,20 +452,21 @@ Sign-off
 
 .. table:: Make targets
 
-   ===========  ==================================================================  ===============
-   target       checks                                                              when
-   ===========  ==================================================================  ===============
-   lint         Verilator ``-Wall`` and slang, with and without the checkers        CI, now
-   elab         no unintended latch, loop, undriven or multiply driven net          CI, now
-   test         unit and top-level tests, assertions on, targets measured           CI, now
-   coverage     90% of lines and branches, required cover point bins hit            CI, planned
-   formal       the SymbiYosys proofs above                                         CI, planned
-   mutants      every fault of the table killed, proved equivalent or waived        CI, planned
-   model        the Murphi models                                                   outside CI, now
-   synth        the full design synthesized and timed                               planned
-   pnr          routed, no DRC violation or negative slack at either corner,        release, planned
-                routed netlist equal to the RTL, ``netlist_reset``
-   ===========  ==================================================================  ===============
+   ==============  ==================================================================  ================
+   target          checks                                                              when
+   ==============  ==================================================================  ================
+   lint            Verilator ``-Wall`` and slang, with and without the checkers        CI, now
+   elab            no unintended latch, loop, undriven or multiply driven net          CI, now
+   test            unit and top-level tests, assertions on, targets measured           CI, now
+   test-verilator  six top-level tests built and run in Verilator from a random start  CI, now
+   coverage        90% of lines and branches, required cover point bins hit            CI, planned
+   formal          the SymbiYosys proofs above (the CAM choice proof exists)           outside CI, now
+   mutants         every fault of the table killed, proved equivalent or waived        CI, now
+   model           the Murphi models                                                   outside CI, now
+   synth           the full design synthesized and timed                               outside CI, now
+   pnr             routed, no DRC violation or negative slack at either corner,        release, planned
+                   routed netlist equal to the RTL, ``netlist_reset``
+   ==============  ==================================================================  ================
 
 Every lint waiver and coverage exclusion carries its reason. CI runs
 ``lint``, ``elab`` and ``test`` today and aims at ten minutes. Once every

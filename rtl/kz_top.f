@@ -21,12 +21,24 @@ rtl/kz_ts_enc_pkg.sv
 rtl/kz_ts_enc.sv
 rtl/kz_ts_enc_ctx.sv
 rtl/kz_ts_enc_out.sv
+rtl/kz_cam_pkg.sv
+rtl/kz_cam.sv
+rtl/kz_cam_bank.sv
+rtl/kz_cam_hist.sv
+rtl/kz_cam_match.sv
+rtl/kz_cam_out.sv
+rtl/kz_cam_prio.sv
 rtl/kz_frame_build_pkg.sv
 rtl/kz_frame_build.sv
 rtl/kz_frame_build_close.sv
 rtl/kz_frame_build_pack.sv
 rtl/kz_hot.sv
 rtl/kz_tier.sv
+rtl/kz_migrate_pkg.sv
+rtl/kz_migrate.sv
+rtl/kz_migrate_axi.sv
+rtl/kz_migrate_list.sv
+rtl/kz_migrate_ring.sv
 rtl/kz_read_port.sv
 rtl/kz_decomp_pkg.sv
 rtl/kz_decomp.sv
