@@ -33,6 +33,8 @@ module kz_cam
   localparam int unsigned OUT_DEPTH = 12;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned OUT_RESERVE = 6;
+  localparam int unsigned INFO_DEPTH = 4;  // OPEN and CLOSE beats in flight
+  localparam int unsigned INFO_COUNT_W = $clog2(INFO_DEPTH + 1);
 
   function automatic logic [CTX_W-1:0] ctx_index(input logic [STREAM_W-1:0] stream);
     return (STREAM_COUNT > 1) ? CTX_W'(stream) : '0;
@@ -52,24 +54,42 @@ module kz_cam
   // The input register looks up the stream context, so that the stage behind
   // it decides from registers. A context that the stage behind updates in the
   // same cycle is forwarded.
-  logic        s0_valid_q;
-  kz_beat_t    s0_beat_q;
-  logic        s0_move;
-  logic        s1_valid_q;
-  kz_beat_t    s1_beat_q;
-  kz_cam_ctx_t s1_ctx;  // context before the beat
-  logic        s1_go;
+  logic         s0_valid_q;
+  kz_cam_beat_t s0_beat_q;
+  logic         s0_move;
+  logic         s0_take;
+  logic         s1_valid_q;
+  kz_cam_beat_t s1_beat_q;
+  kz_cam_ctx_t  s1_ctx;  // context before the beat
+  logic         s1_go;
+  logic         info_ready;
+  kz_cam_beat_t beat_in;
+
+  always_comb begin
+    beat_in           = '0;
+    beat_in.kind      = beat_i.kind;
+    beat_in.stream    = beat_i.stream;
+    beat_in.mode      = beat_i.info.mode;
+    beat_in.window    = beat_i.info.window;
+    beat_in.data      = beat_i.data;
+    beat_in.is_match  = beat_i.is_match;
+    beat_in.dist_m1   = beat_i.dist_m1;
+    beat_in.len_m3    = beat_i.len_m3;
+    beat_in.rec_first = beat_i.rec_first;
+    beat_in.rec_last  = beat_i.rec_last;
+  end
 
   assign s0_move      = s0_valid_q && (!s1_valid_q || s1_go);
-  assign beat_ready_o = !s0_valid_q || s0_move;
+  assign beat_ready_o = (!s0_valid_q || s0_move) && info_ready;
+  assign s0_take      = beat_valid_i && beat_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q <= 1'b0;
       s1_valid_q <= 1'b0;
     end else begin
-      if (beat_ready_o) begin
-        s0_valid_q <= beat_valid_i;
+      if (s0_take || s0_move) begin
+        s0_valid_q <= s0_take;
       end
       if (s0_move || s1_go) begin
         s1_valid_q <= s0_move;
@@ -80,8 +100,8 @@ module kz_cam
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_beat_q <= '0;
-    end else if (beat_ready_o && beat_valid_i) begin
-      s0_beat_q <= beat_i;
+    end else if (s0_take) begin
+      s0_beat_q <= beat_in;
     end
   end
 
@@ -127,8 +147,8 @@ module kz_cam
     s1_ctx_write = 1'b0;
     if (s1_valid_q && (s1_beat_q.kind == BEAT_OPEN)) begin
       s1_ctx_next        = '0;
-      s1_ctx_next.mode   = s1_beat_q.info.mode;
-      s1_ctx_next.window = s1_beat_q.info.window;
+      s1_ctx_next.mode   = s1_beat_q.mode;
+      s1_ctx_next.window = s1_beat_q.window;
       s1_ctx_write       = 1'b1;
     end else if (s1_lz) begin
       s1_ctx_write = 1'b1;
@@ -273,17 +293,17 @@ module kz_cam
   // ==========================================================================
   // MATCH STAGE
   // ==========================================================================
-  logic                        s2_valid_q;
-  logic                        s2_lz_q;
-  kz_beat_t                    s2_beat_q;
-  logic       [   INDEX_W-1:0] s2_ring_q;
-  kz_window_e                  s2_window_q;
-  logic                        s2_set_q;
-  logic       [     BANKS-1:0] bank_enable_q;
-  logic       [     BANKS-1:0] bank_enable;
-  logic       [     BANKS-1:0] lane_load;
-  logic                        active_next;
-  logic       [WINDOW_MAX-1:0] lane_written;
+  logic                          s2_valid_q;
+  logic                          s2_lz_q;
+  kz_cam_beat_t                  s2_beat_q;
+  logic         [   INDEX_W-1:0] s2_ring_q;
+  kz_window_e                    s2_window_q;
+  logic                          s2_set_q;
+  logic         [     BANKS-1:0] bank_enable_q;
+  logic         [     BANKS-1:0] bank_enable;
+  logic         [     BANKS-1:0] lane_load;
+  logic                          active_next;
+  logic         [WINDOW_MAX-1:0] lane_written;
 
   assign active_next = s1_swap ? shadow : active_q;
 
@@ -440,7 +460,6 @@ module kz_cam
     s2_entry        = '0;
     s2_entry.passes = !s2_lz_q;
     s2_entry.beat   = s2_beat_q;
-    s2_entry.stream = s2_beat_q.stream;
     s2_entry.tokens = s2_tokens;
   end
 
@@ -472,6 +491,13 @@ module kz_cam
     end
   end
 
+  kz_cam_beat_t                      out_beat;
+  logic                              out_valid;
+  logic                              out_info;
+  logic                              info_valid;
+  logic           [INFO_COUNT_W-1:0] info_count;
+  kz_frame_info_t                    info_head;
+
   kz_cam_out #(
       .DEPTH(OUT_DEPTH)
   ) u_out (
@@ -480,13 +506,56 @@ module kz_cam
       .valid_i     (d2_valid_q),
       .entry_i     (d2_q),
       .dist_m1_i   (dist_m1),
-      .beat_o      (beat_o),
-      .beat_valid_o(beat_valid_o),
+      .beat_o      (out_beat),
+      .beat_valid_o(out_valid),
       .beat_ready_i(beat_ready_i),
       .count_o     (out_count)
   );
 
+  // ==========================================================================
+  // FRAME FACTS
+  // ==========================================================================
+  // OPEN and CLOSE leave in input order, so their frame facts wait in a queue
+  // beside the pipeline and join them at the output.
+  assign out_info = out_beat.kind != BEAT_DATA;
+
+  kz_fifo #(
+      .WIDTH($bits(kz_frame_info_t)),
+      .DEPTH(INFO_DEPTH)
+  ) u_info (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s0_take && (beat_i.kind != BEAT_DATA)),
+      .in_ready_o (info_ready),
+      .in_data_i  (beat_i.info),
+      .out_valid_o(info_valid),
+      .out_ready_i(out_valid && beat_ready_i && out_info),
+      .out_data_o (info_head),
+      .count_o    (info_count)
+  );
+
+  always_comb begin
+    beat_o           = '0;
+    beat_o.kind      = out_beat.kind;
+    beat_o.stream    = out_beat.stream;
+    beat_o.data      = out_beat.data;
+    beat_o.is_match  = out_beat.is_match;
+    beat_o.dist_m1   = out_beat.dist_m1;
+    beat_o.len_m3    = out_beat.len_m3;
+    beat_o.rec_first = out_beat.rec_first;
+    beat_o.rec_last  = out_beat.rec_last;
+    if (out_info) begin
+      beat_o.info = info_head;
+    end
+  end
+
+  assign beat_valid_o = out_valid;
+
+  // Mode and window of an OPEN leave with its frame facts.
+  logic unused_out;
+  assign unused_out = ^{out_beat.mode, out_beat.window, info_count};
+
   assign power_idle_o = !s0_valid_q && !s1_valid_q && !s2_valid_q && !d1_valid_q && !d2_valid_q
-                     && (out_count == '0) && hist_idle;
+                     && (out_count == '0) && hist_idle && !info_valid;
 
 endmodule

@@ -11,7 +11,7 @@ module kz_cam_out
     input  logic                        valid_i,
     input  kz_cam_stage_t               entry_i,
     input  logic          [ DIST_W-1:0] dist_m1_i,
-    output kz_beat_t                    beat_o,
+    output kz_cam_beat_t                beat_o,
     output logic                        beat_valid_o,
     input  logic                        beat_ready_i,
     output logic          [COUNT_W-1:0] count_o
@@ -23,14 +23,14 @@ module kz_cam_out
   // ==========================================================================
   // TOKEN BEATS
   // ==========================================================================
-  kz_beat_t [SOURCES-1:0] source_beat;
-  logic     [SOURCES-1:0] source_valid;
+  kz_cam_beat_t [SOURCES-1:0] source_beat;
+  logic         [SOURCES-1:0] source_valid;
 
   always_comb begin
     for (int unsigned source = 0; source < SOURCES; source++) begin
       source_beat[source]        = '0;
       source_beat[source].kind   = BEAT_DATA;
-      source_beat[source].stream = entry_i.stream;
+      source_beat[source].stream = entry_i.beat.stream;
     end
 
     source_valid[0]          = entry_i.tokens.match;
@@ -60,8 +60,8 @@ module kz_cam_out
   end
 
   // Present sources are packed into consecutive slots in their order.
-  kz_beat_t [TOKENS_MAX-1:0] slot_beat;
-  logic     [           2:0] slot_count;
+  kz_cam_beat_t [TOKENS_MAX-1:0] slot_beat;
+  logic         [           2:0] slot_count;
 
   always_comb begin
     slot_beat  = '0;
@@ -77,11 +77,11 @@ module kz_cam_out
   // ==========================================================================
   // QUEUE
   // ==========================================================================
-  kz_beat_t               mem_q    [DEPTH];
-  logic     [  PTR_W-1:0] wr_ptr_q;
-  logic     [  PTR_W-1:0] rd_ptr_q;
-  logic     [COUNT_W-1:0] count_q;
-  logic                   pop;
+  kz_cam_beat_t               mem_q    [DEPTH];
+  logic         [  PTR_W-1:0] wr_ptr_q;
+  logic         [  PTR_W-1:0] rd_ptr_q;
+  logic         [COUNT_W-1:0] count_q;
+  logic                       pop;
 
   function automatic logic [PTR_W-1:0] ptr_add(input logic [PTR_W-1:0] ptr, input logic [2:0] step);
     logic [PTR_W:0] sum;

@@ -28,12 +28,26 @@ package kz_cam_pkg;
     logic                       lit_last;     // of the literal at q
   } kz_cam_tokens_t;
 
+  // Beat inside the CAM. The frame facts of OPEN and CLOSE wait in a queue of
+  // their own, and an OPEN keeps only its mode and window here.
+  typedef struct packed {
+    kz_beat_kind_e       kind;
+    logic [STREAM_W-1:0] stream;
+    kz_mode_e            mode;
+    kz_window_e          window;
+    logic [7:0]          data;
+    logic                is_match;
+    logic [DIST_W-1:0]   dist_m1;
+    logic [LEN_W-1:0]    len_m3;
+    logic                rec_first;
+    logic                rec_last;
+  } kz_cam_beat_t;
+
   // Stage entry after the match loop: a token bundle or a beat that passes
   typedef struct packed {
-    logic                passes;
-    kz_beat_t            beat;
-    logic [STREAM_W-1:0] stream;
-    kz_cam_tokens_t      tokens;
+    logic           passes;
+    kz_cam_beat_t   beat;
+    kz_cam_tokens_t tokens;
   } kz_cam_stage_t;
 
 endpackage
