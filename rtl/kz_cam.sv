@@ -356,6 +356,11 @@ module kz_cam
 
   assign ring_index = BANK_INDEX_W'(s2_ring_q);
 
+  // History words go to the shadow set only.
+  logic load_set;
+
+  assign load_set = shadow;
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     kz_cam_bank #(
         .BANK_BYTES(BANK_BYTES),
@@ -375,7 +380,7 @@ module kz_cam
         .ring_index_i  (ring_index),
         .ring_byte_i   (s2_beat_q.data),
         .load_wr_i     (hist_load_wr[bank]),
-        .load_set_i    (shadow),
+        .load_set_i    (load_set),
         .load_word_i   (hist_load_word[bank]),
         .load_data_i   (hist_load_data[bank])
     );

@@ -23,6 +23,10 @@ module kz_cam_chk
     input kz_window_e                                         s2_window_q,
     input logic       [                    1:0]               set_valid_q,
     input logic       [                    1:0][STREAM_W-1:0] set_stream_q,
+    input logic                                               s2_set_q,
+    input logic       [           STREAM_W-1:0]               s2_stream,
+    input logic                                               load_set,
+    input logic       [                    3:0]               hist_load_wr,
     input logic                                               s1_swap,
     input logic                                               s1_new_frame,
     input logic                                               shadow_hit,
@@ -280,6 +284,14 @@ module kz_cam_chk
   assert property (set_valid_q == 2'b11 |-> set_stream_q[0] != set_stream_q[1])
   else $error("kz_cam: both window sets hold stream %0d", set_stream_q[0]);
 
+  a_set_holds_stream :
+  assert property (s2_lz_q |-> set_valid_q[s2_set_q] && (set_stream_q[s2_set_q] == s2_stream))
+  else $error("kz_cam: byte of stream %0d compared against another stream's window", s2_stream);
+
+  a_load_shadow_only :
+  assert property (s2_lz_q && (hist_load_wr != '0) |-> load_set != s2_set_q)
+  else $error("kz_cam: history loaded into the set being coded");
+
   a_swap_loaded :
   assert property (s1_swap |-> s1_new_frame || (shadow_hit && load_done))
   else $error("kz_cam: window sets swapped before the history was loaded");
@@ -309,6 +321,10 @@ bind kz_cam kz_cam_chk #(
     .s2_window_q (s2_window_q),
     .set_valid_q (set_valid_q),
     .set_stream_q(set_stream_q),
+    .s2_set_q    (s2_set_q),
+    .s2_stream   (s2_beat_q.stream),
+    .load_set    (load_set),
+    .hist_load_wr(hist_load_wr),
     .s1_swap     (s1_swap),
     .s1_new_frame(s1_new_frame),
     .shadow_hit  (shadow_hit),
