@@ -41,8 +41,16 @@ module kz_cam_bank #(
   logic [           7:0] lane_byte_q;
   logic                  lane_set_q;
   logic [BANK_BYTES-1:0] lane_written_q;
+  logic                  lane_clk;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  kz_icg u_lane_icg (
+      .clk_i    (clk_i),
+      .en_i     (lane_load_i),
+      .test_en_i(1'b0),
+      .clk_o    (lane_clk)
+  );
+
+  always_ff @(posedge lane_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_byte_q    <= '0;
       lane_set_q     <= 1'b0;

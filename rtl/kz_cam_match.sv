@@ -157,15 +157,32 @@ module kz_cam_match
   // Slices of banks outside the window keep their old bits, which the window
   // mask hides.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_vector
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    logic                  vector_en;
+    logic                  vector_clk;
+    logic [BANK_BYTES-1:0] alive_slice_q;
+    logic [BANK_BYTES-1:0] start_prev_slice_q;
+
+    assign vector_en = valid_i && bank_en_i[bank];
+
+    kz_icg u_icg (
+        .clk_i    (clk_i),
+        .en_i     (vector_en),
+        .test_en_i(1'b0),
+        .clk_o    (vector_clk)
+    );
+
+    always_ff @(posedge vector_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        alive_q[bank*BANK_BYTES+:BANK_BYTES]      <= '0;
-        start_prev_q[bank*BANK_BYTES+:BANK_BYTES] <= '0;
-      end else if (valid_i && bank_en_i[bank]) begin
-        alive_q[bank*BANK_BYTES+:BANK_BYTES]      <= alive_d[bank*BANK_BYTES+:BANK_BYTES];
-        start_prev_q[bank*BANK_BYTES+:BANK_BYTES] <= start_here[bank*BANK_BYTES+:BANK_BYTES];
+        alive_slice_q      <= '0;
+        start_prev_slice_q <= '0;
+      end else if (vector_en) begin
+        alive_slice_q      <= alive_d[bank*BANK_BYTES+:BANK_BYTES];
+        start_prev_slice_q <= start_here[bank*BANK_BYTES+:BANK_BYTES];
       end
     end
+
+    assign alive_q[bank*BANK_BYTES+:BANK_BYTES]      = alive_slice_q;
+    assign start_prev_q[bank*BANK_BYTES+:BANK_BYTES] = start_prev_slice_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
