@@ -480,10 +480,12 @@ module kz_cam
     end
   end
 
+  // The stage loads with every beat of the match stage, so that its enable
+  // does not wait for the token decision.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d1_q <= '0;
-    end else if (s2_entry_valid) begin
+    end else if (s2_valid_q) begin
       d1_q <= s2_entry;
     end
   end
