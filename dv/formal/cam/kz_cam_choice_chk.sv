@@ -89,16 +89,25 @@ module kz_cam_choice_chk
   // BRUTE-FORCE SEARCH
   // ==========================================================================
   // Bytes from a full window behind the token position to a longest match
-  // ahead of it. A run that reaches a byte not yet taken leaves the choice
-  // open, and a token emitted then was guessed.
+  // ahead of it. The run at each distance is kept as a thermometer code, so
+  // the longest run is the OR of the runs and the nearest is the lowest
+  // distance whose run equals it. A run that reaches a byte not yet taken
+  // leaves the choice open, and a token emitted then was guessed.
   logic      [SPAN-1:0][SYMBOL_W-1:0] span_symbol;
   logic      [SPAN-1:0]               span_last;
   logic      [SPAN-1:0]               span_known;
   position_t                          window_bytes;
   position_t                          frame_bytes;
   position_t                          ahead;
-  int unsigned                        best_length;
-  int unsigned                        best_distance;
+  logic      [WINDOW_MAX:1][MATCH_MAX-1:0] run;
+  logic      [WINDOW_MAX:1][MATCH_MAX-1:0] reach;
+  logic      [WINDOW_MAX:1]           distance_ok;
+  logic      [WINDOW_MAX:1]           open_run;
+  logic      [WINDOW_MAX:1]           longest;
+  logic      [MATCH_MAX-1:0]          best_run;
+  logic      [MATCH_MAX-1:0]          token_run;
+  logic      [DIST_W:0]               best_distance;
+  logic      [DIST_W:0]               token_distance;
   logic                               undecided;
   logic                               token_ok;
   logic                               history_fits;
@@ -165,46 +174,47 @@ module kz_cam_choice_chk
     assign checked = 1'b1;
   end
 
+  for (genvar distance = 1; distance <= WINDOW_MAX; distance++) begin : g_distance
+    for (genvar step = 0; step < MATCH_MAX; step++) begin : g_step
+      if (step == 0) begin : g_first
+        assign reach[distance][step] = 1'b1;
+      end else begin : g_next
+        assign reach[distance][step] = run[distance][step-1] && !span_last[WINDOW_MAX+step-1];
+      end
+      assign run[distance][step] = reach[distance][step] && span_known[WINDOW_MAX+step]
+          && span_symbol[WINDOW_MAX+step] == span_symbol[WINDOW_MAX+step-distance];
+    end
+
+    assign distance_ok[distance] = POSITION_W'(distance) <= window_bytes
+        && POSITION_W'(distance) <= frame_bytes;
+    assign open_run[distance] = distance_ok[distance]
+        && |(reach[distance] & ~span_known[SPAN-1:WINDOW_MAX]);
+    assign longest[distance] = distance_ok[distance] && run[distance] == best_run;
+  end
+
   always_comb begin
-    best_length   = 0;
-    best_distance = 0;
-    undecided     = 1'b0;
+    best_run = '0;
     for (int unsigned distance = 1; distance <= WINDOW_MAX; distance++) begin
-      int unsigned length;
-      logic        running;
-      logic        open;
-      length  = 0;
-      running = 1'b1;
-      open    = 1'b0;
-      for (int unsigned step = 0; step < MATCH_MAX; step++) begin
-        if (running) begin
-          if (!span_known[WINDOW_MAX+step]) begin
-            open    = 1'b1;
-            running = 1'b0;
-          end else if (span_symbol[WINDOW_MAX+step] == span_symbol[WINDOW_MAX+step-distance]) begin
-            length = step + 1;
-            if (span_last[WINDOW_MAX+step]) running = 1'b0;
-          end else begin
-            running = 1'b0;
-          end
-        end
-      end
-      if (POSITION_W'(distance) <= window_bytes && POSITION_W'(distance) <= frame_bytes) begin
-        if (open) undecided = 1'b1;
-        if (length > best_length) begin
-          best_length   = length;
-          best_distance = distance;
-        end
-      end
+      if (distance_ok[distance]) best_run = best_run | run[distance];
     end
   end
 
   always_comb begin
+    best_distance = '0;
+    for (int unsigned distance = WINDOW_MAX; distance >= 1; distance--) begin
+      if (longest[distance]) best_distance = (DIST_W + 1)'(distance);
+    end
+  end
+
+  assign undecided      = |open_run;
+  assign token_distance = (DIST_W + 1)'(beat_o.dist_m1) + 1'b1;
+  assign token_run      = MATCH_MAX'((64'(1) << (beat_o.len_m3 + MATCH_MIN)) - 1);
+
+  always_comb begin
     if (!span_known[WINDOW_MAX] || undecided) begin
       token_ok = 1'b0;
-    end else if (best_length >= MATCH_MIN) begin
-      token_ok = beat_o.is_match && beat_o.dist_m1 == DIST_W'(best_distance - 1)
-          && beat_o.len_m3 == LEN_W'(best_length - MATCH_MIN);
+    end else if (best_run[MATCH_MIN-1]) begin
+      token_ok = beat_o.is_match && token_run == best_run && token_distance == best_distance;
     end else begin
       token_ok = !beat_o.is_match && beat_o.data == 8'(span_symbol[WINDOW_MAX]);
     end
@@ -239,7 +249,7 @@ module kz_cam_choice_chk
   else begin
     failures++;
     $error("kz_cam_choice_chk: token at position %0d is not the longest nearest match (d %0d len %0d)",
-           out_position_q, best_distance, best_length);
+           $sampled(out_position_q), $sampled(best_distance), $countones($sampled(best_run)));
   end
   history_fits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) history_fits)

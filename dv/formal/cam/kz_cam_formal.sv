@@ -1,21 +1,44 @@
 // Proof harness of the CAM at the 16-byte window, one stream and a 2-bit byte alphabet.
 module kz_cam_formal
   import kz_pkg::*;
-(
-    input logic         clk_i,
-    input logic         rst_ni,
-    input kz_announce_t announce_i,
-    input kz_beat_t     beat_i,
-    input logic         beat_valid_i,
-    input logic         beat_ready_i
+#(
+`ifdef CAM_BIT1
+    parameter int unsigned SYMBOL_W = 1
+`else
+    parameter int unsigned SYMBOL_W = 2  // byte values 0 to 3
+`endif
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input kz_announce_t        announce_i,
+    input logic                beat_valid_i,
+    input kz_beat_kind_e       beat_kind_i,
+    input kz_mode_e            beat_mode_i,
+    input kz_window_e          beat_window_i,
+    input logic [SYMBOL_W-1:0] beat_symbol_i,
+    input logic                beat_first_i,
+    input logic                beat_last_i,
+    input logic                beat_ready_i
 );
 
   localparam int unsigned BANK_BYTES = 4;
-`ifdef CAM_BIT1
-  localparam int unsigned SYMBOL_W = 1;
-`else
-  localparam int unsigned SYMBOL_W = 2;
-`endif
+
+  // Beats of stream 0 built from the free fields, so that every other field
+  // is a constant zero in the model and not only by assumption.
+  kz_beat_t beat_i;
+
+  always_comb begin
+    beat_i      = '0;
+    beat_i.kind = beat_kind_i;
+    if (beat_kind_i == BEAT_DATA) begin
+      beat_i.data      = 8'(beat_symbol_i);
+      beat_i.rec_first = beat_first_i;
+      beat_i.rec_last  = beat_last_i;
+    end else begin
+      beat_i.info.mode   = beat_mode_i;
+      beat_i.info.window = beat_window_i;
+    end
+  end
 
   logic     beat_ready_o;
   kz_beat_t beat_o;
@@ -78,7 +101,7 @@ module kz_cam_formal
   kz_beat_t held_beat_q;
   logic     open_q = 1'b0;
   logic     in_record_q = 1'b0;
-  kz_beat_t data_fields;
+  logic     offer_ok;
 
   assign in_fire = beat_valid_i && beat_ready_o;
 
@@ -97,42 +120,11 @@ module kz_cam_formal
     end
   end
 
-  // fields a DATA beat of the ingest may set
   always_comb begin
-    data_fields           = '0;
-    data_fields.kind      = BEAT_DATA;
-    data_fields.data      = {{(8 - SYMBOL_W) {1'b0}}, beat_i.data[SYMBOL_W-1:0]};
-    data_fields.rec_first = beat_i.rec_first;
-    data_fields.rec_last  = beat_i.rec_last;
-  end
-
-  // Frame facts pass through unchanged and are no part of the match choice,
-  // so only the stream, mode and window are left free.
-  kz_frame_info_t info_fields;
-
-  always_comb begin
-    info_fields        = '0;
-    info_fields.mode   = beat_i.info.mode;
-    info_fields.window = beat_i.info.window;
-  end
-
-  logic offer_ok;
-
-  always_comb begin
-    offer_ok = beat_i.stream == '0 && beat_i.info == info_fields;
     unique case (beat_i.kind)
-      BEAT_OPEN: begin
-        offer_ok = offer_ok && !open_q && beat_i.info.window != 2'd3 && beat_i.data == '0
-            && !beat_i.is_match && beat_i.dist_m1 == '0 && beat_i.len_m3 == '0 && !beat_i.rec_first
-            && !beat_i.rec_last;
-      end
-      BEAT_CLOSE: begin
-        offer_ok = offer_ok && open_q && !in_record_q && beat_i.data == '0 && !beat_i.is_match
-            && beat_i.dist_m1 == '0 && beat_i.len_m3 == '0 && !beat_i.rec_first && !beat_i.rec_last;
-      end
-      BEAT_DATA: begin
-        offer_ok = offer_ok && open_q && beat_i == data_fields && beat_i.rec_first == !in_record_q;
-      end
+      BEAT_OPEN: offer_ok = !open_q && beat_i.info.window != 2'd3;
+      BEAT_CLOSE: offer_ok = open_q && !in_record_q;
+      BEAT_DATA: offer_ok = open_q && beat_i.rec_first == !in_record_q;
       default: offer_ok = 1'b0;
     endcase
   end
@@ -149,6 +141,10 @@ module kz_cam_formal
   assume property (@(posedge clk_i) !rst_ni || beat_valid_i);
   steady_out_a :
   assume property (@(posedge clk_i) beat_ready_i);
+`endif
+`ifdef CAM_POSITION
+  position_a :
+  assume property (@(posedge clk_i) u_choice_chk.g_symbolic.check_position_q == 8'(`CAM_POSITION));
 `endif
 `ifdef CAM_WINDOW2
   window_a :
