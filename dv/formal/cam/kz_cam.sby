@@ -1,6 +1,8 @@
 [options]
 mode bmc
-depth 72
+# Reset, OPEN, 16 window bytes, a 34-byte match and the byte after it, then
+# the 5-cycle pipeline to the output, with room for a few output stalls.
+depth 64
 multiclock off
 
 [engines]

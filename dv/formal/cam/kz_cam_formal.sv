@@ -2,11 +2,7 @@
 module kz_cam_formal
   import kz_pkg::*;
 #(
-`ifdef CAM_BIT1
-    parameter int unsigned SYMBOL_W = 1
-`else
     parameter int unsigned SYMBOL_W = 2  // byte values 0 to 3
-`endif
 ) (
     input logic                clk_i,
     input logic                rst_ni,
@@ -135,21 +131,6 @@ module kz_cam_formal
   assume property (@(posedge clk_i) !beat_valid_i || offer_ok);
   offer_held_a :
   assume property (@(posedge clk_i) !held_q || (beat_valid_i && beat_i == held_beat_q));
-
-`ifdef CAM_STEADY
-  steady_in_a :
-  assume property (@(posedge clk_i) !rst_ni || beat_valid_i);
-  steady_out_a :
-  assume property (@(posedge clk_i) beat_ready_i);
-`endif
-`ifdef CAM_POSITION
-  position_a :
-  assume property (@(posedge clk_i) u_choice_chk.g_symbolic.check_position_q == 8'(`CAM_POSITION));
-`endif
-`ifdef CAM_WINDOW2
-  window_a :
-  assume property (@(posedge clk_i) !beat_valid_i || beat_i.kind != BEAT_OPEN || beat_i.info.window == WINDOW_512);
-`endif
 
   // ==========================================================================
   // OUTPUT HANDSHAKE
