@@ -613,6 +613,7 @@ module cam_env #(
     int unsigned ties;
     int unsigned length;
     int unsigned got_length;
+    int unsigned got_distance;
     kz_beat_t    want = '0;
 
     length = search(frame, position, record_end, distance, ties);
@@ -648,14 +649,19 @@ module cam_env #(
     end
 
     // Decode the token seen, as the decompressor would
-    got_length = got.is_match ? got.len_m3 + MATCH_MIN : 1;
+    // The distance is taken out of the wide beat first, because Verilator
+    // reads the field wrongly inside the queue index.
+    got_length   = got.is_match ? got.len_m3 + MATCH_MIN : 1;
+    got_distance = int'(got.dist_m1) + 1;
     if (got.kind == BEAT_DATA && got.is_match) begin
-      if (got.dist_m1 + 1 > frame.window_bytes || got.dist_m1 + 1 > position) begin
+      if (got_distance > frame.window_bytes || got_distance > position) begin
         fail($sformatf("stream %0d position %0d: distance %0d outside window %0d or frame",
-                       frame.stream, position, got.dist_m1 + 1, frame.window_bytes));
+                       frame.stream, position, got_distance, frame.window_bytes));
       end else begin
         for (int unsigned index = 0; index < got_length; index++) begin
-          frame.decoded.push_back(frame.decoded[frame.decoded.size()-got.dist_m1-1]);
+          byte unsigned source;
+          source = frame.decoded[frame.decoded.size()-got_distance];
+          frame.decoded.push_back(source);
         end
       end
     end else begin
@@ -668,8 +674,9 @@ module cam_env #(
     end
     for (int unsigned index = position; index < position + got_length; index++) begin
       if (index < frame.decoded.size() && frame.decoded[index] != frame.bytes[index]) begin
-        fail($sformatf("stream %0d: decoded byte %0d is %02h, expected %02h", frame.stream, index,
-                       frame.decoded[index], frame.bytes[index]));
+        fail($sformatf("stream %0d: decoded byte %0d is %02h, expected %02h, from %s at position %0d",
+                       frame.stream, index, frame.decoded[index], frame.bytes[index], show(got),
+                       position));
         break;
       end
     end
