@@ -122,7 +122,6 @@ mode and window). The checks are:
 - a disabled stream drops the record (``DROP_DISABLED``),
 - RAW and LZSS take records of 4 to 256 bytes, TS and TS+LZSS take records
   of exactly 8 bytes, and any other length is dropped (``DROP_MODE``),
-- a mode that this release does not build is dropped (``DROP_MODE``),
 - a blocked stream drops the record (``DROP_BLOCKED``, see the tier table).
 
 The close decision comes first: a record that does not fit closes the
@@ -165,7 +164,7 @@ A frame is closed by:
   closes it first and opens the next frame,
 - the age timeout (``TIMEOUT``),
 - an APB flush command for the stream or for all streams,
-- a Q-Channel flush (*later*),
+- a Q-Channel request under ``Q_POLICY`` 1 (see Q-Channel),
 - pressure, when a record cannot reserve space (see below).
 
 The timeout is coarse. While any frame is open, an epoch counter counts
@@ -310,9 +309,19 @@ frame decodes back exactly.
    worst stream    1.472        1.435        1.411
    ==============  ===========  ===========  ===========
 
-The target of 1.5 bits per timestamp holds for every stream. Without the
-re-anchor at a zero delta, a period-1 stream paid 500 to 1,200 bits in its
-first frame and the worst stream reached 1.477.
+The target of 1.5 bits per timestamp is met as the mean over the streams
+of each period and frame size. Without the re-anchor at a zero delta, a
+period-1 stream paid 500 to 1,200 bits in its first frame and the worst
+stream reached 1.477.
+
+Single streams can exceed the target. Over many shorter streams (2,048
+records) the reference model puts 1 to 5% of them above 1.5, at most 1.64
+seen. A re-anchor that takes its delta from a jittered previous timestamp
+leaves the delta off by a few ticks, the residuals then ramp (e, 2e, 3e and
+so on), and because each differs from the last the grid is kept until they
+leave the 7-bit class. The top-level test ``ts_bits`` checks the mean of
+each frame size over the frames that the design wrote and prints the worst
+stream.
 
 TS+LZSS payload
 ~~~~~~~~~~~~~~~
@@ -408,15 +417,11 @@ Every frame is owned by exactly one tier at every commit point:
 - Commit writes HOT with the frame's sequence, raw length, pages and
   location. The previous occupant, which can only be EMPTY or COLD, is
   retired. Its cold copy stays in the cold ring until overwritten.
-- Migration (*later*) writes MIGRATING, then COLD with the cold block after
+- Migration writes MIGRATING, then COLD with the cold block after
   every write response of the frame was OKAY, and only then frees the hot
   pages. A frame whose writes fail ``RETRY_LIMIT`` times goes FAULTED and
   keeps its hot pages.
 - A committed frame enters the hot queue, which gives migration its order.
-
-In this release there is no migration, so a stream's 17th frame waits for
-its first frame's entry forever, and so does every record behind it. The
-README lists this.
 
 Read pins
 ~~~~~~~~~
@@ -426,32 +431,88 @@ sequence pins the frame from the cycle it is granted until the burst's last
 beat. A lookup that misses pins nothing. Two pins exist, for the
 burst being served and the next one. A commit into a pinned entry waits
 until the pin is released; migration's free and the cold ring's eviction
-(*later*) wait the same way.
+wait the same way.
 
-Migration and the cold ring (later)
------------------------------------
+Migration and the cold ring
+---------------------------
 
-Migration starts when the used pages reach ``HOT_HIGH`` and stops at
-``HOT_LOW``. It also runs for an urgent request, a drain request and the
-migrate-all command. It takes frames from the head of the hot queue and
-writes each hot page as one INCR burst of up to 32 beats of 64 bits with
-``AWID`` 0 to a 256-byte cold block, at most 8 bursts in flight.
+Migration moves committed frames from the hot tier to the cold ring over
+the AXI4 master, in commit order, from the head of the hot queue. Writing
+MIGRATING into a frame's entry pops it from the queue. Migration starts
+frames while any of these holds:
 
-- A burst answered SLVERR or DECERR is re-read and re-issued to the same
-  blocks, up to ``RETRY_LIMIT`` times in total for the frame. At the limit
-  the frame goes FAULTED, leaves the hot queue, ``MIG_FAULTS`` counts and
-  interrupt ``MIG_FAULT`` is raised. A requeue command puts a FAULTED
-  frame back in the queue. A drain that reaches a FAULTED frame ends there.
-- The cold tier is a ring of ``COLD_BLOCKS`` blocks of 256 bytes at
-  ``COLD_BASE``. A frame takes consecutive blocks and wraps to the start
-  rather than split.
-- The ring keeps a list of the COLD entries in allocation order, linked
-  through the tier entries. A retired or evicted frame leaves the list.
-  Before blocks are reused, the frames at the list head whose blocks
-  overlap them are evicted: the entry goes EMPTY, ``EVICTIONS`` counts and
-  interrupt ``EVICTION`` is raised. A pinned frame's eviction waits. A
-  frame is never evicted while the ring has free blocks, whatever the
-  number of frames.
+- the watermark state is set. It is set when the used pages reach
+  ``HOT_HIGH`` and cleared when the used pages, not counting the pages of
+  frames already taken for migration, fall to ``HOT_LOW`` or below,
+- a record waits for space (the urgent request),
+- a drain request is pending. A drain up to frame index X ends once X's
+  entry is no longer HOT, and also when the hot queue is empty. A drain
+  that reaches a FAULTED frame therefore ends there,
+- a ``MIGRATE_ALL`` command was given and the hot queue is not yet empty.
+
+A frame of P pages takes the P consecutive cold blocks b to b + P - 1. The
+ring pointer is 0 after reset. When the pointer plus P would pass
+``COLD_BLOCKS``, the frame starts at block 0 instead and the blocks up to
+the end are skipped for this lap. Block k is at byte address
+``(COLD_BASE << 8) + 256 * k``.
+
+Page i of the frame, in chain order, is written as one INCR burst to block
+b + i with ``AWID`` 0 and ``AWSIZE`` 3. The burst has 32 beats, except on
+the frame's last page, where it has as many beats as needed to hold the
+rest of the frame. ``WSTRB`` is 0xFF except on the frame's last beat, which
+strobes only the frame's own bytes. The cold copy of a frame is therefore
+its 24-byte header and payload, contiguous from the start of block b. At
+most 8 bursts are in flight, and they may belong to two or more frames.
+Because one ID is used, the responses return in order.
+
+.. table:: Outcome of a frame's migration
+
+   ===============================  ===============================================
+   responses                        outcome
+   ===============================  ===============================================
+   every burst OKAY                 entry COLD with location b and the page count
+                                    as block count, ``FRAMES_MIGRATED`` counts,
+                                    then the hot pages are freed once no read pin
+                                    holds the frame
+   a burst SLVERR or DECERR         the page is read again and the burst re-issued
+                                    to the same block, ``MIG_RETRIES`` counts
+   a failure after ``RETRY_LIMIT``  once every burst of the frame has answered,
+   re-issues of the frame           the entry goes FAULTED and keeps its pages,
+                                    ``MIG_FAULTS`` counts and interrupt
+                                    ``MIG_FAULT`` is raised, and migration moves on
+   ===============================  ===============================================
+
+A failure within the limit always gets its re-issue, even when a later
+burst of the same frame has already failed beyond it. A FAULTED frame stays readable from the hot tier. Its cold blocks are given
+up, and a later attempt allocates new ones. ``REQUEUE`` with the frame
+index of a FAULTED entry makes it HOT and appends it to the hot queue. On
+any other entry the command does nothing. Up to four REQUEUE commands wait
+for the table, and one given while four wait is ignored. A ``MIGRATE_ALL``
+given while the hot queue is empty does nothing. Commands take effect in
+the order they are written. Frames go COLD or FAULTED in the order they
+were taken, even when a later frame's responses arrive first.
+
+A record that finds its entry FAULTED sets ``STREAM_STATUS.BLOCKED``, which
+stays set until the stream's next entry check finds another state. After a
+requeue the stream's next record finds the entry HOT, waits with a drain
+request, clears ``BLOCKED`` and opens its frame once the requeued frame is
+COLD.
+
+The ring keeps the COLD entries in allocation order in a list linked
+through their frame indices. A frame joins the list's tail when it goes
+COLD, and leaves the list when it is retired by a commit or evicted.
+Before a frame's blocks are written, every frame at the head of the list
+whose blocks lie in the stretch that the ring pointer passes over (from the
+pointer up to b + P - 1, skipped blocks included) is evicted: its entry
+goes EMPTY, ``EVICTIONS`` counts and interrupt ``EVICTION`` is raised. An
+eviction waits while a read pin holds the frame. No frame is evicted while
+the ring has free blocks, whatever the number of frames. A frame that left
+the table stays in the ring with its header until it is overwritten.
+
+A write of ``COLD_BASE`` or ``COLD_BLOCKS`` applies to later allocations.
+Software must write them only while no entry is COLD or MIGRATING, because
+the blocks of such entries are counted from the base in force when they are
+read.
 
 Host reads
 ----------
@@ -475,10 +536,27 @@ Every other beat is SLVERR with zero data:
 - every beat of a burst whose entry is EMPTY or holds another sequence,
 - every beat of a FIXED or WRAP burst, of the reserved burst type 3, or of
   ``ARSIZE`` above 2,
-- every beat of an LZSS, TS or TS+LZSS frame in this release, and of a
-  frame whose header disagrees with its entry,
+- every beat of a frame whose header disagrees with its entry: magic,
+  stream, sequence or raw length differ, the payload length of a RAW frame
+  is not the raw length, the payload length needs another page count than
+  the entry holds, an LZSS or TS+LZSS frame has window code 3, or a TS or
+  TS+LZSS frame has a raw length that is not a multiple of 8,
 - every beat of a COLD frame in this release, and later of a COLD frame
   whose fetch fails the header check, the CRC check or an AXI4 read error.
+
+A payload that breaks its format makes the first byte that cannot be
+decoded, and every later byte of the request, an error byte, so the beats
+that hold them answer SLVERR. In LZSS mode that byte is the first output
+byte of the faulty token: a match whose distance exceeds the bytes decoded
+so far or the window, a match with bits 15:14 set, a token that would run
+past the raw length, or a token cut short by the end of the payload or
+missing from it. Decoding stops at the raw length, so payload bytes after
+it are not checked. In the TS modes it is the first byte of the faulty
+record: a code that runs past the end of the coded bytes or is of a larger
+class than needed. A fault found after the last record's codes (nonzero
+padding, coded bytes left over, or an LZSS fault after the last needed
+byte in TS+LZSS) fails the frame's last record. A later request of the
+same frame that continues the decode gets only error bytes from there on.
 
 Every beat of a burst is sent, with ``RLAST`` on the last. A burst with at
 least one SLVERR beat counts once in ``READ_ERRORS`` and raises interrupt
@@ -547,6 +625,11 @@ holds for ``FRAME_LIMIT``, ``HOT_WM`` (both fields are checked together),
 0 denies while a frame is open, 1 closes them and then accepts, 2 accepts
 with frames left open.
 
+``STATUS.Q_STOPPED`` reads 1 while the block is in the Q-Channel's stopped state, that is from the
+cycle after ``qacceptn_o`` falls until ``qacceptn_o`` rises again. It reads 0 while a request is pending
+or denied. The APB port stays open while the block is stopped, but an APB access is port activity and
+raises ``qactive_o``.
+
 A write of ``DIR_INDEX`` reads that tier entry into ``DIR_LO`` and
 ``DIR_HI``, and the write's access phase waits until the entry is there. A
 read of ``STREAM_STATUS`` waits the same way. ``STREAM_STATUS`` shows
@@ -561,8 +644,8 @@ sequence its next frame will take.
    ====  =============  ==============================================
    1     FLUSH          stream in bits 25:20, bits 19:16 ignored
    2     FLUSH_ALL      ignored
-   3     MIGRATE_ALL    ignored (*later*)
-   4     REQUEUE        frame index of a FAULTED frame (*later*)
+   3     MIGRATE_ALL    ignored
+   4     REQUEUE        frame index of a FAULTED frame
    ====  =============  ==============================================
 
 .. table:: Counters
@@ -573,8 +656,7 @@ sequence its next frame will take.
    0x080   REC_ACCEPTED      records taken whole at the port
    0x084   DROP_FORMAT       records dropped at arrival (TKEEP, length)
    0x088   DROP_TID          partial records dropped for a TID change
-   0x08C   DROP_MODE         records dropped for length against mode, or
-                             for a mode not built
+   0x08C   DROP_MODE         records dropped for length against mode
    0x090   DROP_DISABLED     records of a disabled stream
    0x094   DROP_OVERFLOW     records dropped by the drop-oldest policy
    0x098   DROP_BLOCKED      records of a blocked stream
@@ -620,31 +702,117 @@ combinationally from the port valids (``s_axis_tvalid_i``,
 ``s_axi_arvalid_i``, ``s_axi_awvalid_i``, ``psel_i``) and from the units'
 busy state, so it works while clocks are gated.
 
-``qreqn_i`` may be asynchronous to ``clk_i`` and passes a two-flop
-synchronizer, so the block answers three cycles after it changes.
+``qreqn_i`` may be asynchronous to ``clk_i`` and passes a two-flop synchronizer. The block's answer to a
+change of ``qreqn_i`` shows at the earliest after the third rising edge of ``clk_i`` that samples the new
+level, counting the first edge that samples it as edge 1.
 
-In this release every request is denied: when ``qreqn_i`` falls,
-``qdeny_o`` rises, ``Q_DENIES`` counts and interrupt ``Q_DENY`` is raised;
-``qdeny_o`` falls after ``qreqn_i`` rises again.
+A request is accepted only when the block is quiescent, and ``CTRL.Q_POLICY`` decides what happens to
+open frames. The states follow the AMBA Q-Channel names.
 
-The full behaviour (*later*): a request is accepted only when the block is
-quiescent, which means every buffered record is encoded, the open frames
-are handled by ``Q_POLICY``, every burst in flight on the master port is
-answered and no host read is open. While a request is pending, migration
-starts no frame for the watermark or the migrate-all command, but drains
-for a waiting commit or reservation still run. Activity on the ingest,
-slave or APB port while a request is pending denies it, and so does a
-request that is not quiescent within ``Q_TIMEOUT`` cycles. Responses on the
-master port are not activity. After accept the ingest and slave ports take
-no transfer until ``qreqn_i`` rises, and ``STATUS.Q_STOPPED`` reads 1.
-Accept permits the clock to stop, not the power to be removed: with policy
-2 open frames and every context stay in place.
+.. table:: Q-Channel states
+
+   ==========  ========  ==========  =======  ==============================================
+   state       qreqn_i   qacceptn_o  qdeny_o  block
+   ==========  ========  ==========  =======  ==============================================
+   Q_RUN       1         1           0        normal operation
+   Q_REQUEST   0         1           0        request pending: normal operation, migration
+                                              held, open frames flushed under policy 1
+   Q_STOPPED   0         0           0        ingest and slave ports refuse transfers,
+                                              migration held, ``STATUS.Q_STOPPED`` 1
+   Q_EXIT      1         0           0        as Q_STOPPED until the synchronizer passes
+                                              ``qreqn_i``
+   Q_DENIED    0         1           1        normal operation
+   Q_CONTINUE  1         1           1        normal operation
+   ==========  ========  ==========  =======  ==============================================
+
+An accepted request runs Q_RUN, Q_REQUEST, Q_STOPPED, Q_EXIT, Q_RUN: ``qreqn_i`` falls, ``qacceptn_o``
+falls, ``qreqn_i`` rises, ``qacceptn_o`` rises. A denied request runs Q_RUN, Q_REQUEST, Q_DENIED,
+Q_CONTINUE, Q_RUN: ``qreqn_i`` falls, ``qdeny_o`` rises, ``qreqn_i`` rises, ``qdeny_o`` falls.
+``qacceptn_o`` and ``qdeny_o`` are never asserted together, ``qacceptn_o`` falls and ``qdeny_o`` rises
+only while ``qreqn_i`` is low, and both return only after ``qreqn_i`` has risen. The controller may lower
+``qreqn_i`` only in Q_RUN and raise it only in Q_STOPPED or Q_DENIED.
+
+Judging a request
+~~~~~~~~~~~~~~~~~
+
+The block judges a request once per cycle from the cycle after the second edge that samples
+``qreqn_i`` low, until it answers. In each judged cycle the first of these rules that applies decides:
+
+1. A port valid is high (``s_axis_tvalid_i``, ``s_axi_arvalid_i``, ``s_axi_awvalid_i`` or ``psel_i``):
+   the request is denied.
+2. ``Q_POLICY`` is 0 and a frame is open: the request is denied.
+3. The block is quiescent: the request is accepted.
+4. This is the ``Q_TIMEOUT``-th judged cycle: the request is denied. ``Q_TIMEOUT`` of 0 means no time-out.
+
+Otherwise the request stays pending. The answer shows after the edge that ends the judged cycle, so an
+answer in the first judged cycle shows after edge 3, and a time-out shows after edge ``Q_TIMEOUT + 2``
+(counting from the first edge that samples ``qreqn_i`` low). Responses on the master port are not
+activity, and neither are the block's own frame closes, commits and migration.
+
+The block is quiescent in a cycle when all of these hold:
+
+- the tier table's init sweep has ended (``STATUS.INIT_DONE`` reads 1),
+- the ingest buffer holds no record, and the receiver, the classifier (no close pending) and the output
+  stage of the ingest unit are idle,
+- the time-series encoder, the CAM and the frame builder hold no beat and no work, so every closed frame
+  has been committed to the tier table,
+- migration has no frame in progress, no free or eviction pending and no trigger that may start a
+  frame, and every burst it issued on the master port has had its write response,
+- the read port has no read burst accepted and not completed and no write burst in progress,
+- no port valid is high,
+- no frame is open, unless ``Q_POLICY`` is 2.
+
+Policies
+~~~~~~~~
+
+Under ``Q_POLICY`` 0 a request is denied as soon as a judged cycle finds a frame open, including a frame
+opened meanwhile by a record that was already in the ingest buffer.
+
+Under ``Q_POLICY`` 1 the block closes every open frame while the request is pending, starting with the
+second judged cycle. Frames opened meanwhile by buffered records are closed too. These closes are not
+activity, so the request stays pending while the frames close and commit, and it is accepted once the
+block is quiescent, or denied by a rule above. A frame closed this way stays closed when the request is
+denied, and the stream's next record opens a new frame with the next sequence.
+
+Under ``Q_POLICY`` 2 the request is accepted with frames left open. Every stream context stays in place,
+and the open frames continue when the block runs again. Accept permits the clock to stop, not the power
+to be removed. The age timeout (``TIMEOUT``) counts clock cycles, so it stops with the clock. If the
+clock keeps running while the block is stopped, an age close can still run and makes ``qactive_o`` high.
+
+While a request is pending or accepted, migration starts no frame for the watermark or for
+``MIGRATE_ALL``. Such a start waits until the block leaves Q_STOPPED or the request is denied. Drains
+asked for by a waiting commit or reservation still run. Bursts already issued on the master port
+complete, and the request waits for their responses, up to the time-out.
+
+After accept
+~~~~~~~~~~~~
+
+From the edge that lowers ``qacceptn_o`` until the edge that raises it, ``s_axis_tready_o``,
+``s_axi_arready_o``, ``s_axi_awready_o`` and ``s_axi_wready_o`` are low. A valid raised in this time
+waits and makes ``qactive_o`` high. The APB port keeps working. ``Q_ACCEPTS`` counts each accept and
+``Q_DENIES`` each deny, both in the cycle the answer shows, and each deny sets ``IRQ_STATUS.Q_DENY``.
+
+``qactive_o`` is driven combinationally, so it works while clocks are gated. It is high while a port
+valid is high or any of the unit conditions of quiescence above does not hold (init sweep included).
+Open frames alone do not raise it.
+
+Reset during a handshake
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reset drives ``qacceptn_o`` high and ``qdeny_o`` low at once, opens the ports and ends the migration
+hold. The request that was pending, accepted or denied is lost, as is every counter. A controller that is
+reset with the block drives ``qreqn_i`` high during the reset. A controller that keeps ``qreqn_i`` low
+through the reset sees Q_REQUEST, and the block judges the request as a new one once the synchronizer
+passes it after the reset. It is not quiescent before the init sweep ends, so such a request is
+accepted after the sweep (1,024 cycles, below the reset value of ``Q_TIMEOUT``), or denied by activity
+or the time-out. A controller that raises ``qreqn_i`` while a request is pending breaks the protocol.
+The block then drops the request without an answer and returns to Q_RUN.
 
 Tiering protocol model
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A Murphi model of the tier rules (``make model``, outside CI) checks at
-one stream, two entries, three hot pages and two cold blocks that every
+one stream, two entries, three hot pages and three cold blocks that every
 committed frame has exactly one owner, that a pinned frame's pages and
 entry are kept, that a read returns its own frame's bytes, and that the
 block makes progress. It fixed these rules:
@@ -665,8 +833,9 @@ block makes progress. It fixed these rules:
 
 The model does not cover the watermark and migrate-all triggers, bursts of
 two frames in flight, cold read errors, staging buffers, reservations and
-the Q-Channel. It still models the plan's eviction FIFO, and shows the
-early eviction that the allocation list removes.
+the Q-Channel, and it has a single stream. It models the cold ring's
+allocation list, which evicts the list head only when the ring pointer
+passes over its blocks.
 
 Requests that meet
 ------------------
@@ -686,9 +855,8 @@ Requests that meet
    host read and a commit to the    the commit waits until the pin is released
    same entry
    host read and migration's swap   the read keeps decoding from the hot pages,
-   (*later*)                        which are not freed while pinned
+                                    which are not freed while pinned
    host read and eviction           the eviction waits for the pin
-   (*later*)
    counter read and increment       the read returns the value before the
                                     increment
    IRQ_STATUS clear and a new       the bit stays set

@@ -5,6 +5,7 @@ rtl/kz_ram_2p.sv
 rtl/kz_fifo.sv
 rtl/kz_axis_slice.sv
 rtl/kz_rst_sync.sv
+rtl/kz_sync.sv
 rtl/kz_icg.sv
 rtl/kz_crc32_d8.sv
 rtl/kz_crc32_d64.sv
@@ -28,11 +29,21 @@ rtl/kz_cam_hist.sv
 rtl/kz_cam_match.sv
 rtl/kz_cam_out.sv
 rtl/kz_cam_prio.sv
+rtl/kz_frame_build_pkg.sv
 rtl/kz_frame_build.sv
 rtl/kz_frame_build_close.sv
 rtl/kz_frame_build_pack.sv
 rtl/kz_hot.sv
 rtl/kz_tier.sv
+rtl/kz_migrate_pkg.sv
+rtl/kz_migrate.sv
+rtl/kz_migrate_axi.sv
+rtl/kz_migrate_list.sv
+rtl/kz_migrate_ring.sv
 rtl/kz_read_port.sv
+rtl/kz_decomp_pkg.sv
 rtl/kz_decomp.sv
+rtl/kz_decomp_fetch.sv
+rtl/kz_decomp_lzss.sv
+rtl/kz_decomp_ts.sv
 rtl/kz_top.sv

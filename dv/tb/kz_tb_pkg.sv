@@ -11,6 +11,7 @@ package kz_tb_pkg;
   localparam int unsigned SLOTS = 16;
   localparam int unsigned BUFFER_CHUNKS = 64;
   localparam int unsigned CHUNK_BYTES = 32;
+  localparam int unsigned HOT_PAGES = 256;
   localparam int unsigned CLOSE_SLACK = 300;  // cycles a close may take after its epoch end
   localparam int unsigned Q_ANSWER_EDGES = 4;  // three cycles after QREQn changes, sampled one later
   localparam real RATE_TARGET = 0.95;
@@ -117,6 +118,23 @@ package kz_tb_pkg;
   localparam int unsigned PORT_W = 3;
   localparam int unsigned PORT_APB = 4;
 
+  // filled by the CAM probe while cam_counting is set: comparator banks enabled per cycle
+  bit cam_counting = 0;
+  longint unsigned cam_cycles = 0;
+  longint unsigned cam_bank_cycles = 0;  // sum over cycles of the banks enabled
+  int unsigned cam_banks = 0;
+  int unsigned cam_most = 0;  // most banks enabled in one cycle
+  int unsigned cam_unknown = 0;
+
+  function automatic void cam_count(int unsigned banks, int unsigned enabled, bit unknown);
+    cam_banks = banks;
+    if (!cam_counting) return;
+    cam_cycles++;
+    cam_bank_cycles += enabled;
+    if (enabled > cam_most) cam_most = enabled;
+    if (unknown) cam_unknown++;
+  endfunction
+
   // REPORTING
   function automatic void tb_fail(string message);
     tb_errors++;
@@ -190,6 +208,8 @@ package kz_tb_pkg;
     kz_record record;
     int unsigned gap;  // idle cycles before the first beat
     int unsigned frame_limit;  // FRAME_LIMIT in force when it was sent
+    bit [31:0] mode_cfg;  // MODE of its stream when it was sent
+    bit [31:0] mode_allowed;  // one bit per MODE value [4:0] that its frame may take
     bit done;
     bit aborted;
     longint unsigned first_cycle;
@@ -261,6 +281,11 @@ package kz_tb_pkg;
       return 0;
     endfunction
 
+    function bit any_okay();
+      foreach (resp[i]) if (resp[i] == RESP_OKAY) return 1;
+      return 0;
+    endfunction
+
     function string to_string();
       return $sformatf(
           "AR id %0d addr 0x%08h (stream %0d seq %0d offset %0d) len %0d size %0d burst %0d",
@@ -318,6 +343,7 @@ package kz_tb_pkg;
     bit active;
     int unsigned idle_percent;  // chance of an idle cycle between beats
     int unsigned frame_limit = 4096;
+    bit [31:0] mode_cfg[STREAMS];
     kz_axis_item queue[$];
     kz_axis_item current;
     int unsigned beat;
@@ -336,10 +362,13 @@ package kz_tb_pkg;
 
     function new(virtual kz_axis_if vif);
       this.vif = vif;
+      foreach (mode_cfg[s]) mode_cfg[s] = 32'h10;
     endfunction
 
     function void send(kz_axis_item item);
       item.frame_limit = frame_limit;
+      item.mode_cfg = mode_cfg[item.stream];
+      item.mode_allowed = 32'h1 << item.mode_cfg[4:0];
       queue.push_back(item);
     endfunction
 
@@ -757,190 +786,7 @@ package kz_tb_pkg;
     endfunction
   endclass
 
-  // COLD TIER MEMORY BEHIND THE MASTER PORT
-  class kz_cold_write;
-    bit [3:0] id;
-    bit [31:0] addr;
-    bit [7:0] len;
-    bit [2:0] size;
-    int unsigned beat;
-    bit [1:0] resp;
-    longint unsigned due;
-  endclass
-
-  class kz_cold_read;
-    bit [3:0] id;
-    bit [31:0] addr;
-    bit [7:0] len;
-    bit [2:0] size;
-    int unsigned beat;
-    bit [1:0] resp;
-    longint unsigned due;
-  endclass
-
-  class kz_cold_memory;
-    virtual kz_cold_axi_if vif;
-    bit active;
-    int unsigned latency = 8;
-    int unsigned slverr_per_mille;
-    int unsigned decerr_per_mille;
-    int unsigned ready_percent = 100;
-    byte unsigned memory[bit [31:0]];
-
-    kz_cold_write aw_pending[$];
-    kz_cold_write b_pending[$];
-    kz_cold_read r_pending[$];
-    bit bvalid_q;
-    bit rvalid_q;
-    bit awready_q;
-    bit wready_q;
-    bit arready_q;
-
-    int unsigned active_cycles;  // cycles with any master request valid
-    int unsigned writes;
-    int unsigned reads;
-    longint unsigned first_active_cycle;
-
-    function new(virtual kz_cold_axi_if vif);
-      this.vif = vif;
-    endfunction
-
-    function bit [1:0] draw_resp();
-      int unsigned draw = $urandom_range(999);
-      if (draw < slverr_per_mille) return RESP_SLVERR;
-      if (draw < slverr_per_mille + decerr_per_mille) return RESP_DECERR;
-      return RESP_OKAY;
-    endfunction
-
-    function void clear();
-      aw_pending.delete();
-      b_pending.delete();
-      r_pending.delete();
-      bvalid_q  = 0;
-      rvalid_q  = 0;
-      awready_q = 0;
-      wready_q  = 0;
-      arready_q = 0;
-    endfunction
-
-    task run();
-      forever begin
-        @(vif.cb);
-        if (!active) begin
-          clear();
-          vif.cb.awready <= 1'b0;
-          vif.cb.wready  <= 1'b0;
-          vif.cb.arready <= 1'b0;
-          vif.cb.bvalid  <= 1'b0;
-          vif.cb.rvalid  <= 1'b0;
-          continue;
-        end
-        watch();
-        step_write();
-        step_read();
-      end
-    endtask
-
-    function void watch();
-      logic [2:0] valids = {vif.cb.awvalid, vif.cb.wvalid, vif.cb.arvalid};
-      if ($isunknown(valids)) tb_fail("master port valid is unknown");
-      if (valids != 0) begin
-        if (active_cycles == 0) first_active_cycle = tb_cycle;
-        active_cycles++;
-      end
-    endfunction
-
-    function void step_write();
-      bit ready = ready_percent >= 100 || $urandom_range(99) < ready_percent;
-
-      // AW and W, the data taken in AW order
-      if (vif.cb.awvalid === 1'b1 && awready_q) begin
-        kz_cold_write write = new();
-        write.id   = vif.cb.awid;
-        write.addr = vif.cb.awaddr;
-        write.len  = vif.cb.awlen;
-        write.size = vif.cb.awsize;
-        write.resp = draw_resp();
-        aw_pending.push_back(write);
-      end
-      if (vif.cb.wvalid === 1'b1 && wready_q) begin
-        if (aw_pending.size() == 0) begin
-          tb_fail("master W beat ahead of its AW");
-        end else begin
-          kz_cold_write write = aw_pending[0];
-          bit [31:0] base = (write.addr & ~32'h7) + 8 * write.beat;
-          for (int lane = 0; lane < 8; lane++)
-          if (vif.cb.wstrb[lane]) memory[base+lane] = vif.cb.wdata[8*lane+:8];
-          write.beat++;
-          if ((vif.cb.wlast === 1'b1) != (write.beat == int'(write.len) + 1))
-            tb_fail("master WLAST does not match AWLEN");
-          if (write.beat == int'(write.len) + 1) begin
-            write.due = tb_cycle + latency;
-            b_pending.push_back(write);
-            void'(aw_pending.pop_front());
-            writes++;
-          end
-        end
-      end
-      awready_q = ready;
-      wready_q  = ready;
-      vif.cb.awready <= ready;
-      vif.cb.wready  <= ready;
-
-      // B
-      if (bvalid_q && vif.cb.bready === 1'b1) begin
-        void'(b_pending.pop_front());
-        bvalid_q = 0;
-      end
-      if (!bvalid_q && b_pending.size() != 0 && b_pending[0].due <= tb_cycle) begin
-        vif.cb.bvalid <= 1'b1;
-        vif.cb.bid <= b_pending[0].id;
-        vif.cb.bresp <= b_pending[0].resp;
-        bvalid_q = 1;
-      end else if (!bvalid_q) begin
-        vif.cb.bvalid <= 1'b0;
-      end
-    endfunction
-
-    function void step_read();
-      bit ready = ready_percent >= 100 || $urandom_range(99) < ready_percent;
-      if (vif.cb.arvalid === 1'b1 && arready_q) begin
-        kz_cold_read read = new();
-        read.id   = vif.cb.arid;
-        read.addr = vif.cb.araddr;
-        read.len  = vif.cb.arlen;
-        read.size = vif.cb.arsize;
-        read.resp = draw_resp();
-        read.due  = tb_cycle + latency;
-        r_pending.push_back(read);
-        reads++;
-      end
-      arready_q = ready;
-      vif.cb.arready <= ready;
-
-      if (rvalid_q && vif.cb.rready === 1'b1) begin
-        kz_cold_read read = r_pending[0];
-        read.beat++;
-        rvalid_q = 0;
-        if (read.beat == int'(read.len) + 1) void'(r_pending.pop_front());
-      end
-      if (!rvalid_q && r_pending.size() != 0 && r_pending[0].due <= tb_cycle) begin
-        kz_cold_read read = r_pending[0];
-        bit [31:0] base = (read.addr & ~32'h7) + 8 * read.beat;
-        bit [63:0] word;
-        for (int lane = 0; lane < 8; lane++)
-        word[8*lane+:8] = memory.exists(base + lane) ? memory[base+lane] : 8'h00;
-        vif.cb.rvalid <= 1'b1;
-        vif.cb.rid <= read.id;
-        vif.cb.rdata <= read.resp == RESP_OKAY ? word : 64'h0;
-        vif.cb.rresp <= read.resp;
-        vif.cb.rlast <= read.beat == int'(read.len);
-        rvalid_q = 1;
-      end else if (!rvalid_q) begin
-        vif.cb.rvalid <= 1'b0;
-      end
-    endfunction
-  endclass
+`include "dv/tb/kz_tb_cold.svh"
 
   // Q-CHANNEL DRIVER
   class kz_q_driver;
@@ -1033,9 +879,15 @@ package kz_tb_pkg;
   endclass
 
   // SCOREBOARD
+  typedef class kz_frame_monitor;
+  typedef class kz_frame_seen;
+
   class kz_scoreboard;
+    kz_frame_monitor frames;
     kz_record expected[STREAMS][$];  // records that must reach frames, in arrival order
     int unsigned expected_limit[STREAMS][$];  // FRAME_LIMIT when each record was sent
+    bit [31:0] expected_mode[STREAMS][$];  // MODE when each record was sent
+    bit [31:0] expected_allowed[STREAMS][$];  // every MODE its frame may take, one bit per value
     int unsigned next_record[STREAMS];  // first record not yet found in a frame
     bit [13:0] next_seq[STREAMS];  // next frame to check
     bit lenient[STREAMS];  // records may vanish (drop oldest); counted instead
@@ -1050,11 +902,23 @@ package kz_tb_pkg;
     int unsigned records_in_frames;
     int unsigned read_error_bursts;
     bit cfg_error_seen;
+    int unsigned cold_frames;  // found COLD at read-back
+    int unsigned gone_frames;  // found neither in its entry nor readable
+
+    // where the committed frames are at the end of a test, from the tier entries
+    int unsigned census_hot_pages;  // pages of the entries that hold hot pages
+    int unsigned census_migrated;  // frames that went COLD since
+    int unsigned census_evicted;  // frames whose entry is EMPTY
+    int unsigned census_retired;  // frames whose entry holds a later frame
+    int unsigned census_moving;  // entries MIGRATING or FAULTED
+    int unsigned census_freed_pages;  // pages of the frames that went COLD
 
     function void clear();
       foreach (expected[s]) begin
         expected[s].delete();
         expected_limit[s].delete();
+        expected_mode[s].delete();
+        expected_allowed[s].delete();
         next_record[s] = 0;
         next_seq[s] = 0;
         lenient[s] = 0;
@@ -1068,6 +932,8 @@ package kz_tb_pkg;
       records_in_frames = 0;
       read_error_bursts = 0;
       cfg_error_seen = 0;
+      cold_frames = 0;
+      gone_frames = 0;
       frame_limit = 4096;
     endfunction
 
@@ -1094,6 +960,8 @@ package kz_tb_pkg;
         default: begin
           expected[item.stream].push_back(item.record);
           expected_limit[item.stream].push_back(item.frame_limit);
+          expected_mode[item.stream].push_back(item.mode_cfg);
+          expected_allowed[item.stream].push_back(item.mode_allowed);
         end
       endcase
     endfunction
@@ -1103,6 +971,38 @@ package kz_tb_pkg;
       if (position + record.length() > bytes.size()) return 0;
       foreach (record.data[i]) if (bytes[position+i] != record.data[i]) return 0;
       return 1;
+    endfunction
+
+    // States in which a frame holds its hot pages and is read from them
+    static function bit hot_pages(bit [2:0] state);
+      return state == MODEL_HOT || state == MODEL_MIGRATING || state == MODEL_FAULTED;
+    endfunction
+
+    // A frame that migration took before it was read: its bytes were checked at its commit, so its
+    // records are taken from the monitor's frame
+    function void check_unread(int unsigned stream, bit [13:0] seq, kz_frame_seen written,
+                               bit cold);
+      int unsigned index = next_record[stream];
+      string where = $sformatf("stream %0d frame %0d, not read back", stream, seq);
+      foreach (written.records[i]) begin
+        while (index < expected[stream].size() && expected[stream][index] != written.records[i] &&
+               lenient[stream]) begin
+          skipped[stream]++;
+          index++;
+        end
+        if (index >= expected[stream].size() || expected[stream][index] != written.records[i]) begin
+          tb_fail($sformatf("%s: its record %0d is not the next of the stream's log", where, i));
+          break;
+        end
+        index++;
+      end
+      if (cold) cold_frames++;
+      else gone_frames++;
+      records_in_frames += written.records.size();
+      frame_lengths[stream].push_back(written.model.data.size());
+      frames_checked++;
+      next_record[stream] = index;
+      next_seq[stream]++;
     endfunction
 
     // A committed frame read back: whole records of the log, in order, and an entry that matches the model
@@ -1118,8 +1018,8 @@ package kz_tb_pkg;
 
       if (!seen.unpack(entry))
         tb_fail($sformatf("%s: entry 0x%016h has reserved bits set", where, entry));
-      tb_check(seen.state == MODEL_HOT, $sformatf(
-               "%s: entry state %0d, expected HOT", where, seen.state));
+      tb_check(hot_pages(seen.state), $sformatf(
+               "%s: entry state %0d, expected HOT, MIGRATING or FAULTED", where, seen.state));
       tb_check(seen.seq == seq, $sformatf("%s: entry holds sequence %0d", where, seen.seq));
       tb_check(bytes.size() == seen.raw_len, $sformatf(
                "%s: %0d bytes read for a raw length of %0d", where, bytes.size(), seen.raw_len));
@@ -1157,8 +1057,16 @@ package kz_tb_pkg;
       end
 
       if (position == bytes.size()) begin
-        void'(frame.encode());
-        model_entry = kz_tier_entry_model::from_frame(frame, MODEL_HOT, seen.location);
+        kz_frame_seen written = frames == null ? null : frames.find(stream, seq);
+        if (written == null) begin
+          tb_fail($sformatf("%s: the frame monitor saw no commit of this frame", where));
+          void'(frame.encode());
+          model_entry = kz_tier_entry_model::from_frame(frame, MODEL_HOT, seen.location);
+        end else begin
+          if (written.model.data != frame.data)
+            tb_fail($sformatf("%s: the bytes read back are not the records of its commit", where));
+          model_entry = kz_tier_entry_model::from_frame(written.model, seen.state, seen.location);
+        end
         if (model_entry.pack() != entry)
           tb_fail($sformatf("%s: entry 0x%016h, model 0x%016h", where, entry, model_entry.pack()));
         if (seen.pages == 1 && seen.first_page() != seen.last_page())
@@ -1198,6 +1106,8 @@ package kz_tb_pkg;
     endfunction
   endclass
 
+`include "kz_tb_frames.svh"
+
   // ENVIRONMENT
   class kz_env;
     virtual kz_ctl_if ctl;
@@ -1207,11 +1117,14 @@ package kz_tb_pkg;
     kz_cold_memory cold;
     kz_q_driver q;
     kz_scoreboard sb;
+    kz_frame_monitor frames;
 
     bit [31:0] mode_shadow[STREAMS];
     int unsigned frame_limit = 4096;
     int unsigned hot_high = 160;
     bit dir_busy;
+    bit last_read_cold;
+    bit last_read_have[$];
     bit expect_master_idle = 1;
     bit sweep_done;
 
@@ -1224,6 +1137,9 @@ package kz_tb_pkg;
       cold = new(cold_vif);
       q = new(q_vif);
       sb = new();
+      frames = new(sb);
+      sb.frames = frames;
+      tb_frames = frames;
       foreach (mode_shadow[s]) mode_shadow[s] = 32'h10;
     endfunction
 
@@ -1275,7 +1191,11 @@ package kz_tb_pkg;
       foreach (first_accept_seen[i]) first_accept_seen[i] = 0;
       source.completed.delete();
       sb.clear();
+      frames.clear();
+      cold.active_cycles = 0;
+      cold.first_active_cycle = 0;
       foreach (mode_shadow[s]) mode_shadow[s] = 32'h10;
+      foreach (source.mode_cfg[s]) source.mode_cfg[s] = 32'h10;
       frame_limit = 4096;
       source.frame_limit = 4096;
       hot_high = 160;
@@ -1370,6 +1290,24 @@ package kz_tb_pkg;
       bit [31:0] value = {27'b0, window, mode, enable};
       reg_write(ADDR_MODE + 12'(4 * stream), value);
       mode_shadow[stream] = value;
+      source.mode_cfg[stream] = value;
+    endtask
+
+    // A MODE write that may meet the open of the stream's next frame: records already sent may
+    // enter a frame that takes either value
+    task set_mode_racing(int unsigned stream, bit enable, kz_model_mode_e mode = MODEL_RAW,
+                         bit [1:0] window = 2);
+      bit [31:0] value = {27'b0, window, mode, enable};
+      bit [31:0] allowed = 32'h1 << value[4:0];
+      foreach (source.queue[i])
+        if (source.queue[i].stream == stream) source.queue[i].mode_allowed |= allowed;
+      if (source.current != null && source.current.stream == stream)
+        source.current.mode_allowed |= allowed;
+      foreach (source.completed[i])
+        if (source.completed[i].stream == stream) source.completed[i].mode_allowed |= allowed;
+      for (int i = frames.next_record[stream]; i < sb.expected_allowed[stream].size(); i++)
+        sb.expected_allowed[stream][i] |= allowed;
+      set_mode(stream, enable, mode, window);
     endtask
 
     task set_frame_limit(int unsigned limit);
@@ -1679,17 +1617,39 @@ package kz_tb_pkg;
     endtask
 
     // Reads a frame's [0, raw_len) through the slave and fills any byte that the plan skipped
+    // With may_go_cold set, the frame may go COLD during the read, and may even be evicted or
+    // retired: from the first burst whose every beat is SLVERR although it starts inside the frame,
+    // every burst must be all SLVERR and the entry must no longer hold the frame's hot pages
+    // afterwards. last_read_cold then says so, and the bytes are partial.
     task read_frame(input int unsigned stream, input bit [13:0] seq, input int unsigned raw_len,
-                    input kz_read_pattern_e pattern, output byte unsigned bytes[$]);
+                    input kz_read_pattern_e pattern, output byte unsigned bytes[$],
+                    input bit may_go_cold = 0);
       kz_read_burst bursts[$];
       bit have[$];
+      int cold_from = -1;
       bytes.delete();
+      last_read_cold = 0;
       for (int i = 0; i < 4096; i++) begin
         bytes.push_back(0);
         have.push_back(0);
       end
       plan_reads(stream, seq, raw_len, pattern, bursts);
       issue_and_wait(bursts);
+      if (may_go_cold)
+        foreach (bursts[i])
+          if (cold_from < 0 && bursts[i].burst == BURST_INCR && bursts[i].size <= 2 &&
+              bursts[i].addr[11:0] + (1 << bursts[i].size) <= raw_len && !bursts[i].any_okay())
+            cold_from = i;
+      if (cold_from >= 0) begin
+        bit [63:0] entry;
+        dir_entry(stream, seq, entry);
+        if (!kz_scoreboard::hot_pages(entry[2:0]) || entry[16:3] != seq) begin
+          last_read_cold = 1;
+          foreach (bursts[i]) check_burst(bursts[i], i < cold_from, raw_len, bytes, have);
+          last_read_have = have;
+          return;
+        end
+      end
       foreach (bursts[i]) check_burst(bursts[i], 1, raw_len, bytes, have);
 
       // fill the gaps byte by byte
@@ -1715,10 +1675,44 @@ package kz_tb_pkg;
         bit [63:0] entry;
         bit [13:0] seq = sb.next_seq[stream];
         byte unsigned bytes[$];
+        kz_frame_seen written;
         dir_entry(stream, seq, entry);
-        if (entry[2:0] != MODEL_HOT || entry[16:3] != seq) break;
-        read_frame(stream, seq, entry[29:17], pattern, bytes);
-        sb.check_frame(stream, seq, entry, bytes);
+        if (kz_scoreboard::hot_pages(entry[2:0]) && entry[16:3] == seq) begin
+          read_frame(stream, seq, entry[29:17], pattern, bytes, 1);
+          if (!last_read_cold) begin
+            sb.check_frame(stream, seq, entry, bytes);
+            continue;
+          end
+
+          // migrated while it was read: the bytes that came back against the committed frame
+          written = frames.find(stream, seq);
+          if (written == null || written.model == null) begin
+            tb_fail($sformatf("stream %0d frame %0d went COLD with no commit seen", stream, seq));
+            break;
+          end
+          for (int i = 0; i < written.model.data.size(); i++)
+            if (last_read_have[i] && bytes[i] != written.model.data[i]) begin
+              tb_fail($sformatf("stream %0d frame %0d: byte %0d reads 0x%02h, committed 0x%02h",
+                                stream, seq, i, bytes[i], written.model.data[i]));
+              break;
+            end
+          sb.check_unread(stream, seq, written, 1);
+          continue;
+        end
+
+        // COLD frames answer SLVERR in this release
+        written = frames.find(stream, seq);
+        if (written == null || written.model == null || tb_cycle - written.cycle < 100) break;
+        if (entry[2:0] == MODEL_COLD && entry[16:3] == seq) begin
+          kz_read_burst burst = kz_read_burst::make(read_address(stream, seq, 0), 0);
+          bit have[$];
+          host.read(burst);
+          host.wait_burst(burst);
+          check_burst(burst, 0, 0, bytes, have);
+          sb.check_unread(stream, seq, written, 1);
+        end else begin
+          sb.check_unread(stream, seq, written, 0);
+        end
       end
     endtask
 
@@ -1730,8 +1724,13 @@ package kz_tb_pkg;
       sb.expected_count[CNT_READ_ERRORS] = sb.read_error_bursts;
       sb.expected_count[CNT_Q_ACCEPTS] = q.accepts;
       sb.expected_count[CNT_Q_DENIES] = q.denies;
+      sb.expected_count[CNT_FRAMES_MIGRATED] = sb.census_migrated;
+      sb.expected_count[CNT_EVICTIONS] = sb.census_evicted;
       for (int i = 0; i < COUNTERS; i++) begin
         kz_counter_e index = kz_counter_e'(i);
+        // A retired frame may have been evicted before its entry was reused, which the entries
+        // no longer show
+        if (sb.census_retired != 0 && index == CNT_EVICTIONS) continue;
         counter(index, value);
         tb_check_equal(value, sb.expected_count[i], $sformatf("counter %s", index.name()));
       end
@@ -1754,6 +1753,9 @@ package kz_tb_pkg;
       if (sb.cfg_error_seen) known_bits[IRQ_CFG_ERROR] = 0;
       // Used pages only grow without migration, so the final count decides HOT_HIGH
       expected_bits[IRQ_HOT_HIGH] = sb.committed_pages >= hot_high;
+      expected_bits[IRQ_EVICTION] = sb.census_evicted != 0;
+      if (sb.census_migrated + sb.census_moving != 0) known_bits[IRQ_HOT_HIGH] = 0;
+      if (sb.census_retired != 0) known_bits[IRQ_EVICTION] = 0;
       reg_read(ADDR_IRQ_STATUS, status);
       if ((status & known_bits) != (expected_bits & known_bits))
         tb_fail(
@@ -1774,10 +1776,51 @@ package kz_tb_pkg;
       tb_check_equal(status, 0, "IRQ_STATUS after writing back its bits");
     endtask
 
+    // Every committed frame against its entry at the end of a test. A frame that no longer holds
+    // hot pages in its own entry went COLD once, since a commit retires only an EMPTY or COLD
+    // entry and only a COLD entry is evicted.
+    task census();
+      sb.census_hot_pages = 0;
+      sb.census_migrated = 0;
+      sb.census_evicted = 0;
+      sb.census_retired = 0;
+      sb.census_moving = 0;
+      sb.census_freed_pages = 0;
+      for (int s = 0; s < STREAMS; s++) begin
+        bit [63:0] entries[SLOTS];
+        if (!sb.used[s] && frames.frames[s].size() == 0) continue;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          dir_entry(s, slot, entries[slot]);
+          if (kz_scoreboard::hot_pages(entries[slot][2:0]))
+            sb.census_hot_pages += entries[slot][34:30];
+          if (entries[slot][2:0] == MODEL_MIGRATING || entries[slot][2:0] == MODEL_FAULTED)
+            sb.census_moving++;
+        end
+        for (int f = 0; f < frames.frames[s].size(); f++) begin
+          kz_frame_seen written = frames.frames[s][f];
+          bit [63:0] entry;
+          if (written.model == null) continue;
+          entry = entries[written.model.seq[3:0]];
+          if (entry[16:3] == written.model.seq &&
+              kz_scoreboard::hot_pages(entry[2:0]))
+            continue;
+          sb.census_migrated++;
+          sb.census_freed_pages += written.pages;
+          if (entry[2:0] == MODEL_EMPTY && f + SLOTS >= frames.frames[s].size()) sb.census_evicted++;
+          else if (entry[16:3] != written.model.seq) sb.census_retired++;
+        end
+      end
+    endtask
+
+    // Used pages are those of the entries that hold hot pages, whose page counts check_frame
+    // compared with the model
     task check_hot_usage();
       bit [31:0] usage;
+      if (sb.census_migrated == 0)
+        tb_check_equal(sb.census_hot_pages, sb.committed_pages,
+                       "pages of the HOT entries against the frames read");
       reg_read(ADDR_HOT_USAGE, usage);
-      tb_check_equal(usage[8:0], sb.committed_pages, "HOT_USAGE used pages");
+      tb_check_equal(usage[8:0], sb.census_hot_pages, "HOT_USAGE used pages");
       tb_check_equal(usage[24:16], 0, "HOT_USAGE reserved pages with no frame open");
     endtask
 
@@ -1789,10 +1832,13 @@ package kz_tb_pkg;
         check_stream(s, pattern);
         sb.close_stream(s);
       end
+      census();
       check_counters();
       check_hot_usage();
       check_irq();
-      if (expect_master_idle)
+      tb_check_equal(frames.commits, sb.frames_checked, "frames committed against frames read back");
+      tb_note(frames.summary());
+      if (expect_master_idle && sb.census_migrated + sb.census_moving == 0)
         tb_check(cold.active_cycles == 0, $sformatf(
                  "master port requested %0d cycles from cycle %0d, expected idle",
                  cold.active_cycles,
@@ -2159,7 +2205,9 @@ package kz_tb_pkg;
   endclass
 
   // overflow_backpressure and overflow_drop: the dispatching record waits for space that a flush
-  // returns. One committed frame sits in the hot queue, so no pressure close frees the space first.
+  // returns. Committed frames sit in the hot queue, so no pressure close frees the space first. The
+  // cold port is held, so that migration frees no page: it can take at most 8 one-page frames with
+  // their bursts waiting, and leaves the rest in the queue.
   class kz_test_overflow extends kz_test;
     bit drop_policy;
 
@@ -2170,7 +2218,7 @@ package kz_tb_pkg;
 
     virtual task body();
       int unsigned stalled = 30;
-      int unsigned filler = 20;
+      int unsigned fillers = 10;
       int unsigned streams[$];
       kz_axis_item burst_items[$];
       bit [31:0] overflow, usage, status;
@@ -2179,25 +2227,26 @@ package kz_tb_pkg;
       int unsigned held;
 
       for (int s = 0; s < 15; s++) streams.push_back(s);
-      streams.push_back(filler);
+      for (int f = 0; f < fillers; f++) streams.push_back(20 + f);
       streams.push_back(stalled);
       enable_streams(streams);
+      env.cold.ready_percent = 0;
 
-      // a committed frame of one page
-      void'(good(filler, 100));
+      // committed frames of one page
+      for (int f = 0; f < fillers; f++) void'(good(20 + f, 100));
       env.settle();
-      env.flush_stream(filler);
+      env.flush_all();
       env.settle();
 
-      // 14 open frames of 4,072 bytes (17 pages each) and one of 3,816 (16 pages): 255 pages held,
+      // 14 open frames of 4,072 bytes (17 pages each) and one of 1,636 (7 pages): 255 pages held,
       // and each frame returns one page when it commits
       for (int s = 0; s < 15; s++) begin
-        repeat (s < 14 ? 15 : 14) void'(good(s, 256));
-        void'(good(s, 232));
+        repeat (s < 14 ? 15 : 6) void'(good(s, 256));
+        void'(good(s, s < 14 ? 232 : 100));
       end
       env.settle();
-      held = 1 + 14 * kz_frame_plan::reserve_pages(28 + 4072) +
-          kz_frame_plan::reserve_pages(28 + 3816);
+      held = fillers + 14 * kz_frame_plan::reserve_pages(28 + 4072) +
+          kz_frame_plan::reserve_pages(28 + 1636);
       env.reg_read(ADDR_HOT_USAGE, usage);
       tb_check_equal(usage[8:0] + usage[24:16], held, "HOT_USAGE used plus reserved, filled");
 
@@ -2233,9 +2282,10 @@ package kz_tb_pkg;
         tb_check(accepted_in_hold < burst_items.size(),
                  "backpressure: the port kept taking records with dispatch stalled");
         tb_check(env.source.max_stall_run >= 4000, "backpressure: TREADY did not stay low");
-        // Up to two beats wait in the port's input register, which can start one more chunk.
-        tb_check(chunks == BUFFER_CHUNKS || chunks == BUFFER_CHUNKS + 1, $sformatf(
-                 "backpressure: %0d chunks held when TREADY fell, expected %0d or one more",
+        // Up to two beats wait in the port's input register. They can belong to two records, so
+        // each can start a chunk of its own.
+        tb_check(chunks >= BUFFER_CHUNKS && chunks <= BUFFER_CHUNKS + 2, $sformatf(
+                 "backpressure: %0d chunks held when TREADY fell, expected %0d to two more",
                  chunks,
                  BUFFER_CHUNKS
                  ));
@@ -2245,6 +2295,7 @@ package kz_tb_pkg;
       end
 
       // every open frame returns a page on commit, so the waiting records proceed
+      env.cold.ready_percent = 100;
       env.flush_all();
       env.wait_source_idle();
       env.settle();
@@ -2329,12 +2380,12 @@ package kz_tb_pkg;
       partial(2, 3);
       bad_keep(1, 12, 2, 4'b0010);
 
-      // disabled stream and modes not built
+      // disabled stream, and a time-series frame that takes only records of 8 bytes
       void'(dropped(3, 64, EXPECT_DROP_DISABLED));
-      void'(dropped(4, 64, EXPECT_DROP_MODE));
-      void'(dropped(6, 8, EXPECT_DROP_MODE));
+      void'(good(4, 64));
+      void'(good(6, 8));
       void'(dropped(6, 12, EXPECT_DROP_MODE));
-      void'(dropped(8, 8, EXPECT_DROP_MODE));
+      void'(good(8, 8));
       void'(good(1, 200));
       env.settle();
       check_status_mode(1, 1, MODEL_RAW, 2);
@@ -2352,13 +2403,17 @@ package kz_tb_pkg;
       env.settle();
       env.cycles(400);
       void'(dropped(1, 100, EXPECT_DROP_MODE));
-      void'(dropped(1, 8, EXPECT_DROP_MODE));
+      check_status_mode(1, 0, MODEL_RAW, 2);
+      void'(good(1, 8));
       void'(good(2, 60));
       env.settle();
-      check_status_mode(1, 0, MODEL_RAW, 2);
+      check_status_mode(1, 1, MODEL_TS, 1);
       check_status_mode(2, 1, MODEL_RAW, 1);
 
       // back to RAW: the next frame takes the next sequence, dropped records opened none
+      env.flush_stream(1);
+      env.settle();
+      env.cycles(400);
       env.set_mode(1, 1, MODEL_RAW, 0);
       void'(good(1, 90));
       env.settle();
@@ -2366,7 +2421,7 @@ package kz_tb_pkg;
       begin
         bit [31:0] status;
         env.stream_status(1, status);
-        tb_check_equal(status[21:8], 2, "stream 1 NEXT_SEQ after dropped records");
+        tb_check_equal(status[21:8], 3, "stream 1 NEXT_SEQ after dropped records");
       end
 
       // a stream disabled with no frame open
@@ -2824,10 +2879,12 @@ package kz_tb_pkg;
       tb_check_equal(committed, 1, "frames closed by pressure");
       env.stream_status(waiting, status);
       tb_check(status[0] == 1, "the waiting records never opened their frame");
+      // an urgent migration may already have freed the closed frame's pages
+      env.census();
       env.reg_read(ADDR_HOT_USAGE, usage);
       tb_check_equal(usage[8:0] + usage[24:16], (full_streams - 1) * kz_frame_plan::reserve_pages(
                      28 + 4072) + kz_tier_entry_model::pages_for(4072
-                     ) + kz_frame_plan::reserve_pages(28 + 2 * 232),
+                     ) + kz_frame_plan::reserve_pages(28 + 2 * 232) - env.sb.census_freed_pages,
                      "HOT_USAGE used plus reserved after the pressure close");
       env.final_check(READ_SEQUENTIAL);
     endtask
@@ -2886,6 +2943,7 @@ package kz_tb_pkg;
     // frame plan of each stream, with the drops at dispatch
     bit plan_open[STREAMS];
     int unsigned plan_bytes[STREAMS];
+    bit [1:0] plan_mode[STREAMS];  // mode of the open frame
     int unsigned plan_frames[STREAMS][$];  // raw lengths of the closed frames
 
     function new(string name, kz_env env);
@@ -2894,6 +2952,10 @@ package kz_tb_pkg;
 
     // Sends a record with the fate that the plan gives it under the MODE in force. MODE is written
     // only while the stream has nothing buffered, so the plan sees the value that dispatch sees.
+    function bit length_fits(bit [1:0] mode, int unsigned length);
+      return (mode != MODEL_TS && mode != MODEL_TS_LZSS) || length == MODEL_TS_RECORD;
+    endfunction
+
     function kz_axis_item planned(int unsigned stream, int unsigned length);
       bit [31:0] mode = env.mode_shadow[stream];
       kz_expect_e fate = EXPECT_PASS;
@@ -2901,16 +2963,27 @@ package kz_tb_pkg;
         if (plan_open[stream]) plan_frames[stream].push_back(plan_bytes[stream]);
         plan_open[stream] = 0;
         if (!mode[0]) fate = EXPECT_DROP_DISABLED;
-        else if (mode[2:1] != MODEL_RAW) fate = EXPECT_DROP_MODE;
+        else if (!length_fits(mode[2:1], length)) fate = EXPECT_DROP_MODE;
         else begin
           plan_open[stream]  = 1;
           plan_bytes[stream] = 0;
+          plan_mode[stream]  = mode[2:1];
         end
+      end else if (!length_fits(plan_mode[stream], length)) begin
+        fate = EXPECT_DROP_MODE;
       end
       if (fate != EXPECT_PASS) return dropped(stream, length, fate);
       plan_bytes[stream] += length;
       return good(stream, length);
     endfunction
+
+    // A flush with nothing buffered for the stream
+    task plan_flush(int unsigned stream);
+      env.flush_stream(stream);
+      env.settle();
+      if (plan_open[stream]) plan_frames[stream].push_back(plan_bytes[stream]);
+      plan_open[stream] = 0;
+    endtask
 
     task expect_stream(int unsigned stream, string when);
       bit [31:0] status;
@@ -2994,13 +3067,21 @@ package kz_tb_pkg;
       expect_counter(CNT_FRAMES_COMMITTED, 1, "after the close by a dropped record");
       expect_counter(CNT_DROP_DISABLED, 1, "after the close by a dropped record");
 
-      // with no frame open, records of a mode not built are dropped and open nothing
+      // with no frame open, records of the wrong size for TS are dropped and open nothing
+      env.set_mode(stream, 1, MODEL_TS, 2);
+      void'(planned(stream, 100));
+      void'(planned(stream, 12));
+      env.settle();
+      expect_stream(stream, "after TS records of the wrong size with no frame open");
+      expect_counter(CNT_DROP_MODE, 2, "after TS records of the wrong size with no frame open");
+
+      // LZSS takes them and opens the next frame
       env.set_mode(stream, 1, MODEL_LZSS, 2);
       void'(planned(stream, 100));
       void'(planned(stream, 12));
       env.settle();
-      expect_stream(stream, "after LZSS records with no frame open");
-      expect_counter(CNT_DROP_MODE, 2, "after LZSS records with no frame open");
+      expect_stream(stream, "after LZSS records");
+      plan_flush(stream);
 
       // back to RAW: the next frame takes the next sequence and is filled exactly
       env.set_mode(stream, 1, MODEL_RAW, 1);
@@ -3014,20 +3095,23 @@ package kz_tb_pkg;
       void'(planned(stream, 4));
       env.settle();
       expect_stream(stream, "after a TS record closed the full frame");
-      expect_counter(CNT_FRAMES_COMMITTED, 2, "after the second close by a dropped record");
+      expect_counter(CNT_FRAMES_COMMITTED, 3, "after the second close by a dropped record");
       expect_counter(CNT_DROP_MODE, 3, "after the second close by a dropped record");
 
       // random lengths under a MODE that changes between batches
       env.set_frame_limit(700);
       for (int batch = 0; batch < 12; batch++) begin
         int unsigned draw = $urandom_range(99);
-        if (draw < 50) env.set_mode(mixed, 1, MODEL_RAW, 2'($urandom_range(2)));
-        else if (draw < 75) env.set_mode(mixed, 0, MODEL_RAW, 2);
-        else env.set_mode(mixed, 1, MODEL_LZSS, 2);
+        if (draw < 40) env.set_mode(mixed, 1, MODEL_RAW, 2'($urandom_range(2)));
+        else if (draw < 60) env.set_mode(mixed, 0, MODEL_RAW, 2);
+        else if (draw < 80) env.set_mode(mixed, 1, MODEL_LZSS, 2'($urandom_range(2)));
+        else env.set_mode(mixed, 1, MODEL_TS, 2'($urandom_range(2)));
 
         // at most 14 frames, so that the 16 entries never come round
         count = $urandom_range(1, 6);
-        repeat (count) if (plan_frames[mixed].size() < 13) void'(planned(mixed, random_length()));
+        repeat (count)
+        if (plan_frames[mixed].size() < 13)
+          void'(planned(mixed, $urandom_range(99) < 50 ? MODEL_TS_RECORD : random_length()));
         env.settle();
         expect_stream(mixed, $sformatf("after batch %0d", batch));
       end
@@ -3043,7 +3127,7 @@ package kz_tb_pkg;
   // behind them waits for space and can be dropped, and the announced one must survive. Only the
   // RAW side is checked; the LZSS history of the next record waits for the match finder.
   class kz_test_drop_announced extends kz_test;
-    int unsigned filler = 20;
+    int unsigned fillers = 10;
     int unsigned long_stream = 40;
     int unsigned announced_stream = 41;
     int unsigned waiting_stream = 42;
@@ -3088,31 +3172,34 @@ package kz_tb_pkg;
       longint unsigned start, open_cycle;
 
       for (int s = 0; s < 15; s++) streams.push_back(s);
-      streams.push_back(filler);
+      for (int f = 0; f < fillers; f++) streams.push_back(20 + f);
       streams.push_back(long_stream);
       streams.push_back(announced_stream);
       streams.push_back(waiting_stream);
       foreach (flood_streams[i]) streams.push_back(flood_streams[i]);
       enable_streams(streams);
 
-      // a committed frame in the hot queue, so that no pressure close frees space
-      void'(good(filler, 100));
+      // committed frames in the hot queue, so that no pressure close frees space; the cold port is
+      // held, so that migration frees no page and leaves some of them queued
+      env.cold.ready_percent = 0;
+      for (int f = 0; f < fillers; f++) void'(good(20 + f, 100));
       env.settle();
-      env.flush_stream(filler);
+      env.flush_all();
       env.settle();
 
-      // open frames of 4,072 bytes on 14 streams and of 3,328 on one hold 252 pages
+      // open frames of 4,072 bytes on 14 streams and of 1,124 on one hold 243 pages
       for (int s = 0; s < 15; s++) begin
         if (s < 14) begin
           repeat (15) void'(good(s, 256));
           void'(good(s, 232));
         end else begin
-          repeat (13) void'(good(s, 256));
+          repeat (4) void'(good(s, 256));
+          void'(good(s, 100));
         end
       end
       env.settle();
-      held = 1 + 14 * kz_frame_plan::reserve_pages(28 + 4072) +
-          kz_frame_plan::reserve_pages(28 + 3328);
+      held = fillers + 14 * kz_frame_plan::reserve_pages(28 + 4072) +
+          kz_frame_plan::reserve_pages(28 + 1124);
       env.reg_read(ADDR_HOT_USAGE, usage);
       tb_check_equal(usage[8:0] + usage[24:16], held, "HOT_USAGE used plus reserved, filled");
 
@@ -3155,6 +3242,7 @@ package kz_tb_pkg;
       foreach (flood_streams[i]) expect_status(flood_streams[i], 0, 0, "under the flood");
 
       // the open frames commit and return a page each, so the waiting records go on
+      env.cold.ready_percent = 100;
       env.flush_all();
       env.final_check(READ_SEQUENTIAL);
 
@@ -3173,7 +3261,7 @@ package kz_tb_pkg;
         if (!env.sb.used[s]) continue;
         for (int slot = 0; slot < SLOTS; slot++) begin
           env.dir_entry(s, slot, entry);
-          if (entry[2:0] == MODEL_HOT) directory_pages += entry[34:30];
+          if (kz_scoreboard::hot_pages(entry[2:0])) directory_pages += entry[34:30];
         end
       end
       env.reg_read(ADDR_HOT_USAGE, usage);
@@ -3640,6 +3728,9 @@ package kz_tb_pkg;
     endtask
   endclass
 
+`include "dv/tb/kz_tb_tests_tier.svh"
+`include "kz_tb_tests_modes.svh"
+
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
     kz_test_raw_random raw_random;
@@ -3739,11 +3830,13 @@ package kz_tb_pkg;
         return rate_read;
       end
       default: begin
+        kz_test mode_test = create_mode_test(name, env);
+        if (mode_test != null) return mode_test;
         if (name.len() >= 11 && name.substr(0, 10) == "random_init") begin
           random_init = new(name, env);
           return random_init;
         end
-        return null;
+        return create_tier_test(name, env);
       end
     endcase
   endfunction
