@@ -208,7 +208,7 @@ module kz_cam_choice_chk
 
   assign undecided      = |open_run;
   assign token_distance = (DIST_W + 1)'(beat_o.dist_m1) + 1'b1;
-  assign token_run      = MATCH_MAX'((64'(1) << (beat_o.len_m3 + MATCH_MIN)) - 1);
+  assign token_run      = MATCH_MAX'((64'(1) << (int'(beat_o.len_m3) + MATCH_MIN)) - 1);
 
   always_comb begin
     if (!span_known[WINDOW_MAX] || undecided) begin

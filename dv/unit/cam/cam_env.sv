@@ -246,7 +246,7 @@ module cam_env #(
     line = $sformatf("%s %s.%0d %s=%0d", words[$urandom_range(2)], words[$urandom_range(
                      words.size() - 1, 3)], $urandom_range(15), words[$urandom_range(
                      words.size() - 1, 3)], $urandom_range(9999));
-    if ($urandom_range(1)) line = {line, " ", words[$urandom_range(words.size() - 1, 3)]};
+    if ($urandom_range(1) == 1) line = {line, " ", words[$urandom_range(words.size() - 1, 3)]};
     if ($urandom_range(3) == 0) line = {line, $sformatf(" %0d.%0d", $urandom_range(500), $urandom_range(9))};
     return {line, "\n"};
   endfunction
@@ -319,8 +319,8 @@ module cam_env #(
         end
         distance = frame.copy_distance;
         while (made.size() < length) begin
-          if ($urandom_range(47) == 0) made.push_back(byte'($urandom));
-          else made.push_back(back(frame, made, distance));
+          symbol = $urandom_range(47) == 0 ? byte'($urandom) : back(frame, made, distance);
+          made.push_back(symbol);
         end
       end
 
@@ -432,8 +432,8 @@ module cam_env #(
     byte unsigned pad[$];
 
     // pad byte of the time-series coder, a segment of its own
-    if (time_series(frame.mode) && $urandom_range(1)) begin
-      pad.push_back(byte'($urandom_range(1) ? 0 : $urandom));
+    if (time_series(frame.mode) && $urandom_range(1) == 1) begin
+      pad.push_back(byte'($urandom_range(1) == 1 ? 0 : $urandom));
       send_data(stream, pad);
     end
 
@@ -565,7 +565,7 @@ module cam_env #(
         end
       end
       ANNOUNCE_NOISE: begin
-        announce.valid  <= $urandom_range(1);
+        announce.valid  <= $urandom_range(1) == 1;
         announce.stream <= STREAM_W'($urandom_range(STREAM_COUNT - 1));
       end
       default: ;
@@ -651,7 +651,7 @@ module cam_env #(
     // Decode the token seen, as the decompressor would
     // The distance is taken out of the wide beat first, because Verilator
     // reads the field wrongly inside the queue index.
-    got_length   = got.is_match ? got.len_m3 + MATCH_MIN : 1;
+    got_length   = got.is_match ? int'(got.len_m3) + MATCH_MIN : 1;
     got_distance = int'(got.dist_m1) + 1;
     if (got.kind == BEAT_DATA && got.is_match) begin
       if (got_distance > frame.window_bytes || got_distance > position) begin
@@ -696,7 +696,7 @@ module cam_env #(
         end
         void'(expected.pop_front());
       end else begin
-        if (out_beat.kind != BEAT_DATA || out_beat.stream != expected[0].frame.stream) begin
+        if (out_beat.kind != BEAT_DATA || int'(out_beat.stream) != expected[0].frame.stream) begin
           fail($sformatf("expected a token of stream %0d at position %0d, seen %s",
                          expected[0].frame.stream, expected[0].frame.out_pos, show(out_beat)));
         end else begin
@@ -738,7 +738,7 @@ module cam_env #(
         remaining = expected.size();
         last_seen = cycle;
       end
-      if (cycle - last_seen > STALL_CYCLES) begin
+      if (cycle - last_seen > longint'(STALL_CYCLES)) begin
         fail($sformatf("%s: no progress for %0d cycles, %0d items due, next %s", what,
                        STALL_CYCLES, expected.size(), expected.size() == 0 ? "none" :
                        expected[0].is_record ? "tokens" : show(expected[0].beat)));
