@@ -97,16 +97,18 @@ module kz_migrate
   // ==========================================================================
   // TIER TABLE CLIENT
   // ==========================================================================
-  // One request at a time goes to the table. The owner is picked in one cycle
-  // and presented from the next, so the request is stable until granted. A
-  // read keeps the client until its answer is registered and used, so no
-  // update of another owner falls between a read and its use.
+  // One request at a time goes to the table. The owner picked in a cycle is
+  // presented at once and kept until its request is granted, so the request is
+  // stable. A read keeps the client until its answer is registered and used, so
+  // no update of another owner falls between a read and its use.
   logic             [4:0] want;  // indexed by kz_mig_owner_e
   kz_mig_tier_req_t [4:0] offer;
   logic                   lock_q;
   kz_mig_owner_e          owner_q;
   kz_mig_owner_e          owner_pick;
+  kz_mig_owner_e          owner;
   logic                   pick;
+  logic                   active;
   logic                   ack;
   logic                   read_wait_q;  // read granted, answer not yet registered
   logic                   rsp_valid_q;
@@ -124,30 +126,33 @@ module kz_migrate
   end
 
   assign pick = !lock_q && (want != '0);
-  assign req = offer[owner_q];
+  assign active = lock_q || pick;
+  assign owner = lock_q ? owner_q : owner_pick;
+  assign req = offer[owner];
 
-  assign tier_read_valid_o = lock_q && !read_wait_q && !rsp_valid_q && (req.op == TIER_OP_READ);
+  assign tier_read_valid_o = active && !read_wait_q && !rsp_valid_q && (req.op == TIER_OP_READ);
   assign tier_read_idx_o = req.idx;
-  assign tier_upd_valid_o = lock_q && (req.op == TIER_OP_UPD);
+  assign tier_upd_valid_o = active && (req.op == TIER_OP_UPD);
   assign tier_upd_idx_o = req.idx;
   assign tier_upd_entry_o = req.entry;
   assign tier_push_o = req.push;
   assign tier_pop_o = tier_upd_valid_o && tier_upd_ready_i && req.pop;
-  assign tier_evict_valid_o = lock_q && (req.op == TIER_OP_EVICT);
+  assign tier_evict_valid_o = active && (req.op == TIER_OP_EVICT);
   assign tier_evict_o.idx = req.idx;
   assign tier_evict_o.entry = req.entry;
-  assign tier_free_valid_o = lock_q && (req.op == TIER_OP_FREE);
+  assign tier_free_valid_o = active && (req.op == TIER_OP_FREE);
   assign tier_free_idx_o = req.idx;
 
   assign ack = (tier_upd_valid_o && tier_upd_ready_i) || (tier_evict_valid_o && tier_evict_ready_i)
             || (tier_free_valid_o && tier_free_ready_i);
   assign lock_release = ack || rsp_valid_q;
 
+  // a request granted in the cycle it is picked takes no lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_q <= 1'b0;
     end else if (pick || lock_release) begin
-      lock_q <= pick;
+      lock_q <= pick && !ack;
     end
   end
 
@@ -186,10 +191,10 @@ module kz_migrate
   logic rsp_drain;
   logic rsp_front;
 
-  assign ack_back    = ack && (owner_q == OWNER_BACK);
-  assign ack_free    = ack && (owner_q == OWNER_FREE);
-  assign ack_requeue = ack && (owner_q == OWNER_REQUEUE);
-  assign ack_front   = ack && (owner_q == OWNER_FRONT);
+  assign ack_back    = ack && (owner == OWNER_BACK);
+  assign ack_free    = ack && (owner == OWNER_FREE);
+  assign ack_requeue = ack && (owner == OWNER_REQUEUE);
+  assign ack_front   = ack && (owner == OWNER_FRONT);
   assign rsp_requeue = rsp_valid_q && (owner_q == OWNER_REQUEUE);
   assign rsp_drain   = rsp_valid_q && (owner_q == OWNER_DRAIN);
   assign rsp_front   = rsp_valid_q && (owner_q == OWNER_FRONT);
