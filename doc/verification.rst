@@ -171,6 +171,8 @@ Tests
    cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
    pressure_modes          LZSS and TS+LZSS frames whose worst cases fill the    pressure close, waiting record goes on, the
                            hot tier                                              frame it enters closed last, no deadlock
+   read_interleave         bursts alternating between two frames of LZSS,        bytes against the committed frames, rate
+                           TS+LZSS and RAW                                       printed with no target
    ======================  ====================================================  ==============================================
 
 The tests below are planned. Each joins the list when the unit it needs
@@ -181,7 +183,6 @@ passes its own tests.
    ======================  ====================================================  ==============================================
    test                    drives                                                checks
    ======================  ====================================================  ==============================================
-   read_interleave         two readers interleaving bursts of two frames         bytes, rate printed with no target
    idle_activity           traffic, then ingest idle with no migration due       enabled flop bits per cycle (Targets)
    ======================  ====================================================  ==============================================
 

@@ -950,6 +950,78 @@
     endtask
   endclass
 
+  // read_interleave: two readers whose bursts alternate between two frames, so that a decode that
+  // continues only sequential bursts restarts (DR-16); bytes checked, rate printed with no target
+  class kz_test_read_interleave extends kz_mode_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    // Two frames of 4,096 raw bytes, filled exactly
+    task fill(int unsigned stream, kz_model_mode_e mode);
+      kz_mode_stream source = add_stream(stream, mode, 2, 0);
+      int unsigned bytes = 0;
+      env.set_mode(stream, 1, mode, 2);
+      while (bytes < 2 * 4096) begin
+        kz_record record = source.next();
+        int unsigned left = 4096 - bytes % 4096;
+        if (record.length() > left || left - record.length() < MODEL_MIN_RECORD) begin
+          record = kz_record::make(stream, record.data);
+          while (record.data.size() > left) void'(record.data.pop_back());
+          while (record.data.size() < left) record.data.push_back(8'h2E);
+        end
+        bytes += record.length();
+        void'(send(record));
+      end
+      void'(send(source.next()));
+    endtask
+
+    virtual task body();
+      int unsigned pairs[3][4] = '{'{1, 0, 2, 0}, '{1, 1, 3, 0}, '{2, 1, 3, 1}};
+      env.set_frame_limit(4096);
+      fill(1, MODEL_LZSS);
+      fill(2, MODEL_TS_LZSS);
+      fill(3, MODEL_RAW);
+      env.close_all();
+      env.host.rready_percent = 100;
+      env.host.max_outstanding = 4;
+      env.host.ar_gap_max = 0;
+
+      foreach (pairs[k]) begin
+        kz_read_burst bursts[$];
+        kz_frame_seen frames_read[2];
+        int unsigned bytes = 0;
+        real rate;
+        frames_read[0] = env.frames.find(pairs[k][0], pairs[k][1]);
+        frames_read[1] = env.frames.find(pairs[k][2], pairs[k][3]);
+        if (frames_read[0] == null || frames_read[1] == null ||
+            frames_read[0].model == null || frames_read[1].model == null) begin
+          tb_fail($sformatf("pair %0d: a frame to read was not committed", k));
+          continue;
+        end
+        for (int offset = 0; offset < 4096; offset += 256)
+          for (int r = 0; r < 2; r++)
+            bursts.push_back(kz_read_burst::make(
+                             read_address(pairs[k][2*r], pairs[k][2*r+1], offset), 63));
+        env.issue_and_wait(bursts);
+        foreach (bursts[i]) bytes += 4 * bursts[i].beats();
+        rate = real'(bytes) / real'(bursts[bursts.size()-1].done_cycle - bursts[0].accept_cycle);
+        $display("RATE read interleaved, stream %0d frame %0d with stream %0d frame %0d: %0.3f %s",
+                 pairs[k][0], pairs[k][1], pairs[k][2], pairs[k][3], rate,
+                 "bytes per cycle (no target), measured by make test");
+
+        // every byte against the committed frame
+        foreach (bursts[i]) begin
+          byte unsigned content[$] = frames_read[i % 2].model.data;
+          bit have[$];
+          for (int b = 0; b < 4096; b++) have.push_back(1);
+          env.check_burst(bursts[i], 1, 4096, content, have, 1);
+        end
+      end
+      env.final_check(READ_SEQUENTIAL);
+    endtask
+  endclass
+
   // TARGETS
 
   // rate_lzss: LZSS input rate at window 512 on text-like logs, one stream and then a stream
@@ -1264,6 +1336,7 @@
     kz_test_ts_bits ts_bits;
     kz_test_cam_quarter cam_quarter;
     kz_test_pressure_modes pressure_modes;
+    kz_test_read_interleave read_interleave;
     case (name)
       "modes_random": begin
         modes_random = new(name, env);
@@ -1316,6 +1389,10 @@
       "pressure_modes": begin
         pressure_modes = new(name, env);
         return pressure_modes;
+      end
+      "read_interleave": begin
+        read_interleave = new(name, env);
+        return read_interleave;
       end
       default: return null;
     endcase
