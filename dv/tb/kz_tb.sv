@@ -6,10 +6,12 @@ module kz_tb;
   localparam realtime HalfPeriod = 6.25ns;  // 80 MHz
 
   logic clk = 1'b0;
-  always #(HalfPeriod) clk = ~clk;
 
   // INTERFACES
   kz_ctl_if ctl (.clk_i(clk));
+
+  // The clock stops low while ctl.clk_stop is set, with no short pulse
+  always #(HalfPeriod) if (clk || !ctl.clk_stop) clk = ~clk;
   kz_axis_if axis (
       .clk_i (clk),
       .rst_ni(ctl.rst_n)

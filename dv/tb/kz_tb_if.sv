@@ -5,6 +5,7 @@ interface kz_ctl_if (
 );
   logic rst_n;
   logic irq;
+  logic clk_stop = 1'b0;  // stops the testbench clock, for a Q-Channel accept
 
   clocking cb @(posedge clk_i);
     default input #1step output #0;

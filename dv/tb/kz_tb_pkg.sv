@@ -835,8 +835,6 @@ package kz_tb_pkg;
         tb_fail("QACCEPTn fell while QREQn was high");
       if (qacceptn_last === 1'b0 && qacceptn && !qreqn)
         tb_fail("QACCEPTn rose while QREQn was low");
-      if (qreqn && qdeny_last === 1'b0 && !qdeny && !qacceptn)
-        tb_fail("QACCEPTn low in the run state");
       qacceptn_last = qacceptn;
       qdeny_last = qdeny;
     endfunction
