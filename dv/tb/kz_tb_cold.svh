@@ -13,7 +13,6 @@
   class kz_cold_attempt;
     bit [5:0] stream;
     bit [13:0] seq;
-    int unsigned number;  // allocation order since reset
     int unsigned start_block;
     int unsigned pages;
     int unsigned frame_bytes;  // header and payload
@@ -374,7 +373,6 @@
       attempt = new();
       attempt.stream = stream;
       attempt.seq = seq;
-      attempt.number = attempts.size();
       attempt.frame_bytes = frame_bytes;
       attempt.pages = ceil_div(frame_bytes, COLD_BLOCK_BYTES);
       attempt.state = ATTEMPT_ACTIVE;
@@ -933,7 +931,7 @@
       end
     endfunction
 
-    // Bytes of `count` blocks from `block` as they are stored now
+    // The first `bytes` bytes from block `block` as they are stored now
     function void read_image(input int unsigned block, input int unsigned bytes,
                         output byte unsigned data[$]);
       bit [31:0] base = block_address(block);
