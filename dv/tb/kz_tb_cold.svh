@@ -283,12 +283,6 @@
       attempt.start_block = block;
       pointer = block + attempt.pages;
 
-      // a re-issue still owed to a faulted frame cannot come once its blocks are allocated again
-      foreach (attempts[i])
-      if (attempts[i].state == ATTEMPT_FAULTED)
-        foreach (attempts[i].retry_due[page])
-        if (passed_over(from, block, attempt.pages, attempts[i]))
-          attempts[i].retry_due[page] = 0;
     endfunction
 
     // A burst whose AW and W beats are both in, in AW order
@@ -301,16 +295,11 @@
       if (!write.in_ring) return;
 
       // A re-issue of a failed page. A failure within RETRY_LIMIT earns its re-issue even when a
-      // later failure of the frame passes the limit, so a re-issue may follow the fault.
+      // later failure of the frame passes the limit.
       foreach (attempts[i]) begin
         kz_cold_attempt other = attempts[i];
-        if (other.state == ATTEMPT_DONE || !other.covers(block)) continue;
+        if (other.state != ATTEMPT_ACTIVE || !other.covers(block)) continue;
         if (block - other.start_block >= other.issued_pages) continue;
-        if (other.state == ATTEMPT_FAULTED && !other.retry_due[block-other.start_block]) continue;
-        if (other.state == ATTEMPT_FAULTED && block == other.start_block &&
-            (!parse_header(write, stream, seq, frame_bytes) || stream != other.stream ||
-             seq != other.seq))
-          continue;
         write.attempt = other;
         write.page = block - other.start_block;
         if (!other.retry_due[write.page]) begin
@@ -416,11 +405,18 @@
       faulted++;
     endfunction
 
+    // A failure within the limit always gets its re-issue, so a frame past its limit still waits
+    // for those it owes
+    function bit owes_reissue(kz_cold_attempt attempt);
+      foreach (attempt.retry_due[page]) if (attempt.retry_due[page]) return 1;
+      return 0;
+    endfunction
+
     // A frame that failed beyond its limit before all its pages were issued goes FAULTED once
     // migration moves on or goes idle without them
     function void settle_fault(kz_cold_attempt attempt);
       if (attempt != null && attempt.state == ATTEMPT_ACTIVE && attempt.doomed &&
-          attempt.outstanding == 0)
+          attempt.outstanding == 0 && !owes_reissue(attempt))
         fault(attempt);
     endfunction
 
@@ -437,7 +433,7 @@
         for (int lane = 0; lane < 8; lane++)
         if (offset + 8 * beat + lane < attempt.frame_bytes)
           attempt.image[offset+8*beat+lane] = write.data[beat][8*lane+:8];
-      end else if (attempt.state != ATTEMPT_FAULTED) begin
+      end else begin
         attempt.page_ok[write.page] = 0;
         attempt.failures++;
         failures++;
@@ -446,11 +442,9 @@
       end
 
       foreach (attempt.page_ok[page]) all_ok &= attempt.page_ok[page];
-      if (attempt.state == ATTEMPT_FAULTED && write.reissue) begin
-        return;
-      end else if (attempt.state != ATTEMPT_ACTIVE) begin
+      if (attempt.state != ATTEMPT_ACTIVE) begin
         tb_fail($sformatf("B response for %s after it went %s", attempt.name(), attempt.state.name()));
-      end else if (attempt.doomed && attempt.outstanding == 0 &&
+      end else if (attempt.doomed && attempt.outstanding == 0 && !owes_reissue(attempt) &&
                    (attempt.issued_pages == attempt.pages || attempt != current)) begin
         fault(attempt);
       end else if (!attempt.doomed && all_ok && attempt.issued_pages == attempt.pages) begin

@@ -836,6 +836,10 @@
                 env.cold.tracker.attempts[i].first_cycle,
                 low_cycle
                 ));
+      // The watermark state clears once the used pages less those of frames taken for migration
+      // reach HOT_LOW. No frame commits meanwhile, so that count falls by four at every take.
+      tb_check_equal(env.cold.tracker.attempts.size(), ceil_div(40 - low, 4),
+                     "frames taken from 40 used pages down to HOT_LOW");
       tb_check(env.cold.tracker.migrated >= 5, $sformatf(
                "%0d frames migrated from 40 pages down to HOT_LOW 20", env.cold.tracker.migrated));
       foreach (env.cold.tracker.attempts[i]) begin
