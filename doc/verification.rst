@@ -228,7 +228,8 @@ tier that owns it: through the slave while it is HOT or FAULTED, and
 through its cold image once it went COLD, was evicted or was retired. A
 cold image is compared byte for byte with the model's frame, header and
 CRC included. A test that needs a unit that is not built stays in the list
-and is named in ``dv/known_issues.list``.
+and is named in ``dv/known_issues.list``. Further seeds of ``tiering_random``
+run under the names ``tiering_random_2`` and ``tiering_random_3``.
 
 .. table:: Planned tests of power control and reset
 
