@@ -31,6 +31,15 @@ module kz_power
     input logic bursts_idle_i,
     input logic read_idle_i,
 
+    // Encode path links
+    input logic announce_valid_i,
+    input logic ts_beat_valid_i,
+    input logic cam_beat_valid_i,
+    input logic build_beat_valid_i,
+
+    output logic      ts_clk_en_o,
+    output logic      cam_clk_en_o,
+    output logic      build_clk_en_o,
     output logic      ingest_flush_o,
     output logic      migrate_hold_o,
     output logic      port_block_o,
@@ -182,12 +191,31 @@ module kz_power
   assign qactive_o = port_active || !units_idle;
 
   // ==========================================================================
+  // CLOCK ENABLES
+  // ==========================================================================
+  // A unit of the encode path runs while it is busy, while a beat waits at
+  // its input, and for the announce and the cycle after it, since the CAM
+  // acts on its registered copy of the announce.
+  logic announce_valid_q;
+  logic announce_recent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) announce_valid_q <= 1'b0;
+    else if (announce_valid_q != announce_valid_i) announce_valid_q <= announce_valid_i;
+  end
+
+  assign announce_recent = announce_valid_i || announce_valid_q;
+  assign ts_clk_en_o     = !ts_idle_i || ts_beat_valid_i || announce_recent;
+  assign cam_clk_en_o    = !cam_idle_i || cam_beat_valid_i || announce_recent;
+  assign build_clk_en_o  = !build_idle_i || build_beat_valid_i || announce_recent;
+
+  // ==========================================================================
   // UNIT CONTROLS
   // ==========================================================================
-  assign ingest_flush_o = (state_q == Q_REQUEST) && (cfg_i.q_policy == Q_POLICY_FLUSH);
-  assign migrate_hold_o = (state_q == Q_REQUEST) || (state_q == Q_STOPPED);
-  assign port_block_o   = state_q == Q_STOPPED;
-  assign stopped_o      = state_q == Q_STOPPED;
+  assign ingest_flush_o  = (state_q == Q_REQUEST) && (cfg_i.q_policy == Q_POLICY_FLUSH);
+  assign migrate_hold_o  = (state_q == Q_REQUEST) || (state_q == Q_STOPPED);
+  assign port_block_o    = state_q == Q_STOPPED;
+  assign stopped_o       = state_q == Q_STOPPED;
 
   // ==========================================================================
   // EVENTS

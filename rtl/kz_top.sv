@@ -254,6 +254,12 @@ module kz_top
   logic                                  read_power_idle;
   logic                                  power_ingest_flush;
   logic                                  power_regs_stopped;
+  logic                                  power_ts_clk_en;
+  logic                                  power_cam_clk_en;
+  logic                                  power_build_clk_en;
+  logic                                  ts_clk;
+  logic                                  cam_clk;
+  logic                                  build_clk;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
                           | power_regs_count | migrate_regs_count;
@@ -271,6 +277,32 @@ module kz_top
   assign m_axi_arvalid_o = 1'b0;
   assign m_axi_rready_o = 1'b1;
 
+
+  // ==========================================================================
+  // CLOCK GATES
+  // ==========================================================================
+  // The encode path units after the ingest run on gated clocks. There is no
+  // scan yet, so the test enables are tied off.
+  kz_icg u_ts_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_ts_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (ts_clk)
+  );
+
+  kz_icg u_cam_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_cam_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (cam_clk)
+  );
+
+  kz_icg u_build_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_build_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (build_clk)
+  );
 
   // ==========================================================================
   // UNITS
@@ -350,7 +382,7 @@ module kz_top
   );
 
   kz_ts_enc u_ts_enc (
-      .clk_i       (clk_i),
+      .clk_i       (ts_clk),
       .rst_ni      (rst_n),
       .announce_i  (ingest_announce),
       .beat_i      (ingest_ts_beat),
@@ -363,7 +395,7 @@ module kz_top
   );
 
   kz_cam u_cam (
-      .clk_i       (clk_i),
+      .clk_i       (cam_clk),
       .rst_ni      (rst_n),
       .announce_i  (ingest_announce),
       .beat_i      (ts_cam_beat),
@@ -376,7 +408,7 @@ module kz_top
   );
 
   kz_frame_build u_frame_build (
-      .clk_i               (clk_i),
+      .clk_i               (build_clk),
       .rst_ni              (rst_n),
       .announce_i          (ingest_announce),
       .beat_i              (cam_build_beat),
@@ -617,32 +649,39 @@ module kz_top
   );
 
   kz_power u_power (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .cfg_i         (regs_cfg),
-      .init_done_i   (tier_init_done),
-      .qreqn_i       (qreqn_i),
-      .qacceptn_o    (qacceptn_o),
-      .qdeny_o       (qdeny_o),
-      .qactive_o     (qactive_o),
-      .axis_tvalid_i (s_axis_tvalid_i),
-      .axi_arvalid_i (s_axi_arvalid_i),
-      .axi_awvalid_i (s_axi_awvalid_i),
-      .psel_i        (psel_i),
-      .ingest_idle_i (ingest_power_idle),
-      .ingest_open_i (ingest_power_open),
-      .ts_idle_i     (ts_power_idle),
-      .cam_idle_i    (cam_power_idle),
-      .build_idle_i  (build_power_idle),
-      .migrate_idle_i(migrate_power_idle),
-      .bursts_idle_i (migrate_power_bursts_idle),
-      .read_idle_i   (read_power_idle),
-      .ingest_flush_o(power_ingest_flush),
-      .migrate_hold_o(power_migrate_hold),
-      .port_block_o  (power_port_block),
-      .stopped_o     (power_regs_stopped),
-      .count_o       (power_regs_count),
-      .irq_o         (power_regs_irq)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (regs_cfg),
+      .init_done_i       (tier_init_done),
+      .qreqn_i           (qreqn_i),
+      .qacceptn_o        (qacceptn_o),
+      .qdeny_o           (qdeny_o),
+      .qactive_o         (qactive_o),
+      .axis_tvalid_i     (s_axis_tvalid_i),
+      .axi_arvalid_i     (s_axi_arvalid_i),
+      .axi_awvalid_i     (s_axi_awvalid_i),
+      .psel_i            (psel_i),
+      .ingest_idle_i     (ingest_power_idle),
+      .ingest_open_i     (ingest_power_open),
+      .ts_idle_i         (ts_power_idle),
+      .cam_idle_i        (cam_power_idle),
+      .build_idle_i      (build_power_idle),
+      .migrate_idle_i    (migrate_power_idle),
+      .bursts_idle_i     (migrate_power_bursts_idle),
+      .read_idle_i       (read_power_idle),
+      .announce_valid_i  (ingest_announce.valid),
+      .ts_beat_valid_i   (ingest_ts_valid),
+      .cam_beat_valid_i  (ts_cam_valid),
+      .build_beat_valid_i(cam_build_valid),
+      .ts_clk_en_o       (power_ts_clk_en),
+      .cam_clk_en_o      (power_cam_clk_en),
+      .build_clk_en_o    (power_build_clk_en),
+      .ingest_flush_o    (power_ingest_flush),
+      .migrate_hold_o    (power_migrate_hold),
+      .port_block_o      (power_port_block),
+      .stopped_o         (power_regs_stopped),
+      .count_o           (power_regs_count),
+      .irq_o             (power_regs_irq)
   );
 
 endmodule

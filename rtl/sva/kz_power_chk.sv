@@ -24,6 +24,13 @@ module kz_power_chk
     input logic      migrate_idle_i,
     input logic      bursts_idle_i,
     input logic      read_idle_i,
+    input logic      announce_valid_i,
+    input logic      ts_beat_valid_i,
+    input logic      cam_beat_valid_i,
+    input logic      build_beat_valid_i,
+    input logic      ts_clk_en_o,
+    input logic      cam_clk_en_o,
+    input logic      build_clk_en_o,
     input logic      ingest_flush_o,
     input logic      migrate_hold_o,
     input logic      port_block_o,
@@ -88,15 +95,11 @@ module kz_power_chk
   // The controller may react within the cycle, so its side is checked on
   // the values sampled with its own change.
   a_request_from_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
-      qreqn_i
-  ) |-> qacceptn_o && !qdeny_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(qreqn_i) |-> qacceptn_o && !qdeny_o)
   else $error("kz_power: QREQn fell outside Q_RUN");
 
   a_exit_after_answer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-      qreqn_i
-  ) |-> qacceptn_o == qdeny_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(qreqn_i) |-> qacceptn_o == qdeny_o)
   else $error("kz_power: QREQn rose before QACCEPTn fell or QDENY rose");
 
   // ==========================================================================
@@ -226,6 +229,24 @@ module kz_power_chk
     migrate_hold_o && qacceptn_o && (cfg_i.q_policy == Q_POLICY_FLUSH) |-> ingest_flush_o)
   else $error("kz_power: pending request under the flush policy without a flush");
 
+  // A gated unit must see every edge at which it has work or takes a beat
+  a_ts_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ts_idle_i || ts_beat_valid_i || announce_valid_i
+                                                         |-> ts_clk_en_o)
+  else $error("kz_power: time-series encoder clock off while it has work");
+
+  a_cam_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cam_idle_i || cam_beat_valid_i || announce_valid_i
+                                                         || $past(
+      announce_valid_i && rst_ni
+  ) |-> cam_clk_en_o)
+  else $error("kz_power: CAM clock off while it has work");
+
+  a_build_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !build_idle_i || build_beat_valid_i || announce_valid_i
+                                                         |-> build_clk_en_o)
+  else $error("kz_power: frame builder clock off while it has work");
+
   a_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qactive_o == (port_active || !units_idle))
   else $error("kz_power: qactive_o differs from port and unit activity");
@@ -233,30 +254,37 @@ module kz_power_chk
 endmodule
 
 bind kz_power kz_power_chk u_power_chk (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .cfg_i         (cfg_i),
-    .init_done_i   (init_done_i),
-    .qreqn_i       (qreqn_i),
-    .qacceptn_o    (qacceptn_o),
-    .qdeny_o       (qdeny_o),
-    .qactive_o     (qactive_o),
-    .axis_tvalid_i (axis_tvalid_i),
-    .axi_arvalid_i (axi_arvalid_i),
-    .axi_awvalid_i (axi_awvalid_i),
-    .psel_i        (psel_i),
-    .ingest_idle_i (ingest_idle_i),
-    .ingest_open_i (ingest_open_i),
-    .ts_idle_i     (ts_idle_i),
-    .cam_idle_i    (cam_idle_i),
-    .build_idle_i  (build_idle_i),
-    .migrate_idle_i(migrate_idle_i),
-    .bursts_idle_i (bursts_idle_i),
-    .read_idle_i   (read_idle_i),
-    .ingest_flush_o(ingest_flush_o),
-    .migrate_hold_o(migrate_hold_o),
-    .port_block_o  (port_block_o),
-    .stopped_o     (stopped_o),
-    .count_o       (count_o),
-    .irq_o         (irq_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg_i),
+    .init_done_i       (init_done_i),
+    .qreqn_i           (qreqn_i),
+    .qacceptn_o        (qacceptn_o),
+    .qdeny_o           (qdeny_o),
+    .qactive_o         (qactive_o),
+    .axis_tvalid_i     (axis_tvalid_i),
+    .axi_arvalid_i     (axi_arvalid_i),
+    .axi_awvalid_i     (axi_awvalid_i),
+    .psel_i            (psel_i),
+    .ingest_idle_i     (ingest_idle_i),
+    .ingest_open_i     (ingest_open_i),
+    .ts_idle_i         (ts_idle_i),
+    .cam_idle_i        (cam_idle_i),
+    .build_idle_i      (build_idle_i),
+    .migrate_idle_i    (migrate_idle_i),
+    .bursts_idle_i     (bursts_idle_i),
+    .read_idle_i       (read_idle_i),
+    .announce_valid_i  (announce_valid_i),
+    .ts_beat_valid_i   (ts_beat_valid_i),
+    .cam_beat_valid_i  (cam_beat_valid_i),
+    .build_beat_valid_i(build_beat_valid_i),
+    .ts_clk_en_o       (ts_clk_en_o),
+    .cam_clk_en_o      (cam_clk_en_o),
+    .build_clk_en_o    (build_clk_en_o),
+    .ingest_flush_o    (ingest_flush_o),
+    .migrate_hold_o    (migrate_hold_o),
+    .port_block_o      (port_block_o),
+    .stopped_o         (stopped_o),
+    .count_o           (count_o),
+    .irq_o             (irq_o)
 );

@@ -34,51 +34,60 @@ module tb;
     forever #5 clk = ~clk;
   end
 
-  kz_cfg_t              cfg;
-  logic                 qreqn;
-  logic                 qacceptn;
-  logic                 qdeny;
-  logic                 qactive;
-  logic                 axis_tvalid;
-  logic                 axi_arvalid;
-  logic                 axi_awvalid;
-  logic                 psel;
-  logic     [UNITS-1:0] unit_idle;  // init_done, ingest, ts, cam, build, migrate, bursts, read
-  logic                 ingest_open;
-  logic                 ingest_flush;
-  logic                 migrate_hold;
-  logic                 port_block;
-  logic                 stopped;
-  kz_count_t            count;
-  kz_irq_t              irq;
+  kz_cfg_t               cfg;
+  logic                  qreqn;
+  logic                  qacceptn;
+  logic                  qdeny;
+  logic                  qactive;
+  logic                  axis_tvalid;
+  logic                  axi_arvalid;
+  logic                  axi_awvalid;
+  logic                  psel;
+  logic      [UNITS-1:0] unit_idle;  // init_done, ingest, ts, cam, build, migrate, bursts, read
+  logic                  ingest_open;
+  logic      [      3:0] link_valid;  // announce, beats into ts_enc, cam and frame builder
+  logic      [      2:0] clk_en;  // ts_enc, cam, frame builder
+  logic                  ingest_flush;
+  logic                  migrate_hold;
+  logic                  port_block;
+  logic                  stopped;
+  kz_count_t             count;
+  kz_irq_t               irq;
 
   kz_power u_power (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .cfg_i         (cfg),
-      .init_done_i   (unit_idle[0]),
-      .qreqn_i       (qreqn),
-      .qacceptn_o    (qacceptn),
-      .qdeny_o       (qdeny),
-      .qactive_o     (qactive),
-      .axis_tvalid_i (axis_tvalid),
-      .axi_arvalid_i (axi_arvalid),
-      .axi_awvalid_i (axi_awvalid),
-      .psel_i        (psel),
-      .ingest_idle_i (unit_idle[1]),
-      .ingest_open_i (ingest_open),
-      .ts_idle_i     (unit_idle[2]),
-      .cam_idle_i    (unit_idle[3]),
-      .build_idle_i  (unit_idle[4]),
-      .migrate_idle_i(unit_idle[5]),
-      .bursts_idle_i (unit_idle[6]),
-      .read_idle_i   (unit_idle[7]),
-      .ingest_flush_o(ingest_flush),
-      .migrate_hold_o(migrate_hold),
-      .port_block_o  (port_block),
-      .stopped_o     (stopped),
-      .count_o       (count),
-      .irq_o         (irq)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .init_done_i       (unit_idle[0]),
+      .qreqn_i           (qreqn),
+      .qacceptn_o        (qacceptn),
+      .qdeny_o           (qdeny),
+      .qactive_o         (qactive),
+      .axis_tvalid_i     (axis_tvalid),
+      .axi_arvalid_i     (axi_arvalid),
+      .axi_awvalid_i     (axi_awvalid),
+      .psel_i            (psel),
+      .ingest_idle_i     (unit_idle[1]),
+      .ingest_open_i     (ingest_open),
+      .ts_idle_i         (unit_idle[2]),
+      .cam_idle_i        (unit_idle[3]),
+      .build_idle_i      (unit_idle[4]),
+      .migrate_idle_i    (unit_idle[5]),
+      .bursts_idle_i     (unit_idle[6]),
+      .read_idle_i       (unit_idle[7]),
+      .announce_valid_i  (link_valid[0]),
+      .ts_beat_valid_i   (link_valid[1]),
+      .cam_beat_valid_i  (link_valid[2]),
+      .build_beat_valid_i(link_valid[3]),
+      .ts_clk_en_o       (clk_en[0]),
+      .cam_clk_en_o      (clk_en[1]),
+      .build_clk_en_o    (clk_en[2]),
+      .ingest_flush_o    (ingest_flush),
+      .migrate_hold_o    (migrate_hold),
+      .port_block_o      (port_block),
+      .stopped_o         (stopped),
+      .count_o           (count),
+      .irq_o             (irq)
   );
 
   // ==========================================================================
@@ -109,10 +118,10 @@ module tb;
   // denies, a quiescent block accepts, and the cycle that completes Q_TIMEOUT
   // cycles of waiting denies. The answer shows after the edge that ends the
   // judged cycle.
-  m_state_e    m_state;
-  logic [ 1:0] m_sync;  // [1] is the level seen
-  int unsigned m_waited;  // cycles judged so far for this request
-  cause_e      m_cause;  // answer given at the last edge
+  m_state_e          m_state;
+  logic        [1:0] m_sync;  // [1] is the level seen
+  int unsigned       m_waited;  // cycles judged so far for this request
+  cause_e            m_cause;  // answer given at the last edge
 
   function automatic bit m_port_active();
     return axis_tvalid || axi_arvalid || axi_awvalid || psel;
@@ -165,10 +174,10 @@ module tb;
   // ==========================================================================
   // COMPARE
   // ==========================================================================
-  int unsigned n_accept             [3];
-  int unsigned n_cause              [CAUSE_TIMEOUT+1];
+  int unsigned n_accept        [              3];
+  int unsigned n_cause         [CAUSE_TIMEOUT+1];
   int unsigned n_flush_accept;
-  int unsigned n_reset              [M_DENIED+1];
+  int unsigned n_reset         [     M_DENIED+1];
   int unsigned n_reset_held;
   int unsigned n_long_wait;
   int unsigned n_stopped_valid;
@@ -182,15 +191,18 @@ module tb;
       exp_stopped = m_state == M_STOPPED;
       exp_denied  = m_state == M_DENIED;
       exp_pending = m_state == M_REQUEST;
-      if (qacceptn !== !exp_stopped) fail($sformatf("QACCEPTn %b, model %b", qacceptn, !exp_stopped));
+      if (qacceptn !== !exp_stopped)
+        fail($sformatf("QACCEPTn %b, model %b", qacceptn, !exp_stopped));
       if (qdeny !== exp_denied) fail($sformatf("QDENY %b, model %b", qdeny, exp_denied));
-      if (port_block !== exp_stopped) fail($sformatf("port block %b, model %b", port_block, exp_stopped));
+      if (port_block !== exp_stopped)
+        fail($sformatf("port block %b, model %b", port_block, exp_stopped));
       if (stopped !== exp_stopped) fail($sformatf("Q_STOPPED %b, model %b", stopped, exp_stopped));
       if (migrate_hold !== (exp_pending || exp_stopped))
         fail($sformatf("migration hold %b, model %b", migrate_hold, exp_pending || exp_stopped));
       if (ingest_flush !== (exp_pending && cfg.q_policy == Q_POLICY_FLUSH))
         fail($sformatf("flush %b with the model in state %s", ingest_flush, m_state.name()));
-      if (count.q_accept !== (m_cause == CAUSE_ACCEPT)) fail("Q_ACCEPTS pulse differs from the model");
+      if (count.q_accept !== (m_cause == CAUSE_ACCEPT))
+        fail("Q_ACCEPTS pulse differs from the model");
       if (count.q_deny !== (m_cause inside {CAUSE_ACTIVITY, CAUSE_OPEN, CAUSE_TIMEOUT}))
         fail("Q_DENIES pulse differs from the model");
       if (irq.q_deny !== count.q_deny) fail("Q_DENY interrupt differs from the Q_DENIES pulse");
@@ -199,12 +211,40 @@ module tb;
     end
   end
 
+  // Clock enables of the encode path: a unit runs while busy, while a beat
+  // waits at its input, and in the cycle of an announce and the one after.
+  logic        announce_last;
+  int unsigned n_gated       [3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) announce_last <= 1'b0;
+    else announce_last <= link_valid[0];
+  end
+
+  always @(negedge clk) begin
+    bit [2:0] expected;
+    #1;
+    expected[0] = !unit_idle[2] || link_valid[1] || link_valid[0] || announce_last;
+    expected[1] = !unit_idle[3] || link_valid[2] || link_valid[0] || announce_last;
+    expected[2] = !unit_idle[4] || link_valid[3] || link_valid[0] || announce_last;
+    if (rst_n && clk_en !== expected)
+      fail($sformatf("clock enables %b, expected %b", clk_en, expected));
+    for (int u = 0; u < 3; u++) if (rst_n && !expected[u]) n_gated[u]++;
+  end
+
   // QACTIVE follows the inputs within the cycle, also in reset
   always @(negedge clk) begin
     #1;
     if (qactive !== (m_port_active() || !(&unit_idle)))
-      fail($sformatf("QACTIVE %b with valids %b%b%b%b and idle %b", qactive, axis_tvalid,
-                     axi_arvalid, axi_awvalid, psel, unit_idle));
+      fail($sformatf(
+           "QACTIVE %b with valids %b%b%b%b and idle %b",
+           qactive,
+           axis_tvalid,
+           axi_arvalid,
+           axi_awvalid,
+           psel,
+           unit_idle
+           ));
     if (!qactive) n_qactive_low++;
   end
 
@@ -262,6 +302,7 @@ module tb;
       idle[$urandom_range(1, 4)] = 1'b0;
     end
     unit_idle = idle;
+    for (int l = 0; l < 4; l++) link_valid[l] = $urandom_range(0, 9) == 0;
 
     if (valid_window) begin
       axis_tvalid = $urandom_range(0, 999) < valid_permille;
@@ -285,9 +326,9 @@ module tb;
     @(negedge clk);
     rst_n = 1'b0;
     if (controller_too) qreqn = 1'b1;
-    init_left = 0;
-    busy_left = 0;
-    close_left = 0;
+    init_left   = 0;
+    busy_left   = 0;
+    close_left  = 0;
     commit_left = 0;
     wait_cycles(length);
     rst_n = 1'b1;
@@ -322,21 +363,21 @@ module tb;
     bit          answered;
     bit          reset_now;
     int unsigned reset_at;
-    kind      = $urandom_range(0, 99);
+    kind = $urandom_range(0, 99);
     reset_now = $urandom_range(0, 99) < 8;
-    reset_at  = $urandom_range(0, 12);
+    reset_at = $urandom_range(0, 12);
 
     // Configuration changes only between requests, as in the block, where
     // a register write is itself port activity.
-    cfg.q_policy   = kz_q_policy_e'($urandom_range(0, 2));
-    cfg.q_timeout  = $urandom_range(0, 3) == 0 ? 32'd0
-                   : $urandom_range(0, 1) ? 32'($urandom_range(1, 12)) : 32'($urandom_range(13, 600));
+    cfg.q_policy = kz_q_policy_e'($urandom_range(0, 2));
+    cfg.q_timeout = $urandom_range(0, 3) == 0 ? 32'd0 :
+        $urandom_range(0, 1) == 1 ? 32'($urandom_range(1, 12)) : 32'($urandom_range(13, 600));
     valid_permille = 0;
-    busy_cycles    = 0;
-    flush_closes   = 1'b0;
-    busy_unit      = $urandom_range(0, UNITS - 1);
+    busy_cycles = 0;
+    flush_closes = 1'b0;
+    busy_unit = $urandom_range(0, UNITS - 1);
     if (kind < 30) begin  // quiet, maybe after some work
-      busy_cycles = $urandom_range(0, 1) ? 0 : $urandom_range(1, 300);
+      busy_cycles = $urandom_range(0, 1) == 1 ? 0 : $urandom_range(1, 300);
     end else if (kind < 50) begin  // port activity at some point
       valid_permille = $urandom_range(1, 200);
       busy_cycles    = $urandom_range(0, 50);
@@ -346,10 +387,10 @@ module tb;
       ingest_open  = 1'b1;
       flush_closes = 1'b1;
       busy_cycles  = $urandom_range(0, 20);
-      if ($urandom_range(0, 1)) cfg.q_policy = Q_POLICY_FLUSH;
+      if ($urandom_range(0, 1) == 1) cfg.q_policy = Q_POLICY_FLUSH;
     end else begin  // frames open, and some still open under retain
       ingest_open  = 1'b1;
-      flush_closes = $urandom_range(0, 1);
+      flush_closes = $urandom_range(0, 1) == 1;
       busy_cycles  = $urandom_range(0, 100);
     end
     if (cfg.q_timeout == 0 && busy_cycles > 5000) busy_cycles = 5000;
@@ -363,10 +404,10 @@ module tb;
     if (reset_now) begin
       wait_cycles(reset_at);
       n_reset[m_state]++;
-      if ($urandom_range(0, 1)) begin
+      if ($urandom_range(0, 1) == 1) begin
         apply_reset($urandom_range(1, 4), 1'b1);
         valid_window = 1'b0;
-        ingest_open = 1'b0;
+        ingest_open  = 1'b0;
         wait_cycles(4);
         return;
       end
@@ -378,7 +419,7 @@ module tb;
     if (!qacceptn && cfg.q_policy == Q_POLICY_FLUSH && flush_closes) n_flush_accept++;
 
     // Hold the answer; valids while stopped must not leave the state
-    valid_window = !qacceptn && $urandom_range(0, 1);
+    valid_window   = !qacceptn && ($urandom_range(0, 1) == 1);
     valid_permille = 300;
     wait_cycles($urandom_range(0, 20));
     if (valid_window) n_stopped_valid++;
@@ -402,6 +443,7 @@ module tb;
     commit_left = 0;
     flush_closes = 1'b0;
     drive_idle_inputs();
+    link_valid = '0;
     rst_n = 1'b0;
     init_left = 0;
     wait_cycles(3);
@@ -429,6 +471,9 @@ module tb;
         || n_reset_held == 0)
       fail("a reset case was never reached");
     if (n_long_wait == 0 || n_stopped_valid == 0) fail("no long wait or no valid while stopped");
+    $display("cycles with the clock gated: ts_enc %0d, cam %0d, frame builder %0d", n_gated[0],
+             n_gated[1], n_gated[2]);
+    if (n_gated[0] == 0 || n_gated[1] == 0 || n_gated[2] == 0) fail("a unit clock was never gated");
     if (errors == 0) $display("TEST power PASSED");
     else $display("TEST power FAILED with %0d errors", errors);
     $finish;

@@ -495,10 +495,10 @@ module tb;
     for (int b = 0; b < NUM_IRQS; b++) begin
       if ($urandom_range(0, 99) < irq_density) source |= irq_of(b);
     end
-    tb_count    <= count;
-    tb_irq      <= source;
-    hot_used    <= 9'($urandom_range(0, 256));
-    hot_resv    <= 9'($urandom_range(0, 256));
+    tb_count <= count;
+    tb_irq   <= source;
+    hot_used <= 9'($urandom_range(0, 256));
+    hot_resv <= 9'($urandom_range(0, 256));
   end
 
   // ==========================================================================
@@ -629,8 +629,8 @@ module tb;
     if (!rst_n) begin
       hot_above_prev = 1'b0;
       model_reset();
-      in_access     = 1'b0;
-      init_prev     = 1'b0;
+      in_access = 1'b0;
+      init_prev = 1'b0;
     end else begin
       // inputs as they stand in this cycle
       for (int i = 0; i < NUM_COUNTERS; i++) counter_at[slot][i] = counter_total[i];
