@@ -100,9 +100,9 @@ the unit's ports at random against a small model of the unit.
    common         FIFO, RAM wrappers, reset synchronizer and clock gate           exists
    ram_macro      RAM wrappers with the PDK's SRAM macro models behind them       exists
    tier_cases     the tiering model's commit-against-lookup and resume cases      exists
-   ts_enc         timestamp and value codes, context across frames and at wrap    planned
-   cam            match choice against a brute-force search, window sets, swap    planned
-   migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   planned
+   ts_enc         timestamp and value codes, context across frames and at wrap    exists
+   cam            match choice against a brute-force search, window sets, swap    exists
+   migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   exists
    cold_fetch     staging buffers, tags, CRC and header checks, prefetch          planned
    =============  ==============================================================  ========
 
@@ -166,17 +166,12 @@ Tests
    rate_decode             sequential 1 KiB bursts over hot LZSS, TS and         decode rate per mode (Targets), bytes
                            TS+LZSS frames
    ts_bits                 fixed-period streams with jitter, frames of 128,      bits per timestamp parsed from the payloads
-                           256 and 512 records                                   the design wrote (Targets)
+                           256 and 512 records                                   the design wrote, mean over the streams of
+                                                                                 each frame size (Targets)
    cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
    pressure_modes          LZSS and TS+LZSS frames whose worst cases fill the    pressure close, waiting record goes on, the
                            hot tier                                              frame it enters closed last, no deadlock
    ======================  ====================================================  ==============================================
-
-The mode tests fail until the time-series encoder, the CAM, the token
-packer and the decoder are merged, and are listed in
-``dv/known_issues.list`` until then, as are ``malformed`` and
-``dispatch_drop``, which check the dispatch rules of the release that
-builds every mode.
 
 The tests below are planned. Each joins the list when the unit it needs
 passes its own tests.
@@ -218,9 +213,10 @@ passes its own tests.
    fault_one_stream        one frame always failing while others migrate       only its stream blocked, others roll over     exists
    reset_migration         reset with write bursts in flight and a read held,  no master request in reset, ring restarts at  exists
                            memory reset with the block                         block 0, fresh run exact
-   tiering_random          long random traffic on 24 streams with write        all three invariants, every eviction          exists
-                           errors, faults, requeues, reads and a ring of 40
-                           to 200 blocks, ``MIGRATE_ALL`` at the end
+   tiering_random          long random traffic on 24 streams in every mode     all three invariants, every eviction          exists
+                           and window, with write errors, faults, requeues,
+                           reads and a ring of 40 to 200 blocks,
+                           ``MIGRATE_ALL`` at the end
    cold_read               reads of COLD frames in every mode and window       bytes, staging reuse                          planned
    cold_errors             bad payload, bad header, SLVERR, DECERR on reads    SLVERR beats, ``CRC_ERRORS``, tag cleared     planned
    cold_stale_tag          sequence repeat, eviction, retirement when staged   no stale staging copy served                  planned
@@ -452,20 +448,21 @@ Sign-off
 
 .. table:: Make targets
 
-   ===========  ==================================================================  ===============
-   target       checks                                                              when
-   ===========  ==================================================================  ===============
-   lint         Verilator ``-Wall`` and slang, with and without the checkers        CI, now
-   elab         no unintended latch, loop, undriven or multiply driven net          CI, now
-   test         unit and top-level tests, assertions on, targets measured           CI, now
-   coverage     90% of lines and branches, required cover point bins hit            CI, planned
-   formal       the SymbiYosys proofs above                                         CI, planned
-   mutants      every fault of the table killed, proved equivalent or waived        CI, planned
-   model        the Murphi models                                                   outside CI, now
-   synth        the full design synthesized and timed                               planned
-   pnr          routed, no DRC violation or negative slack at either corner,        release, planned
-                routed netlist equal to the RTL, ``netlist_reset``
-   ===========  ==================================================================  ===============
+   ==============  ==================================================================  ================
+   target          checks                                                              when
+   ==============  ==================================================================  ================
+   lint            Verilator ``-Wall`` and slang, with and without the checkers        CI, now
+   elab            no unintended latch, loop, undriven or multiply driven net          CI, now
+   test            unit and top-level tests, assertions on, targets measured           CI, now
+   test-verilator  six top-level tests built and run in Verilator from a random start  CI, now
+   coverage        90% of lines and branches, required cover point bins hit            CI, planned
+   formal          the SymbiYosys proofs above (the CAM choice proof exists)           outside CI, now
+   mutants         every fault of the table killed, proved equivalent or waived        CI, now
+   model           the Murphi models                                                   outside CI, now
+   synth           the full design synthesized and timed                               outside CI, now
+   pnr             routed, no DRC violation or negative slack at either corner,        release, planned
+                   routed netlist equal to the RTL, ``netlist_reset``
+   ==============  ==================================================================  ================
 
 Every lint waiver and coverage exclusion carries its reason. CI runs
 ``lint``, ``elab`` and ``test`` today and aims at ten minutes. Once every
