@@ -166,17 +166,14 @@ Tests
    rate_decode             sequential 1 KiB bursts over hot LZSS, TS and         decode rate per mode (Targets), bytes
                            TS+LZSS frames
    ts_bits                 fixed-period streams with jitter, frames of 128,      bits per timestamp parsed from the payloads
-                           256 and 512 records                                   the design wrote (Targets)
+                           256 and 512 records                                   the design wrote, mean over the streams of
+                                                                                 each frame size (Targets)
    cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
    pressure_modes          LZSS and TS+LZSS frames whose worst cases fill the    pressure close, waiting record goes on, the
                            hot tier                                              frame it enters closed last, no deadlock
+   read_interleave         bursts alternating between two frames of LZSS,        bytes against the committed frames, rate
+                           TS+LZSS and RAW                                       printed with no target
    ======================  ====================================================  ==============================================
-
-The mode tests fail until the time-series encoder, the CAM, the token
-packer and the decoder are merged, and are listed in
-``dv/known_issues.list`` until then, as are ``malformed`` and
-``dispatch_drop``, which check the dispatch rules of the release that
-builds every mode.
 
 The tests below are planned. Each joins the list when the unit it needs
 passes its own tests.
@@ -186,7 +183,6 @@ passes its own tests.
    ======================  ====================================================  ==============================================
    test                    drives                                                checks
    ======================  ====================================================  ==============================================
-   read_interleave         two readers interleaving bursts of two frames         bytes, rate printed with no target
    idle_activity           traffic, then ingest idle with no migration due       enabled flop bits per cycle (Targets)
    ======================  ====================================================  ==============================================
 
@@ -218,9 +214,10 @@ passes its own tests.
    fault_one_stream        one frame always failing while others migrate       only its stream blocked, others roll over     exists
    reset_migration         reset with write bursts in flight and a read held,  no master request in reset, ring restarts at  exists
                            memory reset with the block                         block 0, fresh run exact
-   tiering_random          long random traffic on 24 streams with write        all three invariants, every eviction          exists
-                           errors, faults, requeues, reads and a ring of 40
-                           to 200 blocks, ``MIGRATE_ALL`` at the end
+   tiering_random          long random traffic on 24 streams in every mode     all three invariants, every eviction          exists
+                           and window, with write errors, faults, requeues,
+                           reads and a ring of 40 to 200 blocks,
+                           ``MIGRATE_ALL`` at the end
    cold_read               reads of COLD frames in every mode and window       bytes, staging reuse                          planned
    cold_errors             bad payload, bad header, SLVERR, DECERR on reads    SLVERR beats, ``CRC_ERRORS``, tag cleared     planned
    cold_stale_tag          sequence repeat, eviction, retirement when staged   no stale staging copy served                  planned

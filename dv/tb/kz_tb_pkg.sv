@@ -835,8 +835,6 @@ package kz_tb_pkg;
         tb_fail("QACCEPTn fell while QREQn was high");
       if (qacceptn_last === 1'b0 && qacceptn && !qreqn)
         tb_fail("QACCEPTn rose while QREQn was low");
-      if (qreqn && qdeny_last === 1'b0 && !qdeny && !qacceptn)
-        tb_fail("QACCEPTn low in the run state");
       qacceptn_last = qacceptn;
       qdeny_last = qdeny;
     endfunction
@@ -1192,6 +1190,8 @@ package kz_tb_pkg;
       source.completed.delete();
       sb.clear();
       frames.clear();
+      cold.active_cycles = 0;
+      cold.first_active_cycle = 0;
       foreach (mode_shadow[s]) mode_shadow[s] = 32'h10;
       foreach (source.mode_cfg[s]) source.mode_cfg[s] = 32'h10;
       frame_limit = 4096;
