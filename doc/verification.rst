@@ -142,7 +142,7 @@ Tests
    reset_mid_frames        reset with frames open and reads held                 empty table, zero counters, fresh run exact
    reset_traffic           reset in mid-traffic, accesses right after it         no transfer in reset or sweep, ``INIT_DONE``
    random_init             raw_random from a random state of every flop          same as raw_random
-   q_deny                  Q-Channel requests with and without traffic           deny handshake, ``Q_DENIES``, ``Q_DENY``
+   q_deny                  Q-Channel requests with and without traffic           answers by the rules, ``Q_STOPPED``, ``Q_DENY``
    rate_write              RAW records at full rate                              write rate against 0.95 bytes per cycle
    rate_read               sequential 1 KiB bursts over hot RAW frames           read rate against 0.95 bytes per cycle
    modes_random            16 streams in every mode and window, interleaved,     every frame bit for bit, CRC by zlib, bytes,
@@ -232,21 +232,45 @@ cold image is compared byte for byte with the model's frame, header and
 CRC included. A test that needs a unit that is not built stays in the list
 and is named in ``dv/known_issues.list``.
 
-.. table:: Planned tests of power control and reset
+.. table:: Tests of power control and reset
 
-   ======================  ====================================================  ==============================================
-   test                    drives                                                checks
-   ======================  ====================================================  ==============================================
-   q_accept                ``Q_POLICY`` 2 with open frames, quiet block          accept, ports closed, frames kept open
-   q_flush                 ``Q_POLICY`` 1 with open frames                       frames closed and committed before accept
-   q_deny_open             ``Q_POLICY`` 0 with an open frame                     deny
-   q_deny_activity         port activity and master responses while pending      deny on port activity only
-   q_bursts                ``qreqn_i`` falls with 8 write bursts in flight       accept only after the last B response
-   q_timeout               a request that cannot quiesce, ``Q_TIMEOUT`` 0        deny after ``Q_TIMEOUT``, none at 0
-   q_full_hot              a request with a full hot tier, a commit waiting      drains run, an answer, no hang
-   reset_random            reset at random cycles of tiering_random              as reset_traffic, in every unit
-   netlist_reset           the synthesized netlist started from X                control outputs known, one test passes
-   ======================  ====================================================  ==============================================
+   ======================  ==================================================  ==============================================  ========
+   test                    drives                                              checks                                          status
+   ======================  ==================================================  ==============================================  ========
+   q_accept                ``Q_POLICY`` 2 with frames of every mode open on a  accept on edge 4, ports closed, ``Q_STOPPED``,    exists
+                           quiet block, the clock stopped while accepted,      ``QACTIVE`` with the clock stopped, the same
+                           records presented while stopped                     frames go on and decode exactly
+   q_flush                 ``Q_POLICY`` 1 with 24 streams open, then records   every frame closed and committed before the      exists
+                           still in the buffer at the request                  accept, ``NEXT_SEQ`` kept
+   q_deny_open             ``Q_POLICY`` 0 with a frame open, with none, and    deny on edge 4, accept with no frame open,      exists
+                           with a frame opened by a buffered record            frames kept open after a deny
+   q_deny_activity         ingest, AR, AW and APB activity while a held read   deny one edge after the valid, the transfer     exists
+                           keeps a request pending, then write responses of    taken while denied, no deny on responses
+                           migration while pending
+   q_bursts                ``qreqn_i`` falls with 8 write bursts in flight,    accept only after the last B response, no       exists
+                           B responses 300 to 400 cycles late                  frame started while pending or stopped
+   q_timeout               a held read with ``Q_TIMEOUT`` 1, 2, 37, 300, a     deny on edge ``Q_TIMEOUT`` + 3, none at 0,      exists
+                           random value and 4096, then 0                       accept once the read ends
+   q_full_hot              a full hot tier with a record waiting for space     deny on the time-out, with ``Q_TIMEOUT`` 0      exists
+                           and the cold port stalled, then moving              the drain runs and the request is accepted
+   q_reset                 reset while stopped, denied, in the exit and        outputs return at once, accesses on every       exists
+                           pending, ``qreqn_i`` kept low through one reset     port after the sweep, the kept request
+                                                                               accepted after the sweep
+   q_counters              accepts, denies, accesses around the answer's       ``Q_ACCEPTS``, ``Q_DENIES``, ``Q_DENY``         exists
+                           cycle, ``IRQ_ENABLE`` and W1C writes                masked, set and cleared, read and clear in
+                                                                               the answer's cycle
+   reset_random            reset at random cycles of tiering_random            as reset_traffic, in every unit                 planned
+   netlist_reset           the synthesized netlist started from X              control outputs known, one test passes          planned
+   ======================  ==================================================  ==============================================  ========
+
+Every Q-Channel test runs a watch that follows each request from the first
+edge that samples ``qreqn_i`` low. It checks that no answer comes before the
+first judged cycle has ended or after ``Q_TIMEOUT``, that a port valid in a
+judged cycle is denied in the next one, that an accept leaves no read, slave
+write or master burst open, and that the ports and the master requests stay
+low while ``qacceptn_o`` is low. It also checks that ``qactive_o`` is high
+within a picosecond of any port valid and in every cycle that follows a
+taken beat or holds an open burst.
 
 Corner cases and design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

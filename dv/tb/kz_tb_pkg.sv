@@ -3560,74 +3560,6 @@ package kz_tb_pkg;
     endfunction
   endclass
 
-  // q_deny: every request denied, with the handshake checked
-  class kz_test_q_deny extends kz_test;
-    function new(string name, kz_env env);
-      super.new(name, env);
-    endfunction
-
-    task request_denied(string when);
-      bit accepted, denied;
-      bit [31:0] status;
-      env.q.request(4096 + 64, accepted, denied);
-      tb_check(denied && !accepted, $sformatf(
-               "Q-Channel request %s: accepted %0b denied %0b", when, accepted, denied));
-      tb_check(
-          env.q.last_response_cycles <= Q_ANSWER_EDGES &&
-               env.q.last_release_cycles <= Q_ANSWER_EDGES,
-          $sformatf(
-          "Q-Channel %s: answered on edge %0d and released on edge %0d, expected by edge %0d",
-          when,
-          env.q.last_response_cycles,
-          env.q.last_release_cycles,
-          Q_ANSWER_EDGES
-          ));
-      env.reg_read(ADDR_STATUS, status);
-      tb_check(!status[1], $sformatf("STATUS.Q_STOPPED set after a denied request %s", when));
-    endtask
-
-    virtual task body();
-      bit [31:0] value;
-      int unsigned streams[$] = '{2, 4, 8};
-      enable_streams(streams);
-
-      // idle, each policy
-      for (int policy = 0; policy < 3; policy++) begin
-        env.reg_write(ADDR_CTRL, policy << 1);
-        request_denied($sformatf("idle with Q_POLICY %0d", policy));
-      end
-      tb_note($sformatf(
-              "deny seen on edge %0d after QREQn fell, released on edge %0d",
-              env.q.last_response_cycles,
-              env.q.last_release_cycles
-              ));
-      env.reg_read(ADDR_IRQ_STATUS, value);
-      tb_check(value[IRQ_Q_DENY], "IRQ_STATUS.Q_DENY not set after a deny");
-      env.reg_write(ADDR_IRQ_ENABLE, 32'h1 << IRQ_Q_DENY);
-      env.cycles(3);
-      tb_check(env.ctl.cb.irq === 1'b1, "irq_o low with Q_DENY pending and enabled");
-      env.reg_write(ADDR_IRQ_STATUS, 32'h1 << IRQ_Q_DENY);
-      env.cycles(3);
-      tb_check(env.ctl.cb.irq === 1'b0, "irq_o high after Q_DENY was cleared");
-      env.reg_write(ADDR_IRQ_ENABLE, 0);
-
-      // with open frames and traffic
-      for (int i = 0; i < 30; i++) void'(good(streams[i%3], random_length(), $urandom_range(20)));
-      for (int i = 0; i < 8; i++) begin
-        env.reg_write(ADDR_CTRL, ($urandom_range(2)) << 1);
-        request_denied("during traffic");
-        env.cycles($urandom_range(0, 200));
-      end
-      env.settle();
-      env.reg_write(ADDR_CTRL, 2);
-      request_denied("with frames open under Q_POLICY 1");
-      env.reg_write(ADDR_CTRL, 4);
-      request_denied("with frames open under Q_POLICY 2");
-      env.reg_write(ADDR_CTRL, 0);
-      env.final_check();
-    endtask
-  endclass
-
   // rate_write: RAW bytes per cycle from the first beat to the commit of the last frame
   class kz_test_rate_write extends kz_test;
     function new(string name, kz_env env);
@@ -3728,6 +3660,7 @@ package kz_tb_pkg;
 
 `include "dv/tb/kz_tb_tests_tier.svh"
 `include "kz_tb_tests_modes.svh"
+`include "kz_tb_tests_power.svh"
 
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
@@ -3747,7 +3680,6 @@ package kz_tb_pkg;
     kz_test_reset_traffic reset_traffic;
     kz_test_reset_mid_frames reset_mid_frames;
     kz_test_random_init random_init;
-    kz_test_q_deny q_deny;
     kz_test_rate_write rate_write;
     kz_test_rate_read rate_read;
     case (name)
@@ -3815,10 +3747,6 @@ package kz_tb_pkg;
         reset_mid_frames = new(name, env);
         return reset_mid_frames;
       end
-      "q_deny": begin
-        q_deny = new(name, env);
-        return q_deny;
-      end
       "rate_write": begin
         rate_write = new(name, env);
         return rate_write;
@@ -3829,7 +3757,9 @@ package kz_tb_pkg;
       end
       default: begin
         kz_test mode_test = create_mode_test(name, env);
+        kz_test power_test = create_power_test(name, env);
         if (mode_test != null) return mode_test;
+        if (power_test != null) return power_test;
         if (name.len() >= 11 && name.substr(0, 10) == "random_init") begin
           random_init = new(name, env);
           return random_init;
