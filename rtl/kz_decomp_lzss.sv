@@ -53,6 +53,7 @@ module kz_decomp_lzss
   logic                        tok_room;
 
   logic                        flag_due;
+  logic                        flag_ready;
   logic      [            7:0] flags;
   logic      [            2:0] slot;
   logic      [            7:0] token_low;
@@ -110,7 +111,11 @@ module kz_decomp_lzss
   assign limit_reached = limit_en_i && (is_match ? (!room_short && POS_W'(code.len_m3) == room_less_min)
                                                  : (room_q == POS_W'(1)));
 
-  assign parse_try = run_i && !done_q && tok_room;
+  // A group waits for its flag byte to be at hand. The buffer byte in its
+  // place is stale, and a token size read from it makes a token near the
+  // payload end look cut.
+  assign flag_ready = !flag_due || (avail_i != '0);
+  assign parse_try = run_i && !done_q && tok_room && (flag_ready || at_end);
   assign parse_stop = parse_try && (at_end || cut || ((avail_i >= need) && (bad_match || over_limit)));
   assign parse_token = parse_try && !at_end && !cut && (avail_i >= need) && !bad_match
                     && !over_limit;

@@ -37,6 +37,11 @@ module hot_model
     mem[page][position/WORD_BYTES][8*(position%WORD_BYTES)+:8] = value;
   endfunction
 
+  // The SRAM returns unknown bits for a byte never written
+  function automatic void erase_byte(input int page, input int position);
+    mem[page][position/WORD_BYTES][8*(position%WORD_BYTES)+:8] = 'x;
+  endfunction
+
   function automatic void set_link(input int page, input int next);
     link[page] = PAGE_W'(next);
   endfunction

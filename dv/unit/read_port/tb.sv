@@ -242,6 +242,7 @@ module tb;
     int unsigned    bad;  // zero for a good header, else the field written wrong
     int unsigned    mode;
     int unsigned    fault_pos;  // first error byte of a broken payload, else the raw length
+    int unsigned    payload_len;
     string          fault;
   endclass
 
@@ -459,6 +460,7 @@ module tb;
     CONTENT_PERIOD,
     CONTENT_RANDOM,
     CONTENT_TOKENS,  // LZSS tokens drawn at random, overlapping copies and far distances
+    CONTENT_LONE,    // LZSS groups of odd literals, the last group a single literal
     CONTENT_SENSOR,
     CONTENT_WRAP,    // timestamps that cross 2^32
     CONTENT_WILD     // random timestamps and values, the longest codes
@@ -615,6 +617,18 @@ module tb;
     end
   endfunction
 
+  // Groups of eight odd literals and a last group of one literal. A raw
+  // length of 64k + 1 codes to 72k + 2 payload bytes, which puts the last flag
+  // byte first in the frame's last word. The byte four words back, which the
+  // decoder's buffer still holds in that word's slot, has bit 0 set.
+  function automatic void lone_payload(input int unsigned raw_target, output byte unsigned payload[$]);
+    payload.delete();
+    for (int unsigned pos = 0; pos < raw_target; pos++) begin
+      if (pos % 8 == 0) payload.push_back(8'h00);
+      payload.push_back(8'($urandom) | 8'h01);
+    end
+  endfunction
+
   // A literal of an LZSS payload at random within the first window becomes a
   // match whose distance reaches before the frame start.
   function automatic void break_distance(input int unsigned window, ref byte unsigned payload[$]);
@@ -742,8 +756,9 @@ module tb;
         if (mode == MODE_TS) frame.payload = coded;
         else frame.payload = kz_model_pkg::kz_lzss::encode(coded, ends, window_bytes(window));
       end
-    end else if (content == CONTENT_TOKENS) begin
-      token_payload(window_bytes(window), size, broken == BREAK_DISTANCE, frame.payload);
+    end else if (content == CONTENT_TOKENS || content == CONTENT_LONE) begin
+      if (content == CONTENT_LONE) lone_payload(size, frame.payload);
+      else token_payload(window_bytes(window), size, broken == BREAK_DISTANCE, frame.payload);
       error = kz_model_pkg::kz_lzss::decode(frame.payload, window_bytes(window), FRAME_BYTES_MAX,
                                             decoded);
       frame.raw_len  = size;
@@ -764,9 +779,10 @@ module tb;
     frame.crc         = kz_model_pkg::kz_crc::zlib(frame.payload);
     image             = {frame.header_bytes(), frame.payload};
 
-    f.raw_len = frame.raw_len;
+    f.raw_len     = frame.raw_len;
+    f.payload_len = frame.payload_len;
     expect_decode(f, frame);
-    if (broken == BREAK_NONE && content != CONTENT_TOKENS) begin
+    if (broken == BREAK_NONE && content != CONTENT_TOKENS && content != CONTENT_LONE) begin
       checks++;
       if (f.fault_pos != f.raw_len) fail($sformatf("model round trip failed: %s", f.fault));
       foreach (f.data[k]) if (f.data[k] != frame.data[k]) fail("model round trip differs");
@@ -1613,6 +1629,73 @@ module tb;
     if (restarts - restarts_before != count) fail("a sequential read decoded a frame more than once");
   endtask
 
+  // The group parse reads a flag byte only once it is at hand. A restart of
+  // a coded frame past its first byte fetches from the requested byte as if
+  // the frame were RAW, which in a short coded frame lies past the image, in
+  // words the SRAM returns unknown, and the first of those words lands in the
+  // buffer as the decode starts again from the payload start. Frames of lone
+  // literal groups are then read with a slow hot tier, so that the buffer is
+  // empty when the last group is due and holds a stale byte with bit 0 set.
+  task automatic stale_flag_test();
+    kz_frame_idx_t idx;
+    frame_c        f;
+    int unsigned   image_bytes;
+    int unsigned   pages_end;
+    int unsigned   last_page;
+    int unsigned   offset;
+    int unsigned   tried;
+    int unsigned   found;
+
+    clear_hot();
+    wait_idle();
+    r_stall_percent     = 0;
+    ar_gap_percent      = 0;
+    u_hot.stall_percent = 0;
+    found               = 0;
+    tried               = 0;
+    while (found < 6 && tried < 200) begin
+      tried++;
+      make_coded_frame(62, (found % 2 == 0) ? MODE_LZSS : MODE_TS_LZSS, $urandom_range(0, 2),
+                       (found % 2 == 0) ? CONTENT_RUNS : CONTENT_SENSOR, BREAK_NONE,
+                       8 * $urandom_range(20, 200), idx);
+      f           = frames[idx];
+      image_bytes = HDR_BYTES + f.payload_len;
+      pages_end   = PAGE_BYTES * f.pages.size();
+      last_page   = f.pages[f.pages.size()-1];
+      offset      = (image_bytes + WORD_BYTES - 1) / WORD_BYTES * WORD_BYTES - HDR_BYTES;
+      if (offset >= f.raw_len || HDR_BYTES + offset >= pages_end) begin
+        swap_out(idx, 1'b0);
+        continue;
+      end
+      found++;
+      for (int k = image_bytes; k < pages_end; k++) u_hot.erase_byte(last_page, k % PAGE_BYTES);
+      ar_pending.push_back(make_burst(f.stream, f.seq, offset, fit_len(offset, 3, 0), 0,
+                                      AXI_BURST_INCR));
+      ar_pending.push_back(make_burst(f.stream, f.seq, 0, 3, 2, AXI_BURST_INCR));
+      wait_idle();
+      for (int k = image_bytes; k < pages_end; k++) begin
+        u_hot.write_byte(last_page, k % PAGE_BYTES, 8'($urandom));
+      end
+      swap_out(idx, 1'b0);
+    end
+    checks++;
+    if (found < 6) fail("no short coded frame with unwritten words to read");
+
+    u_hot.stall_percent = 95;
+    for (int n = 0; n < 8; n++) begin
+      make_coded_frame(63, MODE_LZSS, 2, CONTENT_LONE, BREAK_NONE, 64 * $urandom_range(1, 8) + 1,
+                       idx);
+      f = frames[idx];
+      for (int offset = 0; offset < f.raw_len; offset += 64) begin
+        ar_pending.push_back(make_burst(f.stream, f.seq, offset, fit_len(offset, 63, 0), 0,
+                                        AXI_BURST_INCR));
+      end
+      wait_idle();
+      swap_out(idx, 1'b0);
+    end
+    u_hot.stall_percent = 0;
+  endtask
+
   // A tier event for a frame whose request waits, in the table's answer, on
   // its way to the decompressor or in the decompressor's pending slot, must
   // leave no resume state on that frame. The burst ahead is long, so the
@@ -1812,6 +1895,7 @@ module tb;
     measure_mode(MODE_TS, 2, 16, 1'b1);
     measure_mode(MODE_TS_LZSS, 2, 16, 1'b1);
     event_wait_test();
+    stale_flag_test();
     directed_breaks();
     coded_header_faults();
     run_random(600, 40);
