@@ -37,8 +37,8 @@ is not built.
                                                                                                                       ``fault_one_stream``
    DR-7   serious   Pressure closes with every page held by open     Every open frame holds its close tail from open  ``pressure``, ``pressure_modes``
                     frames need an unreserved close tail.            to commit.
-   DR-8   serious   A Q-Channel request waits forever on a full hot  Only watermark and APB migration are held,       *planned*: Q-Channel tests with
-                    tier with no port activity.                      drains run, deny after ``Q_TIMEOUT``.            a full hot tier
+   DR-8   serious   A Q-Channel request waits forever on a full hot  Only watermark and APB migration are held,       ``q_full_hot``, ``q_timeout``,
+                    tier with no port activity.                      drains run, deny after ``Q_TIMEOUT``.            ``q_bursts``
    DR-9   serious   Drop oldest behind a stalled dispatching record  Chunked buffer with a free list, dropped         ``overflow_drop``
                     leaves holes, so TREADY falls anyway.            records free their chain at once.
    DR-10  serious   One staging buffer serializes cold fetch and     Two staging buffers with prefetch, RAW frames    *planned*: cold read rate test
@@ -66,7 +66,7 @@ is not built.
                     record, so the CAM codes the next record         after which the record cannot be dropped.        test
                     against the wrong history and the reservation
                     leaks.
-   R-4    serious   A flush at every Q-Channel accept leaves one     Q policy 2 accepts with frames left open;        *planned*: Q-Channel retain test
-                    reading per frame, so a stream keeps only 16     accept permits stopping the clock, not removing
+   R-4    serious   A flush at every Q-Channel accept leaves one     Q policy 2 accepts with frames left open;        ``q_accept`` (clock stopped and
+                    reading per frame, so a stream keeps only 16     accept permits stopping the clock, not removing  restarted, frames continue)
                     readings.                                        power.
    =====  ========  ===============================================  ===============================================  ================================
