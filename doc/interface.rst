@@ -431,7 +431,8 @@ sequence pins the frame from the cycle it is granted until the burst's last
 beat. A lookup that misses pins nothing. Two pins exist, for the
 burst being served and the next one. A commit into a pinned entry waits
 until the pin is released; migration's free and the cold ring's eviction
-wait the same way.
+wait the same way. A lookup that finds a COLD frame pins it too, although
+its beats answer SLVERR in this release.
 
 Migration and the cold ring
 ---------------------------
@@ -500,7 +501,7 @@ COLD.
 
 The ring keeps the COLD entries in allocation order in a list linked
 through their frame indices. A frame joins the list's tail when it goes
-COLD, and leaves the list when it is retired by a commit or evicted.
+COLD, which happens in the order the frames were taken, and leaves the list when it is retired by a commit or evicted.
 Before a frame's blocks are written, every frame at the head of the list
 whose blocks lie in the stretch that the ring pointer passes over (from the
 pointer up to b + P - 1, skipped blocks included) is evicted: its entry
@@ -756,8 +757,8 @@ The block is quiescent in a cycle when all of these hold:
   stage of the ingest unit are idle,
 - the time-series encoder, the CAM and the frame builder hold no beat and no work, so every closed frame
   has been committed to the tier table,
-- migration has no frame in progress, no free or eviction pending and no trigger that may start a
-  frame, and every burst it issued on the master port has had its write response,
+- migration has no frame in progress, no free or eviction pending and no trigger that the hold does
+  not block, and every burst it issued on the master port has had its write response,
 - the read port has no read burst accepted and not completed and no write burst in progress,
 - no port valid is high,
 - no frame is open, unless ``Q_POLICY`` is 2.
@@ -780,7 +781,8 @@ to be removed. The age timeout (``TIMEOUT``) counts clock cycles, so it stops wi
 clock keeps running while the block is stopped, an age close can still run and makes ``qactive_o`` high.
 
 While a request is pending or accepted, migration starts no frame for the watermark or for
-``MIGRATE_ALL``. Such a start waits until the block leaves Q_STOPPED or the request is denied. Drains
+``MIGRATE_ALL``. A frame starts when MIGRATING is written, and up to eight frames may have started
+ahead of their write responses. Such a start waits until the block leaves Q_STOPPED or the request is denied. Drains
 asked for by a waiting commit or reservation still run. Bursts already issued on the master port
 complete, and the request waits for their responses, up to the time-out.
 
@@ -790,7 +792,9 @@ After accept
 From the edge that lowers ``qacceptn_o`` until the edge that raises it, ``s_axis_tready_o``,
 ``s_axi_arready_o``, ``s_axi_awready_o`` and ``s_axi_wready_o`` are low. A valid raised in this time
 waits and makes ``qactive_o`` high. The APB port keeps working. ``Q_ACCEPTS`` counts each accept and
-``Q_DENIES`` each deny, both in the cycle the answer shows, and each deny sets ``IRQ_STATUS.Q_DENY``.
+``Q_DENIES`` each deny, both in the cycle the answer shows, and each deny sets ``IRQ_STATUS.Q_DENY`` in
+that same cycle. The release is exact: ``qacceptn_o`` rises, or ``qdeny_o`` falls, after the third edge
+that samples ``qreqn_i`` high.
 
 ``qactive_o`` is driven combinationally, so it works while clocks are gated. It is high while a port
 valid is high or any of the unit conditions of quiescence above does not hold (init sweep included).
@@ -857,6 +861,9 @@ Requests that meet
    host read and migration's swap   the read keeps decoding from the hot pages,
                                     which are not freed while pinned
    host read and eviction           the eviction waits for the pin
+   commit retiring a COLD frame     either may come first. The frame leaves the
+   and the ring evicting it         allocation list once, and ``EVICTIONS``
+                                    counts it only if the eviction came first
    counter read and increment       the read returns the value before the
                                     increment
    IRQ_STATUS clear and a new       the bit stays set
