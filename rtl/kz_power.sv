@@ -98,9 +98,10 @@ module kz_power
   // ==========================================================================
   // TIME-OUT
   // ==========================================================================
-  // Cycles left for the request, counting the current one. The first cycle
-  // of a request is spent in Q_RUN, so the count starts one lower in
-  // Q_REQUEST. Zero means no time-out.
+  // Loaded with Q_TIMEOUT in the first judged cycle, which is spent in
+  // Q_RUN, and counted down in Q_REQUEST, so a value of 2 marks the last
+  // judged cycle. Loading the register value as it stands keeps a
+  // subtractor off the path from the register block. Zero means no time-out.
   logic [31:0] timeout_left_q;
   logic [31:0] timeout_left_d;
   logic        timeout_en;
@@ -108,7 +109,7 @@ module kz_power
   logic        timeout_end;
 
   assign timeout_first = cfg_i.q_timeout == 32'd1;
-  assign timeout_end   = timeout_left_q == 32'd1;
+  assign timeout_end   = timeout_left_q == 32'd2;
 
   // ==========================================================================
   // HANDSHAKE
@@ -149,9 +150,9 @@ module kz_power
     timeout_left_d = timeout_left_q - 1'b1;
     if (state_q == Q_RUN) begin
       timeout_en     = deciding;
-      timeout_left_d = (cfg_i.q_timeout == '0) ? '0 : cfg_i.q_timeout - 1'b1;
+      timeout_left_d = cfg_i.q_timeout;
     end else if (state_q == Q_REQUEST) begin
-      timeout_en = timeout_left_q > 32'd1;
+      timeout_en = timeout_left_q != '0;
     end
   end
 
