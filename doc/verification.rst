@@ -251,8 +251,9 @@ and is named in ``dv/known_issues.list``.
                            B responses 300 to 400 cycles late                  frame started while pending or stopped
    q_timeout               a held read with ``Q_TIMEOUT`` 1, 2, 37, 300, a     deny on edge ``Q_TIMEOUT`` + 3, none at 0,      exists
                            random value and 4096, then 0                       accept once the read ends
-   q_full_hot              a full hot tier with a record waiting for space     deny on the time-out, with ``Q_TIMEOUT`` 0      exists
-                           and the cold port stalled, then moving              the drain runs and the request is accepted
+   q_full_hot              a 17th frame waiting for its slot, then a full hot  deny on the time-out, with ``Q_TIMEOUT`` 0      exists
+                           tier with a record waiting for space, each with     the drains run and the request is accepted
+                           the cold port stalled, then moving
    q_reset                 reset while stopped, denied, in the exit and        outputs return at once, accesses on every       exists
                            pending, ``qreqn_i`` kept low through one reset     port after the sweep, the kept request
                                                                                accepted after the sweep

@@ -813,9 +813,9 @@
     endtask
   endclass
 
-  // q_full_hot: a request with a full hot tier and a record waiting for space. The time-out denies
-  // it while the cold port is stalled, and with Q_TIMEOUT 0 the drain for the waiting record runs,
-  // so the request is accepted.
+  // q_full_hot: requests while a drain is needed. A stream's 17th frame waits for its slot, then
+  // a full hot tier has a record waiting for space. The time-out denies while the cold port is
+  // stalled, and with Q_TIMEOUT 0 the drains run once it moves, so the request is accepted.
   class kz_test_q_full_hot extends kz_power_test;
     function new(string name, kz_env env);
       super.new(name, env);
@@ -824,6 +824,7 @@
     virtual task body();
       int unsigned fillers = 0;
       int unsigned waiting = 63;
+      int unsigned slot_stream = 20;
       bit [31:0] status, usage;
       bit [13:0] seq;
       bit blocked = 0;
@@ -832,6 +833,31 @@
       set_watermarks(189, 190);
       env.set_frame_limit(4096);
       set_policy(2);
+
+      // a stream's 17th frame waits for its slot while the cold port takes nothing; the drain it
+      // asked for must run while the request is pending
+      env.cold.ready_percent = 0;
+      enable_streams('{slot_stream});
+      for (int f = 0; f < SLOTS; f++) commit_frame(slot_stream, lengths_for_pages(1), seq);
+      void'(good(slot_stream, 100));
+      env.wait_source_idle();
+      env.cycles(600);
+      env.stream_status(slot_stream, status);
+      tb_check(!status[0], "the 17th frame opened with the cold port stalled");
+      set_q_timeout(0);
+      q_lower();
+      env.cycles(2000);
+      tb_check(watch.answer == Q_NONE, $sformatf(
+               "answer %s with a frame waiting for its slot", watch.answer.name()));
+      env.cold.ready_percent = 100;
+      q_expect(Q_ACCEPTED, 2000, 100000, "17th frame waiting for its slot");
+      env.stream_status(slot_stream, status);
+      tb_check(status[0] && status[21:8] == SLOTS + 1, $sformatf(
+               "stream %0d at the accept: OPEN %0b NEXT_SEQ %0d, expected frame 16 open",
+               slot_stream, status[0], status[21:8]));
+      q_raise("after the slot drain");
+      env.flush_stream(slot_stream);
+      env.cycles(500);
 
       // committed frames fill the hot tier while the cold port takes nothing
       env.cold.ready_percent = 0;
