@@ -708,6 +708,7 @@ module kz_migrate
   // ==========================================================================
   logic                              list_idle;
   logic                              list_head_valid;
+  logic                              list_head_moved;
   kz_frame_idx_t                     list_head;
   logic                              evict_done;
   kz_frame_idx_t                     victim_idx;
@@ -738,6 +739,7 @@ module kz_migrate
       .list_head_valid_i(list_head_valid),
       .list_head_i      (list_head),
       .list_room_i      (list_room),
+      .list_head_moved_i(list_head_moved),
       .take_o           (take_done),
       .take_idx_o       (take_idx),
       .take_entry_o     (take_entry),
@@ -763,6 +765,7 @@ module kz_migrate
       .room_o        (list_room),
       .head_valid_o  (list_head_valid),
       .head_o        (list_head),
+      .head_moved_o  (list_head_moved),
       .idle_o        (list_idle)
   );
 

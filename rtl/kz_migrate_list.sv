@@ -15,6 +15,7 @@ module kz_migrate_list
     output logic          room_o,
     output logic          head_valid_o,
     output kz_frame_idx_t head_o,
+    output logic          head_moved_o,
     output logic          idle_o
 );
 
@@ -319,6 +320,7 @@ module kz_migrate_list
   end
 
   assign head_valid_o = head_valid_q;
+  assign head_moved_o = head_en;
   assign head_o       = head_q;
   assign idle_o       = (state_q == ST_IDLE) && (count_q == '0);
 

@@ -25,6 +25,7 @@ module kz_migrate_ring
     input logic          list_head_valid_i,
     input kz_frame_idx_t list_head_i,
     input logic          list_room_i,
+    input logic          list_head_moved_i,
 
     output logic                         take_o,
     output kz_frame_idx_t                take_idx_o,
@@ -120,6 +121,25 @@ module kz_migrate_ring
 
   assign victim_cold = victim_entry_q.state == TIER_COLD;
 
+  // The COLD entry read for the list head stays known until the head moves,
+  // so later frames check it without reading it again. An entry retired in
+  // the meantime fails the eviction's compare, which then looks again.
+  logic head_known_q;
+  logic head_known_en;
+  logic head_known;
+
+  assign head_known = head_known_q && (victim_idx_q == list_head_i);
+  assign head_known_en = list_head_moved_i || (front_state_q == FRONT_COMPARE)
+                      || (front_state_q == FRONT_KILL);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_known_q <= 1'b0;
+    end else if (head_known_en) begin
+      head_known_q <= !list_head_moved_i && (front_state_q == FRONT_COMPARE) && victim_cold;
+    end
+  end
+
   always_comb begin
     front_state_d = front_state_q;
     unique case (front_state_q)
@@ -146,6 +166,8 @@ module kz_migrate_ring
       FRONT_EVICT: begin
         if (list_idle_i && !list_head_valid_i) begin
           front_state_d = FRONT_TAKE;
+        end else if (list_idle_i && head_known) begin
+          front_state_d = FRONT_COMPARE;
         end else if (list_idle_i) begin
           front_state_d = FRONT_VICTIM;
         end
@@ -223,6 +245,8 @@ module kz_migrate_ring
       victim_hit_q <= 1'b0;
     end else if (rsp_i && (front_state_q == FRONT_VICTIM)) begin
       victim_hit_q <= ahead(rsp_entry_i.loc, ring_ptr_q, cold_blocks) < alloc_span_q;
+    end else if ((front_state_q == FRONT_EVICT) && list_idle_i && head_known) begin
+      victim_hit_q <= ahead(victim_entry_q.loc, ring_ptr_q, cold_blocks) < alloc_span_q;
     end
   end
 
