@@ -129,6 +129,11 @@ foreach cell [get_cells *] {
     incr unit_macros($unit)
     lappend unit_ends($unit) $cell
   }
+  # The enable of a clock gate cell is a timing endpoint too, also in a unit
+  # that holds nothing but the gate.
+  if {[string match "sg13g2_lgcp*" [get_property $cell ref_name]]} {
+    lappend unit_ends($unit) $cell
+  }
 }
 
 set table [open $out/units.tsv w]
