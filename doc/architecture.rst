@@ -238,4 +238,6 @@ Budgets
    frame builder contexts       RM_IHPSG13_1P_64x64_c2_bm_bist     4
    ===========================  =================================  =====
 
-Arrays of 4,096 bits or fewer are flops behind the same wrappers.
+The wrappers place every array whose shape matches an SRAM macro of the PDK
+in that macro, the 64x64 context RAMs among them, and build the other
+arrays from flops.
