@@ -39,7 +39,7 @@ Units
    kz_hot            four page banks, link table, free list,             1P 2048x64 x4
                      reservation counters, arbitration
    kz_tier           tier table, init sweep, hot queue, events           1P 1024x64
-   kz_migrate        watermark policy, AXI4 writes, retries, cold ring   (later)
+   kz_migrate        watermark policy, AXI4 writes, retries, cold ring   1P 1024x32
    kz_cold_fetch     AXI4 reads, staging buffers, CRC check (later)      1P 1024x64 x2
    kz_decomp         header check, page walk, decode, resume state       flops
    kz_read_port      AXI4 slave, lookups, pins, beat assembly            flops
@@ -201,6 +201,46 @@ tagged with the frame index, sequence and first page, so a sequential burst
 continues where the last one stopped. RAW frames seek straight to the page
 that holds the first wanted byte. Tier events for the frame clear the
 resume state, also while a request waits on its way from the lookup.
+
+Migration
+---------
+
+Migration takes frames from the head of the hot queue while a trigger
+holds, reads each frame's entry, places it in the cold ring, evicts the
+oldest COLD frames in its way and then writes MIGRATING, which pops the
+queue. Up to eight frames wait in slots between the take and the swap. The
+burst engine (``kz_migrate_axi``) reads each frame's length from its
+header, walks the page chain, reads the pages ahead through the hot tier's
+migration client into an eight-word buffer and sends one INCR burst per
+page, at most eight in flight, re-issuing failed ones from the hot pages.
+The oldest slot goes COLD or FAULTED once all its bursts have answered, so
+frames finish in the order they were taken. A COLD frame joins the
+allocation list (``kz_migrate_list``, a 1024x32 RAM linked by frame index,
+with head and tail in flops) and its hot pages are freed once no pin holds
+it. Every access to the tier table goes through one client at a time, and a
+read keeps the client until its answer is used, so no other update falls
+between a read and its write. Eviction is a compare-and-empty in the table,
+so a commit that retires the frame first wins.
+
+Power
+-----
+
+``kz_power`` runs the Q-Channel. It judges a request once a cycle from the
+idle flags of every unit, the port valids, the open frames and the
+time-out, holds migration's watermark and migrate-all starts while a
+request is pending, asks the classifier to close the open frames under
+policy 1, and blocks the ingest and slave ports after an accept.
+
+The time-series encoder, the CAM and the frame builder run on clocks gated
+by ``kz_icg``. A unit's clock is enabled while the unit is busy, while a
+beat waits at its input, and in the cycle of an announce and the cycle
+after it, because the CAM acts on its registered copy of the announce. The
+latch of the gate takes the enable during the low phase, so a beat that
+arrives in a cycle is clocked in at the end of that cycle. The other units
+run on the free clock, because they act on commands, tier events, status
+requests or the age timer, which no idle flag covers. Inside the CAM each
+bank's window sets, compare lane and vector slice have clock gates of their
+own. The gates' test enables are tied off until scan is added.
 
 Budgets
 -------
