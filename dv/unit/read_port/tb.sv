@@ -1686,7 +1686,7 @@ module tb;
       make_coded_frame(63, MODE_LZSS, 2, CONTENT_LONE, BREAK_NONE, 64 * $urandom_range(1, 8) + 1,
                        idx);
       f = frames[idx];
-      for (int offset = 0; offset < f.raw_len; offset += 64) begin
+      for (offset = 0; offset < f.raw_len; offset += 64) begin
         ar_pending.push_back(make_burst(f.stream, f.seq, offset, fit_len(offset, 63, 0), 0,
                                         AXI_BURST_INCR));
       end
