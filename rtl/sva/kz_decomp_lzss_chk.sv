@@ -10,6 +10,8 @@ module kz_decomp_lzss_chk
     input logic [TAKE_W-1:0] take_o,
     input logic              parse_token,
     input logic              parse_stop,
+    input logic              flag_due,
+    input logic              at_end,
     input logic              is_match,
     input logic [  HIST_W:0] distance,
     input logic [ POS_W-1:0] pos_q,
@@ -22,6 +24,13 @@ module kz_decomp_lzss_chk
   a_take_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_o <= avail_i)
   else $error("kz_decomp_lzss: %0d bytes taken with %0d at hand", take_o, avail_i);
+
+  // A stop before the payload end reads the group's flag byte, which must
+  // be at hand then.
+  a_flag_at_hand :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    parse_stop && !at_end && flag_due |-> avail_i != '0)
+  else $error("kz_decomp_lzss: stream stopped on a flag byte not at hand");
 
   a_match_in_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -57,6 +66,8 @@ bind kz_decomp_lzss kz_decomp_lzss_chk u_lzss_chk (
     .take_o      (take_o),
     .parse_token (parse_token),
     .parse_stop  (parse_stop),
+    .flag_due    (flag_due),
+    .at_end      (at_end),
     .is_match    (is_match),
     .distance    (distance),
     .pos_q       (pos_q),
