@@ -1394,6 +1394,13 @@
         read_interleave = new(name, env);
         return read_interleave;
       end
-      default: return null;
+      default: begin
+        // further seeds of read_interleave run under names that extend its own
+        if (name.len() > 16 && name.substr(0, 15) == "read_interleave_") begin
+          read_interleave = new(name, env);
+          return read_interleave;
+        end
+        return null;
+      end
     endcase
   endfunction
