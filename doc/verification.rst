@@ -172,7 +172,8 @@ Tests
    pressure_modes          LZSS and TS+LZSS frames whose worst cases fill the    pressure close, waiting record goes on, the
                            hot tier                                              frame it enters closed last, no deadlock
    read_interleave         bursts alternating between two frames of LZSS,        bytes against the committed frames, rate
-                           TS+LZSS and RAW                                       printed with no target
+                           TS+LZSS and RAW; ``read_interleave_2`` on a second    printed with no target
+                           seed
    ======================  ====================================================  ==============================================
 
 The tests below are planned. Each joins the list when the unit it needs
