@@ -31,6 +31,15 @@ module kz_power
     input logic bursts_idle_i,
     input logic read_idle_i,
 
+    // Encode path links
+    input logic announce_valid_i,
+    input logic ts_beat_valid_i,
+    input logic cam_beat_valid_i,
+    input logic build_beat_valid_i,
+
+    output logic      ts_clk_en_o,
+    output logic      cam_clk_en_o,
+    output logic      build_clk_en_o,
     output logic      ingest_flush_o,
     output logic      migrate_hold_o,
     output logic      port_block_o,
@@ -89,9 +98,10 @@ module kz_power
   // ==========================================================================
   // TIME-OUT
   // ==========================================================================
-  // Cycles left for the request, counting the current one. The first cycle
-  // of a request is spent in Q_RUN, so the count starts one lower in
-  // Q_REQUEST. Zero means no time-out.
+  // Loaded with Q_TIMEOUT in the first judged cycle, which is spent in
+  // Q_RUN, and counted down in Q_REQUEST, so a value of 2 marks the last
+  // judged cycle. Loading the register value as it stands keeps a
+  // subtractor off the path from the register block. Zero means no time-out.
   logic [31:0] timeout_left_q;
   logic [31:0] timeout_left_d;
   logic        timeout_en;
@@ -99,7 +109,7 @@ module kz_power
   logic        timeout_end;
 
   assign timeout_first = cfg_i.q_timeout == 32'd1;
-  assign timeout_end   = timeout_left_q == 32'd1;
+  assign timeout_end   = timeout_left_q == 32'd2;
 
   // ==========================================================================
   // HANDSHAKE
@@ -140,9 +150,9 @@ module kz_power
     timeout_left_d = timeout_left_q - 1'b1;
     if (state_q == Q_RUN) begin
       timeout_en     = deciding;
-      timeout_left_d = (cfg_i.q_timeout == '0) ? '0 : cfg_i.q_timeout - 1'b1;
+      timeout_left_d = cfg_i.q_timeout;
     end else if (state_q == Q_REQUEST) begin
-      timeout_en = timeout_left_q > 32'd1;
+      timeout_en = timeout_left_q != '0;
     end
   end
 
@@ -182,12 +192,31 @@ module kz_power
   assign qactive_o = port_active || !units_idle;
 
   // ==========================================================================
+  // CLOCK ENABLES
+  // ==========================================================================
+  // A unit of the encode path runs while it is busy, while a beat waits at
+  // its input, and for the announce and the cycle after it, since the CAM
+  // acts on its registered copy of the announce.
+  logic announce_valid_q;
+  logic announce_recent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) announce_valid_q <= 1'b0;
+    else if (announce_valid_q != announce_valid_i) announce_valid_q <= announce_valid_i;
+  end
+
+  assign announce_recent = announce_valid_i || announce_valid_q;
+  assign ts_clk_en_o     = !ts_idle_i || ts_beat_valid_i || announce_recent;
+  assign cam_clk_en_o    = !cam_idle_i || cam_beat_valid_i || announce_recent;
+  assign build_clk_en_o  = !build_idle_i || build_beat_valid_i || announce_recent;
+
+  // ==========================================================================
   // UNIT CONTROLS
   // ==========================================================================
-  assign ingest_flush_o = (state_q == Q_REQUEST) && (cfg_i.q_policy == Q_POLICY_FLUSH);
-  assign migrate_hold_o = (state_q == Q_REQUEST) || (state_q == Q_STOPPED);
-  assign port_block_o   = state_q == Q_STOPPED;
-  assign stopped_o      = state_q == Q_STOPPED;
+  assign ingest_flush_o  = (state_q == Q_REQUEST) && (cfg_i.q_policy == Q_POLICY_FLUSH);
+  assign migrate_hold_o  = (state_q == Q_REQUEST) || (state_q == Q_STOPPED);
+  assign port_block_o    = state_q == Q_STOPPED;
+  assign stopped_o       = state_q == Q_STOPPED;
 
   // ==========================================================================
   // EVENTS
