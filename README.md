@@ -3,17 +3,19 @@
 Kazachok-LZSS is a sensor-log compression and tiering controller for
 industrial edge gateways, written in SystemVerilog for IHP SG13G2 at 80 MHz.
 It takes records of 64 streams on an AXI4-Stream port, codes each stream
-into self-contained frames, keeps the frames in a 64 KiB on-chip hot tier,
-moves older frames to a cold tier over an AXI4 master, and returns any
-tracked frame's bytes to the host over an AXI4 read slave.
+into self-contained frames (RAW, LZSS with a 128, 256 or 512-byte window,
+delta-of-delta time series, or time series followed by LZSS), keeps the
+frames in a 64 KiB on-chip hot tier, moves older frames to a cold tier over
+an AXI4 master, and returns any hot frame's bytes to the host over an AXI4
+read slave.
 
 ```
- AXIS records ─► kz_ingest ─► [kz_ts_enc] ─► [kz_cam] ─► kz_frame_build ─► kz_hot ◄─► [kz_migrate] ─► AXI4 master
-                 buffer,                                 words, CRC,        pages          │
-                 classifier                              header, commit       │        kz_tier
-                                                                              ▼     table, queue, pins
+ AXIS records ─► kz_ingest ─► kz_ts_enc ─► kz_cam ─► kz_frame_build ─► kz_hot ◄─► kz_migrate ─► AXI4 master
+                 buffer,      TS codes     LZSS      token groups,      pages         │    cold ring
+                 classifier                matches   words, CRC,          │       kz_tier
+                                                     header, commit       ▼    table, queue, pins
  AXI4 slave ◄── kz_read_port ◄── kz_decomp ◄── hot pages  [or staging buffer ◄── kz_cold_fetch]
- APB ◄─► kz_regs                 kz_power (Q-Channel)                  [ ] = not in this release
+ APB ◄─► kz_regs                 kz_power (Q-Channel, clock gates)      [ ] = not in this release
 ```
 
 The specification is `doc/interface.rst`, the microarchitecture
@@ -22,36 +24,47 @@ verification plan `doc/verification.rst`. Software uses `sw/kz_regs.h`.
 
 ## What works
 
-This release has the RAW path from end to end:
-
 - AXI4-Stream ingest of records of 4 to 256 bytes, with the arrival checks,
   a 2 KiB buffer of 64 chunks, backpressure or drop-oldest overflow, and
-  per-stream frames closed by the limit, the age timeout, APB flush and
-  pressure.
-- Hot-tier page reservation per record, a page chain per frame, CRC-32 of
-  every payload through generated XOR-tree networks, the 24-byte header.
-- The tier table with its init sweep, commit and retirement, the hot queue
-  and two read pins.
-- Host reads of hot RAW frames over AXI4 with narrow and unaligned INCR
-  bursts, four outstanding, resume on sequential bursts, and every error
-  response of the specification.
-- The whole register map, counters and interrupts, and a Q-Channel that
-  denies every request.
+  per-stream frames closed by the limit, the age timeout, APB flush, a
+  Q-Channel flush and pressure.
+- Every coding mode and window, switched per stream at a frame boundary:
+  the time-series encoder with per-stream contexts in SRAM, the CAM match
+  finder (four 128-byte banks, running match vector, two-stage priority
+  encoder, two window sets loaded from per-stream history in SRAM, banks
+  outside the window gated), the LZSS token packer, CRC-32 of every payload
+  through generated XOR-tree networks and the 24-byte header.
+- Hot-tier page reservation per record, the tier table with its init sweep,
+  commit, retirement, hot queue and two read pins.
+- Migration to the cold ring: watermark, urgent, drain and migrate-all
+  triggers, up to 8 write bursts in flight, retries, FAULTED frames and
+  requeue, swap after every OKAY response, free after the swap, and the
+  allocation-order list that evicts only the frames whose blocks are reused.
+- Host reads of HOT, MIGRATING and FAULTED frames of every mode over AXI4
+  with narrow and unaligned INCR bursts, four outstanding, resume on
+  sequential bursts, and every error response of the specification.
+- The register map, counters and interrupts, and the Q-Channel with its
+  three policies (deny, flush, retain). The time-series encoder, the CAM and
+  the frame builder run on gated clocks.
 
 ## Measured results
 
+Each figure was measured on this release by the make target named beside it.
+
 | figure | result | target | measured by |
 |---|---|---|---|
-| RAW write rate, one stream | 0.995 B/cycle | | `make test` (rate_write) |
-| RAW write rate, stream switch every record | 0.992 B/cycle | | `make test` (rate_write) |
-| sequential read of hot RAW frames | 0.998 B/cycle | 0.95 | `make test` (rate_read) |
-| bits per timestamp, worst stream, periods 1 to 10^6, 128 to 512 records a frame | 1.472 | 1.5 | `make ts-bits` |
-| CRC-32 network, 64 data bits | 505 XORs, depth 6 | | `make crc-tables` |
-| CRC-32 network, 8 data bits | 70 XORs, depth 4 | | `make crc-tables` |
-| tiering protocol model | 4.0 million states, no error | | `make model` |
-| whole design, slow corner | 55,366 cells, 9,699 flops, 9 SRAM macros, setup slack +0.76 ns in netlist timing | 80 MHz | `make synth` |
-| layout at 80 MHz, slow and fast corners | setup slack +1.62 ns (minimum period 10.88 ns), no hold violation, no route DRC violation | no negative slack | `make pnr` |
-| mutants of the eight built units (22 rows) | 19 killed, 1 proved equivalent, 2 waived with a proof | at most 2 waived | `make mutants` |
+| RAW write rate, one stream / stream switch every record | 0.994 / 0.990 B/cycle | | `make test` (rate_write) |
+| LZSS input at the 512-byte window, text-like logs, one stream | 0.997 B/cycle | 0.95 | `make test` (rate_lzss) |
+| the same with a stream switch every 80-byte record | 0.995 B/cycle | 0.95 | `make test` (rate_lzss) |
+| decode of sequential bursts, hot RAW / LZSS / TS / TS+LZSS frames | 0.998 / 0.997 / 0.996 / 0.995 B/cycle | 0.95 | `make test` (rate_read, rate_decode) |
+| bits per timestamp in frames the design wrote, mean over streams at 128 / 256 / 512 records a frame (worst stream) | 1.410 / 1.394 / 1.431 (1.479) | 1.5 | `make test` (ts_bits) |
+| bits per timestamp of the rule, worst of 126 streams of 8,192 records | 1.472 | 1.5 | `make ts-bits` |
+| CAM comparators enabled per cycle at the 128-byte window, most / mean | 0.250 / 0.245 | 0.25 | `make test` (cam_quarter) |
+| write bursts in flight on the master port, most reached | 8 | at most 8 | `make test` (migrate_bursts) |
+| a stream's 17th frame opens after its record was taken | 13 cycles | | `make test` (slots_rollover) |
+| CRC-32 network, 64 / 8 data bits | 505 XORs depth 6 / 70 XORs depth 4 | | `make crc-tables` |
+| whole design, slow corner | 207,180 cells, 36,812 flops, 19 SRAM macros, setup slack -1.874 ns in netlist timing (+0.016 ns layout estimate) | 80 MHz | `make synth` |
+| mutants of the table | see below | at most 2 waived | `make mutants` |
 
 ## Building and testing
 
@@ -59,17 +72,18 @@ The test command is `make ci`, which runs `make lint` (Verilator `-Wall`
 and slang on the shipped file list, with and without the checkers),
 `make elab` (the synthesis tool's structural checks on the whole design),
 `make crc-tables` (the generated CRC tables are current), `make ts-bits`
-(the timestamp study), `make mutants` (the mutation table) and `make test`
-(every unit test and top-level test on fixed seeds, assertions on). It
-takes about eight minutes on eight cores. `.ci/run`
-installs what it needs and runs it. `make model` runs the Murphi model
-(Debian package rumur) outside CI. The tools and the step each one runs are
-listed in `tools/README.rst`.
+(the timestamp study), `make mutants` (the mutation table),
+`make test-verilator` (six top-level tests built and run in Verilator from
+a random start) and `make test` (every unit test and top-level test on
+fixed seeds, assertions on). `.ci/run` installs what it needs and runs it.
+`make model` runs the Murphi model (Debian package rumur), `make formal`
+the CAM choice proof and `make synth` the synthesis, all outside CI. The
+tools and the step each one runs are listed in `tools/README.rst`.
 
 | folder | contents |
 |---|---|
 | rtl/ | the design, `kz_top.f`, and bound checkers in `rtl/sva/` |
-| dv/ | reference model, top-level testbench, unit tests, tests list, known issues, mutation table |
+| dv/ | reference model, top-level testbench, unit tests, tests list, known issues, mutation table, formal harness |
 | doc/ | specification, architecture, design review, verification plan |
 | syn/ | constraints and layout settings |
 | sw/ | register header |
@@ -81,37 +95,48 @@ listed in `tools/README.rst`.
 
 Features not built yet:
 
-- LZSS, TS and TS+LZSS modes are not built: records of streams set to them
-  are dropped at dispatch and counted in `DROP_MODE`, and host reads of
-  such frames are answered SLVERR.
-- Migration and the cold tier are not built: the master port stays idle,
-  `HOT_HIGH` and the migrate-all and requeue commands have no effect, and a
-  stream's 17th frame waits forever for its first frame's entry, which
-  stops dispatch for every stream (test `slots_rollover` fails as listed).
-- Power control is not built: the Q-Channel denies every request, and
-  units have no clock gates yet.
-- Coverage, formal proofs and the layout run are not yet part of CI.
-  Equivalence checking of the netlists, DRC and LVS of the layout, and a
+- Cold fetch is not built: host reads of COLD frames are answered SLVERR,
+  and `CRC_ERRORS` never counts.
+- The idle flop-activity target (2% of flop bits enabled per cycle) is not
+  measured yet, and only the time-series encoder, the CAM and the frame
+  builder have clock gates.
+- Coverage and the formal proofs are not part of CI. Equivalence checking
+  of the netlists, the layout of this release, DRC and LVS, and a
   gate-level simulation have not been run.
 
-Weaknesses found by tests, helpers' probes and reading:
+Failing checks and missed targets:
 
-- A close that the classifier does not announce (flush, pressure, timeout)
-  costs the frame builder a context read, 2 to 3 stall cycles, and a close
-  within 6 beats of the previous one waits. Announced record traffic has no
-  stall.
+- Whole-design synthesis misses 80 MHz in netlist timing by 1.874 ns on the
+  cold ring's allocation path in migration (`make synth`). Every other unit
+  meets the clock.
+- Test `migrate_basic` fails as listed: migration takes one frame more than
+  the watermark rule allows before it stops.
+- The CAM choice proof (`make formal`, bounded to depth 64 at a 16-byte
+  window with 2-bit bytes) does not reach its depth in time: no
+  counterexample was found up to step 15, and each step costs two to four
+  times the last.
+
+Weaknesses found by tests, probes and reading:
+
+- Single time-series streams can exceed 1.5 bits per timestamp (up to 1.64
+  in reference model runs of 2,048-record streams). The target is met as the
+  mean over streams. The rule keeps a delta learned from a jittered sample
+  until the residuals leave the 7-bit class.
+- TS+LZSS frames of random timestamps and values decode at 0.938 B/cycle,
+  because the LZSS stage gives one coded byte a cycle. TS+LZSS streams that
+  switch every record stall the CAM on history loads (0.847 B/cycle in the
+  CAM unit test).
+- Under `Q_POLICY` 2 the age timeout keeps counting if the clock is not
+  stopped after an accept, so a frame can close while the block is stopped.
+  `s_axi_wvalid_i` is neither Q-Channel activity nor a source of `qactive_o`.
+  The outcome of CMD writes while the block is stopped is not specified.
+- A close that the classifier does not announce costs the frame builder 2
+  to 3 stall cycles, and an LZSS close up to 2 cycles more.
 - The hot-tier SRAM takes about 9 ns from the clock to read data at the slow
-  corner, so the read clients must register its data with almost no logic in
-  front. The layout met timing, but the margin there is thin.
-- The decompressor sees a tier event for a queued request only in the cycle
-  that request starts, so a swap that arrives while a request waits does not
-  clear its resume state, and nothing sends the FREE event yet. Both matter
-  only once migration exists and must be closed with it.
-- The Murphi model still models the plan's eviction FIFO, not the
-  specification's allocation list, and has one stream.
-- Both mutant waivers allowed by the sign-off rules are used by two reset
-  values of the decompressor that are never read; a formal proof backs them.
-- The testbench reads a few internal signals of the decompressor in the
-  `tier_cases` unit test and of the register block in the `regs` unit test.
-- About 2,600 register bits of the hot-frame queue are never read until migration
-  exists, so synthesis removes them and the flop count will grow.
+  corner, so its read clients register it with almost no logic in front.
+- The Murphi model has one stream.
+- The elaboration check reports race warnings on the gated clocks, because
+  it takes the clock gate as a black box.
+- Some tests read internal signals: the CAM's bank enables (`cam_quarter`),
+  the decompressor in `tier_cases` and `read_port`, and the register block in
+  `regs`.
