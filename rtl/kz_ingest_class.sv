@@ -205,7 +205,7 @@ module kz_ingest_class
       rec_mode_bad_q <= 1'b0;
     end else if (ctx_en) begin
       rec_worst_q    <= WC_W'(record_worst_bytes(eval_mode, rec_q.len));
-      rec_mode_bad_q <= !length_ok(eval_mode, rec_q.len) || !MODES_BUILT[eval_mode];
+      rec_mode_bad_q <= !length_ok(eval_mode, rec_q.len);
     end
   end
 
@@ -219,7 +219,7 @@ module kz_ingest_class
   assign new_cfg       = stream_cfg_i[stream];
   assign open_wc       = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(new_cfg.mode, rec_q.len));
   assign open_resv     = pages_of(open_wc);
-  assign open_mode_bad = !length_ok(new_cfg.mode, rec_q.len) || !MODES_BUILT[new_cfg.mode];
+  assign open_mode_bad = !length_ok(new_cfg.mode, rec_q.len);
 
   // ==========================================================================
   // SPACE AND PRESSURE

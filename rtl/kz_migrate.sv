@@ -252,7 +252,9 @@ module kz_migrate
     end
   end
 
-  assign start_ok = tier_head_valid_i && (urgent_i || drain_active || ((wm_q || all_q) && !hold_i));
+  // The watermark state as it will be after this cycle, so the take that
+  // brings the pages to HOT_LOW starts no further frame.
+  assign start_ok = tier_head_valid_i && (urgent_i || drain_active || ((wm_d || all_q) && !hold_i));
 
   // ==========================================================================
   // DRAINS

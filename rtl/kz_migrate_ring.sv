@@ -40,6 +40,7 @@ module kz_migrate_ring
     FRONT_IDLE,
     FRONT_HEAD,
     FRONT_ALLOC,
+    FRONT_PLACE,
     FRONT_ROOM,
     FRONT_EVICT,
     FRONT_VICTIM,
@@ -61,15 +62,13 @@ module kz_migrate_ring
   kz_frame_idx_t                       front_idx_q;
   logic            [      BLOCK_W-1:0] ring_ptr_q;  // next block
   logic            [      BLOCK_W-1:0] alloc_block_q;  // first block of the frame
-  logic            [      BLOCK_W-1:0] alloc_next_q;  // ring pointer after the frame
+  logic            [      BLOCK_W-1:0] alloc_next;  // ring pointer after the frame
   logic            [BLOCK_COUNT_W-1:0] alloc_span_q;  // blocks the pointer passes over
-  logic            [BLOCK_COUNT_W-1:0] alloc_end;
-  logic                                alloc_wrap;
-  logic            [BLOCK_COUNT_W-1:0] alloc_span;
   logic                                alloc_en;
   kz_frame_idx_t                       victim_idx_q;
   kz_tier_entry_t                      victim_entry_q;
-  logic                                victim_hit_q;
+  logic            [BLOCK_COUNT_W-1:0] victim_ahead_q;
+  logic                                victim_hit;
   logic                                victim_cold;
   logic                                room_ok;
   logic            [BLOCK_COUNT_W-1:0] ptr_wide;
@@ -88,36 +87,60 @@ module kz_migrate_ring
   assign ptr_wide    = {1'b0, ring_ptr_q};
 
   // A frame that does not fit before the end starts at block 0, and the
-  // blocks it skips count as passed over.
-  assign alloc_wrap = (ptr_wide + BLOCK_COUNT_W'(front_entry_q.pages)) > cold_blocks;
-  assign alloc_end  = (alloc_wrap ? '0 : ptr_wide) + BLOCK_COUNT_W'(front_entry_q.pages);
-  always_comb begin
-    alloc_span = BLOCK_COUNT_W'(front_entry_q.pages);
-    if (alloc_wrap && (ptr_wide < cold_blocks)) begin
-      alloc_span = cold_blocks - ptr_wide + BLOCK_COUNT_W'(front_entry_q.pages);
+  // blocks it skips count as passed over. The placement takes two cycles,
+  // first the wrap test, then the first block, the end and the span.
+  logic                     wrap_q;
+  logic                     past_q;  // pointer at or past the end of a shrunk ring
+  logic [BLOCK_COUNT_W-1:0] to_end_q;  // blocks from the pointer to the end
+  logic [BLOCK_COUNT_W-1:0] alloc_end_q;
+  logic [BLOCK_COUNT_W-1:0] pages_wide;
+  logic                     place_en;
+
+  assign pages_wide = BLOCK_COUNT_W'(front_entry_q.pages);
+  assign alloc_en   = front_state_q == FRONT_ALLOC;
+  assign place_en   = front_state_q == FRONT_PLACE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrap_q   <= 1'b0;
+      past_q   <= 1'b0;
+      to_end_q <= '0;
+    end else if (alloc_en) begin
+      wrap_q   <= (ptr_wide + pages_wide) > cold_blocks;
+      past_q   <= ptr_wide >= cold_blocks;
+      to_end_q <= cold_blocks - ptr_wide;
     end
   end
-
-  assign alloc_en = front_state_q == FRONT_ALLOC;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_block_q <= '0;
-      alloc_next_q  <= '0;
+      alloc_end_q   <= '0;
       alloc_span_q  <= '0;
-    end else if (alloc_en) begin
-      alloc_block_q <= alloc_wrap ? '0 : ring_ptr_q;
-      alloc_next_q  <= (alloc_end >= cold_blocks) ? '0 : alloc_end[BLOCK_W-1:0];
-      alloc_span_q  <= alloc_span;
+    end else if (place_en) begin
+      alloc_block_q <= wrap_q ? '0 : ring_ptr_q;
+      alloc_end_q   <= (wrap_q ? '0 : ptr_wide) + pages_wide;
+      alloc_span_q  <= (wrap_q && !past_q) ? to_end_q + pages_wide : pages_wide;
     end
   end
 
+  assign alloc_next = (alloc_end_q >= cold_blocks) ? '0 : alloc_end_q[BLOCK_W-1:0];
+
   // Frames between take and swap are not in the list yet. Their blocks lie
   // behind the pointer from the oldest one's first block, so a new frame
-  // waits until it passes over none of them.
-  assign room_ok = slots_empty_i || (ahead(
-      oldest_block_i, ring_ptr_q, cold_blocks
-  ) >= alloc_span_q);
+  // waits until it passes over none of them. The distance is registered; it
+  // lags a slot's release by a cycle, which only makes the wait longer.
+  logic [BLOCK_COUNT_W-1:0] oldest_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_ahead_q <= '0;
+    end else if (place_en || (front_state_q == FRONT_ROOM)) begin
+      oldest_ahead_q <= ahead(oldest_block_i, ring_ptr_q, cold_blocks);
+    end
+  end
+
+  assign room_ok = slots_empty_i || (oldest_ahead_q >= alloc_span_q);
 
   assign victim_cold = victim_entry_q.state == TIER_COLD;
 
@@ -154,6 +177,9 @@ module kz_migrate_ring
         end
       end
       FRONT_ALLOC: begin
+        front_state_d = FRONT_PLACE;
+      end
+      FRONT_PLACE: begin
         front_state_d = FRONT_ROOM;
       end
       FRONT_ROOM: begin
@@ -181,7 +207,7 @@ module kz_migrate_ring
       FRONT_COMPARE: begin
         if (!victim_cold) begin
           front_state_d = FRONT_EVICT;
-        end else if (victim_hit_q) begin
+        end else if (victim_hit) begin
           front_state_d = FRONT_KILL;
         end else begin
           front_state_d = FRONT_TAKE;
@@ -239,22 +265,25 @@ module kz_migrate_ring
   end
 
   // The victim's blocks are passed over when its first block lies within
-  // the span ahead of the pointer.
+  // the span ahead of the pointer. Its distance is registered and compared
+  // in FRONT_COMPARE.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      victim_hit_q <= 1'b0;
+      victim_ahead_q <= '0;
     end else if (rsp_i && (front_state_q == FRONT_VICTIM)) begin
-      victim_hit_q <= ahead(rsp_entry_i.loc, ring_ptr_q, cold_blocks) < alloc_span_q;
+      victim_ahead_q <= ahead(rsp_entry_i.loc, ring_ptr_q, cold_blocks);
     end else if ((front_state_q == FRONT_EVICT) && list_idle_i && head_known) begin
-      victim_hit_q <= ahead(victim_entry_q.loc, ring_ptr_q, cold_blocks) < alloc_span_q;
+      victim_ahead_q <= ahead(victim_entry_q.loc, ring_ptr_q, cold_blocks);
     end
   end
+
+  assign victim_hit = victim_ahead_q < alloc_span_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_ptr_q <= '0;
     end else if (take_o) begin
-      ring_ptr_q <= alloc_next_q;
+      ring_ptr_q <= alloc_next;
     end
   end
 

@@ -129,10 +129,6 @@ module tb;
   // ==========================================================================
   // MODEL RULES
   // ==========================================================================
-  function automatic bit mode_built(input kz_mode_e mode);
-    return MODES_BUILT[mode];
-  endfunction
-
   function automatic bit length_fits_mode(input kz_mode_e mode, input int len);
     if (mode == MODE_TS || mode == MODE_TS_LZSS) begin
       return len == 8;
@@ -382,7 +378,7 @@ module tb;
       len  = head.data.size();
       if (m_open[s]) begin
         if (m_raw[s] + len <= cfg.frame_limit) begin
-          if (!length_fits_mode(m_mode[s], len) || !mode_built(m_mode[s])) begin
+          if (!length_fits_mode(m_mode[s], len)) begin
             exp_mode++;
             void'(exp_q.pop_front());
             continue;
@@ -397,7 +393,7 @@ module tb;
         void'(exp_q.pop_front());
         continue;
       end
-      if (!length_fits_mode(scfg.mode, len) || !mode_built(scfg.mode)) begin
+      if (!length_fits_mode(scfg.mode, len)) begin
         exp_mode++;
         void'(exp_q.pop_front());
         continue;
