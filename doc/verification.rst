@@ -248,8 +248,9 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
    q_deny_activity         ingest, AR, AW and APB activity while a held read   deny one edge after the valid, the transfer     exists
                            keeps a request pending, then write responses of    taken while denied, no deny on responses
                            migration while pending
-   q_bursts                ``qreqn_i`` falls with 8 write bursts in flight,    accept only after the last B response, no       exists
-                           B responses 300 to 400 cycles late                  frame started while pending or stopped
+   q_bursts                ``qreqn_i`` falls with 8 write bursts in flight,    accept only after the last B response, at most  exists
+                           B responses 300 to 400 cycles late                  eight frames started ahead, frames still HOT,
+                                                                               nothing moves while stopped
    q_timeout               a held read with ``Q_TIMEOUT`` 1, 2, 37, 300, a     deny on edge ``Q_TIMEOUT`` + 3, none at 0,      exists
                            random value and 4096, then 0                       accept once the read ends
    q_full_hot              a 17th frame waiting for its slot, then a full hot  deny on the time-out, with ``Q_TIMEOUT`` 0      exists

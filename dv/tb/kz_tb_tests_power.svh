@@ -938,6 +938,7 @@
       int unsigned limit = 0;
       int unsigned started;
       int unsigned hot = 0;
+      int unsigned done_at_hold = 0;
       bit [2:0] at_accept[$], after_stop[$];
       bit [13:0] seq;
       watch.start();
@@ -959,6 +960,10 @@
       tb_check_equal(env.cold.in_flight, COLD_MAX_IN_FLIGHT, "write bursts in flight at the request");
       started = env.cold.tracker.attempts.size();
       q_lower();
+
+      // frames whose responses all came before the hold; at most eight more may have started
+      env.cycles(SYNC_EDGES + 1);
+      foreach (env.cold.tracker.attempts[i]) done_at_hold += env.cold.tracker.attempts[i].state == ATTEMPT_DONE;
       q_expect(Q_ACCEPTED, Q_ANSWER_EDGES, 30000, "8 write bursts in flight");
       tb_check(watch.b_while_pending >= COLD_MAX_IN_FLIGHT, $sformatf(
                "%0d write responses while pending", watch.b_while_pending));
@@ -971,11 +976,15 @@
         hot += at_accept[i] == MODEL_HOT;
       end
       tb_check(hot != 0, "every frame left the hot tier while the request was pending");
+      tb_check(watch.frames_at_answer <= done_at_hold + 8, $sformatf(
+               "%0d frames migrated by the accept, %0d had finished at the hold, at most 8 more may have started",
+               watch.frames_at_answer, done_at_hold));
       tb_note($sformatf(
-              "accept on edge %0d, last write response on edge %0d, frames with bursts %0d at the request and %0d at the accept, %0d still HOT",
+              "accept on edge %0d, last write response on edge %0d, frames with bursts %0d at the request (%0d finished) and %0d at the accept, %0d still HOT",
               watch.answer_edge,
               watch.last_b_edge,
               started,
+              done_at_hold,
               watch.frames_at_answer,
               hot
               ));
@@ -1219,7 +1228,7 @@
         if (status[IRQ_Q_DENY]) set_offsets.push_back(offset);
         tb_check(offset > 0 || status[IRQ_Q_DENY], $sformatf(
                  "Q_DENY cleared by a write at offset %0d from the deny's cycle", offset));
-        tb_check(offset < 3 || !status[IRQ_Q_DENY], $sformatf(
+        tb_check(offset <= 0 || !status[IRQ_Q_DENY], $sformatf(
                  "Q_DENY still set after a write %0d cycles after the deny", offset));
         env.reg_write(ADDR_IRQ_STATUS, 32'h1 << IRQ_Q_DENY);
       end
