@@ -243,6 +243,9 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
                            records presented while stopped                     frames go on and decode exactly
    q_flush                 ``Q_POLICY`` 1 with 24 streams open, then records   every frame closed and committed before the      exists
                            still in the buffer at the request                  accept, ``NEXT_SEQ`` kept
+   q_flush_deny            ``Q_POLICY`` 1 with 24 streams open, denied by an   frames open at the deny stay open, closed       exists
+                           APB access while the flush runs                     ones stay closed, the next record opens a new
+                                                                               frame only where one was closed
    q_deny_open             ``Q_POLICY`` 0 with a frame open, with none, and    deny on edge 4, accept with no frame open,      exists
                            with a frame opened by a buffered record            frames kept open after a deny
    q_deny_activity         ingest, AR, AW and APB activity while a held read   deny one edge after the valid, the transfer     exists

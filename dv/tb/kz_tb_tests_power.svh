@@ -225,6 +225,8 @@
     endfunction
   endclass
 
+  typedef kz_mode_stream kz_mode_streams_t[$];
+
   // BASE OF THE POWER TESTS
   class kz_power_test extends kz_tier_test;
     kz_q_watch watch;
@@ -391,6 +393,18 @@
           item.gap = gap == 0 ? 0 : rng.below(gap);
           env.source.send(item);
         end
+    endfunction
+
+    function kz_mode_streams_t random_sources(int unsigned count);
+      kz_mode_streams_t sources;
+      bit used[int unsigned];
+      while (sources.size() < count) begin
+        int unsigned stream = rng.below(STREAMS);
+        if (used.exists(stream)) continue;
+        used[stream] = 1;
+        sources.push_back(mode_stream(stream, kz_model_mode_e'(rng.below(4)), 2'(rng.below(3))));
+      end
+      return sources;
     endfunction
 
     function kz_uints_t numbers(kz_mode_stream sources[$]);
@@ -580,14 +594,8 @@
       int unsigned buffered_streams[$];
       bit [31:0] earlier[$];
       bit [13:0] next_seq[$];
-      bit used[int unsigned];
       watch.start();
-      while (sources.size() < 24) begin
-        int unsigned stream = rng.below(STREAMS);
-        if (used.exists(stream)) continue;
-        used[stream] = 1;
-        sources.push_back(mode_stream(stream, kz_model_mode_e'(rng.below(4)), 2'(rng.below(3))));
-      end
+      sources = random_sources(24);
       streams = numbers(sources);
       configure(sources);
       set_policy(1);
@@ -621,6 +629,68 @@
       // new frames after the flush
       send_records(sources, 3, 10);
       env.settle();
+      board.final_check(0);
+    endtask
+  endclass
+
+  // q_flush_deny: a Q_POLICY 1 request denied by an APB access while the flush runs. Frames
+  // closed before the deny stay closed, the others stay open, and the next record opens a new
+  // frame only where a frame was closed.
+  class kz_test_q_flush_deny extends kz_power_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      kz_mode_stream sources[$];
+      int unsigned streams[$];
+      bit [31:0] earlier[$], during[$], later[$];
+      bit [31:0] value;
+      int unsigned closed = 0;
+      watch.start();
+      sources = random_sources(24);
+      streams = numbers(sources);
+      configure(sources);
+      set_policy(1);
+      set_q_timeout(0);
+
+      // frames open, then a deny soon after the flush began
+      send_records(sources, 3, 10);
+      env.settle();
+      stream_states(streams, earlier);
+      q_lower();
+      env.cycles(rng.range(Q_ANSWER_EDGES + 2, 40));
+      env.reg_read(ADDR_ID, value);
+      q_wait(64);
+      tb_note($sformatf("deny during the flush on edge %0d, %0d commits seen then",
+                        watch.answer_edge, watch.commits_at_answer));
+      tb_check(watch.answer == Q_DENIED, $sformatf(
+               "APB access during the flush: answer %s", watch.answer.name()));
+      stream_states(streams, during);
+      tb_note($sformatf("stream states read by cycle %0d, %0d commits seen then", tb_cycle, env.frames.commits));
+      q_raise("after a deny during the flush");
+      foreach (streams[i]) begin
+        tb_check(earlier[i][0] && during[i][21:8] == earlier[i][21:8], $sformatf(
+                 "stream %0d: NEXT_SEQ %0d after a deny during the flush, %0d before",
+                 streams[i], during[i][21:8], earlier[i][21:8]));
+        closed += !during[i][0];
+      end
+      tb_note($sformatf("%0d of %0d frames closed before the deny", closed, streams.size()));
+      env.cycles(2000);
+      stream_states(streams, later);
+      foreach (streams[i])
+        tb_check(later[i] == during[i], $sformatf(
+                 "stream %0d: OPEN %0b NEXT_SEQ %0d 2000 cycles after the deny, OPEN %0b just after it",
+                 streams[i], later[i][0], later[i][21:8], during[i][0]));
+
+      // the next record opens a new frame only where the flush closed one
+      send_records(sources, 1);
+      env.settle();
+      stream_states(streams, later);
+      foreach (streams[i])
+        tb_check(later[i][0] && later[i][21:8] == during[i][21:8] + !during[i][0], $sformatf(
+                 "stream %0d: OPEN %0b NEXT_SEQ %0d after the deny, %0s before",
+                 streams[i], later[i][0], later[i][21:8], during[i][0] ? "open" : "closed"));
       board.final_check(0);
     endtask
   endclass
@@ -1249,6 +1319,7 @@
     kz_test_q_deny q_deny;
     kz_test_q_accept q_accept;
     kz_test_q_flush q_flush;
+    kz_test_q_flush_deny q_flush_deny;
     kz_test_q_deny_open q_deny_open;
     kz_test_q_deny_activity q_deny_activity;
     kz_test_q_timeout q_timeout;
@@ -1268,6 +1339,10 @@
       "q_flush": begin
         q_flush = new(name, env);
         return q_flush;
+      end
+      "q_flush_deny": begin
+        q_flush_deny = new(name, env);
+        return q_flush_deny;
       end
       "q_deny_open": begin
         q_deny_open = new(name, env);
