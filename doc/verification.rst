@@ -241,6 +241,8 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
    q_accept                ``Q_POLICY`` 2 with frames of every mode open on a  accept on edge 4, ports closed, ``Q_STOPPED``,    exists
                            quiet block, the clock stopped while accepted,      ``QACTIVE`` with the clock stopped, the same
                            records presented while stopped                     frames go on and decode exactly
+   q_accept_age            ``Q_POLICY`` 2 accept with the age timeout set and  frames closed and committed while stopped,      exists
+                           the clock left running                              ``QACTIVE`` high meanwhile, ports closed
    q_flush                 ``Q_POLICY`` 1 with 24 streams open, then records   every frame closed and committed before the      exists
                            still in the buffer at the request                  accept, ``NEXT_SEQ`` kept
    q_flush_deny            ``Q_POLICY`` 1 with 24 streams open, denied by an   frames open at the deny stay open, closed       exists

@@ -565,6 +565,58 @@
     endtask
   endclass
 
+  // q_accept_age: Q_POLICY 2 accept with the clock left running and the age timeout set. The age
+  // close runs while stopped with QACTIVE high, the frames commit, and the ports stay closed.
+  class kz_test_q_accept_age extends kz_power_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      kz_mode_stream sources[$];
+      int unsigned streams[$];
+      bit [31:0] earlier[$], later[$];
+      bit [31:0] committed_before, committed_after;
+      int unsigned active_cycles = 0;
+      int unsigned age = 20000;
+      watch.start();
+      sources = random_sources(6);
+      streams = numbers(sources);
+      configure(sources);
+      set_policy(2);
+      env.reg_write(ADDR_TIMEOUT, age);
+
+      // frames opened just now, so none is old enough to close before the accept
+      send_records(sources, 2);
+      env.settle();
+      stream_states(streams, earlier);
+      env.counter(CNT_FRAMES_COMMITTED, committed_before);
+      q_lower();
+      q_expect(Q_ACCEPTED, Q_ANSWER_EDGES, Q_ANSWER_EDGES, "frames open with the age timeout set");
+
+      // stopped with the clock running: the epochs end and the frames close
+      for (int cycle = 0; cycle < 3 * age; cycle++) begin
+        env.cycles(1);
+        if (env.q.vif.cb.qactive === 1'b1) active_cycles++;
+      end
+      env.counter(CNT_FRAMES_COMMITTED, committed_after);
+      stream_states(streams, later);
+      tb_check(active_cycles != 0, "QACTIVE never high while the age close ran in the stopped state");
+      tb_check_equal(committed_after - committed_before, streams.size(),
+                     "frames committed by the age timeout while stopped");
+      foreach (streams[i])
+        tb_check(earlier[i][0] && !later[i][0] && later[i][21:8] == earlier[i][21:8], $sformatf(
+                 "stream %0d: OPEN %0b NEXT_SEQ %0d while stopped, OPEN %0b NEXT_SEQ %0d at the accept",
+                 streams[i], later[i][0], later[i][21:8], earlier[i][0], earlier[i][21:8]));
+      expect_stopped(1, "after the age close");
+      tb_note($sformatf("QACTIVE high in %0d cycles of the stopped state", active_cycles));
+      q_raise("after the age close");
+      env.reg_write(ADDR_TIMEOUT, 0);
+      send_records(sources, 2);
+      board.final_check(0);
+    endtask
+  endclass
+
   // q_flush: Q_POLICY 1 closes every open frame and commits it before the accept, also frames
   // opened meanwhile by records still in the buffer
   class kz_test_q_flush extends kz_power_test;
@@ -1319,6 +1371,7 @@
     kz_test_q_deny q_deny;
     kz_test_q_accept q_accept;
     kz_test_q_flush q_flush;
+    kz_test_q_accept_age q_accept_age;
     kz_test_q_flush_deny q_flush_deny;
     kz_test_q_deny_open q_deny_open;
     kz_test_q_deny_activity q_deny_activity;
@@ -1335,6 +1388,10 @@
       "q_accept": begin
         q_accept = new(name, env);
         return q_accept;
+      end
+      "q_accept_age": begin
+        q_accept_age = new(name, env);
+        return q_accept_age;
       end
       "q_flush": begin
         q_flush = new(name, env);
