@@ -258,6 +258,8 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
                                                                                nothing moves while stopped
    q_timeout               a held read with ``Q_TIMEOUT`` 1, 2, 37, 300, a     deny on edge ``Q_TIMEOUT`` + 3, none at 0,      exists
                            random value and 4096, then 0                       accept once the read ends
+   q_drop                  ``qreqn_i`` raised while a held read keeps the      no answer, run state kept, the next request     exists
+                           request pending                                     accepted on edge 4
    q_full_hot              a 17th frame waiting for its slot, then a full hot  deny on the time-out, with ``Q_TIMEOUT`` 0      exists
                            tier with a record waiting for space, each with     the drains run and the request is accepted
                            the cold port stalled, then moving

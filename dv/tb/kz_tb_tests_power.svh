@@ -40,6 +40,7 @@
     int unsigned last_read_done_edge;
     int unsigned last_b_edge;
     bit quiet_stopped;  // no valid and no work is expected while stopped
+    bit may_abandon;  // the test raises QREQn with no answer, which drops the request
 
     // work in the block, counted from the handshakes up to the previous edge
     bit beat_taken;
@@ -163,7 +164,7 @@
         if (answer == Q_NONE && valid && sample_edge >= Q_JUDGE_EDGE && first_valid_edge == 0)
           first_valid_edge = sample_edge;
       end else if (in_request) begin
-        if (answer == Q_NONE && !releasing)
+        if (answer == Q_NONE && !releasing && !may_abandon)
           tb_fail($sformatf("QREQn rose on edge %0d of a request with no answer", sample_edge));
         releasing = 1;
         release_edge++;
@@ -931,6 +932,47 @@
       tb_check(watch.answer_edge > watch.last_read_done_edge, "accept before the read ended");
       q_raise("after the wait");
       end_read(held);
+
+      board.final_check(0);
+    endtask
+  endclass
+
+  // q_drop: QREQn raised while a request is pending. The block drops the request without an
+  // answer, stays in the run state and answers the next request as usual.
+  class kz_test_q_drop extends kz_power_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      kz_read_burst held;
+      watch.start();
+      enable_streams('{21});
+      set_policy(2);
+      set_q_timeout(0);
+      for (int i = 0; i < 3; i++) void'(good(21, random_length()));
+      env.settle();
+
+      // QREQn raised with no answer: the request is dropped and the block stays in the run state
+      hold_read(held);
+      q_lower();
+      env.cycles(rng.range(5, 200));
+      watch.may_abandon = 1;
+      @(env.q.vif.cb);
+      env.q.vif.cb.qreqn <= 1'b1;
+      env.q.qreqn_q = 1;
+      for (int cycle = 0; cycle < 200; cycle++) begin
+        env.cycles(1);
+        if (env.q.vif.cb.qacceptn !== 1'b1 || env.q.vif.cb.qdeny !== 1'b0) begin
+          tb_fail("the block answered a request that QREQn dropped");
+          break;
+        end
+      end
+      watch.may_abandon = 0;
+      end_read(held);
+      q_lower();
+      q_expect(Q_ACCEPTED, Q_ANSWER_EDGES, Q_ANSWER_EDGES, "after a dropped request");
+      q_raise("after a dropped request");
       board.final_check(0);
     endtask
   endclass
@@ -1376,6 +1418,7 @@
     kz_test_q_deny_open q_deny_open;
     kz_test_q_deny_activity q_deny_activity;
     kz_test_q_timeout q_timeout;
+    kz_test_q_drop q_drop;
     kz_test_q_full_hot q_full_hot;
     kz_test_q_bursts q_bursts;
     kz_test_q_reset q_reset;
@@ -1412,6 +1455,10 @@
       "q_timeout": begin
         q_timeout = new(name, env);
         return q_timeout;
+      end
+      "q_drop": begin
+        q_drop = new(name, env);
+        return q_drop;
       end
       "q_full_hot": begin
         q_full_hot = new(name, env);
