@@ -47,7 +47,6 @@
     int unsigned reads_open;
     int unsigned host_writes_open;
     int unsigned master_open;
-    int unsigned master_starts;  // first bursts of frames, from the cold ring tracker
 
     function new(kz_env env);
       this.env = env;
@@ -294,7 +293,7 @@
                 "Q-Channel %s: %s sampled on edge %0d", when, expected.name(), watch.answer_edge));
     endtask
 
-    // QREQn rises; the block is back in the run state three edges after the synchronizer
+    // QREQn rises; the block is back in the run state after the third edge that samples it high
     task q_raise(string when);
       int unsigned waited = 0;
       @(env.q.vif.cb);
@@ -500,6 +499,10 @@
       int unsigned streams[$];
       bit [31:0] earlier[$], later[$];
       longint unsigned taken;
+      kz_read_burst read;
+      kz_write_burst write;
+      byte unsigned none[$];
+      bit have[$];
       watch.start();
       sources.push_back(mode_stream(5, MODEL_RAW, 2));
       sources.push_back(mode_stream(17, MODEL_LZSS, 0));
@@ -541,15 +544,23 @@
       expect_stopped(1, "after the clock restarted");
       expect_states(streams, earlier, "after the clock restarted");
 
-      // records presented while stopped wait for the release
+      // a record, a read and a write presented while stopped wait for the release
       watch.quiet_stopped = 0;
       taken = env.source.beats_accepted;
       send_records(sources, 1);
+      read = kz_read_burst::make(read_address(5, 0, 0), 3);
+      write = new(read_address(5, 0, 0), 0);
+      env.host.read(read);
+      env.host.write(write);
       env.cycles(300);
       tb_check_equal(env.source.beats_accepted, taken, "beats taken while stopped");
-      expect_qactive(1, "with a record waiting while stopped");
+      tb_check(read.accept_cycle == 0 && !write.aw_done, "AR or AW taken while stopped");
+      expect_qactive(1, "with transfers waiting while stopped");
       q_raise("after the clock stop");
       expect_stopped(0, "after the release");
+      env.host.wait_burst(read);
+      while (!write.done) env.cycles(1);
+      env.check_burst(read, 0, 0, none, have);
 
       // the same frames go on
       send_records(sources, 5, 10);
