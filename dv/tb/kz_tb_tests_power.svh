@@ -9,6 +9,15 @@
     Q_DENIED
   } kz_q_answer_e;
 
+  // Outcome of a request for the q_outcome cover point. A deny that is neither one edge after a
+  // valid nor on the time-out edge is taken as a deny for an open frame.
+  typedef enum int unsigned {
+    OUTCOME_ACCEPT,
+    OUTCOME_DENY_ACTIVITY,
+    OUTCOME_DENY_OPEN,
+    OUTCOME_DENY_TIMEOUT
+  } kz_q_outcome_e;
+
   // Q-CHANNEL WATCH
   // Samples the ports at every rising edge and follows each request from the first edge that
   // samples QREQn low (edge 1). It counts answers for the scoreboard, checks the rules that hold
@@ -41,6 +50,13 @@
     int unsigned last_b_edge;
     bit quiet_stopped;  // no valid and no work is expected while stopped
     bit may_abandon;  // the test raises QREQn with no answer, which drops the request
+    bit bursts_at_request;  // master bursts unanswered when QREQn fell
+    int unsigned outcomes[4];
+
+    covergroup q_outcome with function sample (kz_q_outcome_e outcome, bit bursts);
+      coverpoint outcome;
+      coverpoint bursts;
+    endgroup
 
     // work in the block, counted from the handshakes up to the previous edge
     bit beat_taken;
@@ -50,6 +66,7 @@
 
     function new(kz_env env);
       this.env = env;
+      q_outcome = new();
       ctl = env.ctl;
       q = env.q.vif;
       axis = env.source.vif;
@@ -68,6 +85,7 @@
       released = 0;
       first_valid_edge = 0;
       b_while_pending = 0;
+      bursts_at_request = master_open != 0;
     endfunction
 
     function void clear();
@@ -199,7 +217,17 @@
     // Rules of every answer: not before the first judged cycle has ended, not after the
     // time-out, a deny in the cycle after a valid, and an accept only with nothing in flight
     function void answered();
+      kz_q_outcome_e outcome = OUTCOME_ACCEPT;
       answer_edge = sample_edge;
+      if (answer == Q_DENIED) begin
+        if (first_valid_edge != 0 && sample_edge == first_valid_edge + 1)
+          outcome = OUTCOME_DENY_ACTIVITY;
+        else if (q_timeout != 0 && sample_edge == q_timeout + Q_JUDGE_EDGE)
+          outcome = OUTCOME_DENY_TIMEOUT;
+        else outcome = OUTCOME_DENY_OPEN;
+      end
+      outcomes[outcome]++;
+      q_outcome.sample(outcome, bursts_at_request);
       commits_at_answer = env.frames.commits;
       frames_at_answer = env.cold.tracker.attempts.size();
       if (answer == Q_DENIED) env.q.denies++;
@@ -236,6 +264,16 @@
       super.new(name, env);
       watch = new(env);
       rng   = new($urandom());
+    endfunction
+
+    function void report_outcomes();
+      tb_note($sformatf(
+              "Q-Channel outcomes: %0d accepts, %0d denies on activity, %0d for open frames, %0d on the time-out",
+              watch.outcomes[OUTCOME_ACCEPT],
+              watch.outcomes[OUTCOME_DENY_ACTIVITY],
+              watch.outcomes[OUTCOME_DENY_OPEN],
+              watch.outcomes[OUTCOME_DENY_TIMEOUT]
+              ));
     endfunction
 
     task set_policy(int unsigned policy);
@@ -460,6 +498,7 @@
       env.reg_read(ADDR_IRQ_STATUS, value);
       tb_check(value[IRQ_Q_DENY], "IRQ_STATUS.Q_DENY not set after a deny");
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -574,6 +613,7 @@
                  earlier[i][21:8]
                  ));
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -626,6 +666,7 @@
       env.reg_write(ADDR_TIMEOUT, 0);
       send_records(sources, 2);
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -694,6 +735,7 @@
       send_records(sources, 3, 10);
       env.settle();
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -756,6 +798,7 @@
                  "stream %0d: OPEN %0b NEXT_SEQ %0d after the deny, %0s before",
                  streams[i], later[i][0], later[i][21:8], during[i][0] ? "open" : "closed"));
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -806,6 +849,7 @@
       // the denied frames go on
       for (int i = 0; i < 4; i++) void'(good(streams[i%2], random_length()));
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -891,6 +935,7 @@
       env.cold.latency = 8;
       env.cold.latency_max = 8;
       board.final_check(1);
+      report_outcomes();
     endtask
   endclass
 
@@ -945,6 +990,7 @@
       end_read(held);
 
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -985,6 +1031,7 @@
       q_expect(Q_ACCEPTED, Q_ANSWER_EDGES, Q_ANSWER_EDGES, "after a dropped request");
       q_raise("after a dropped request");
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -1084,6 +1131,7 @@
       env.cycles(1000);
       q_raise("after the drain");
       board.final_check(1);
+      report_outcomes();
     endtask
   endclass
 
@@ -1172,6 +1220,7 @@
       env.cold.latency = 2;
       env.cold.latency_max = 20;
       board.final_check(1);
+      report_outcomes();
     endtask
   endclass
 
@@ -1296,6 +1345,7 @@
       // a fresh run
       open_frames(streams);
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -1417,6 +1467,7 @@
       q_expect(Q_DENIED, Q_ANSWER_EDGES, Q_ANSWER_EDGES, "last deny");
       q_raise("last deny");
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
