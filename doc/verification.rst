@@ -280,7 +280,8 @@ judged cycle is denied in the next one, that an accept leaves no read, slave
 write or master burst open, and that the ports and the master requests stay
 low while ``qacceptn_o`` is low. It also checks that ``qactive_o`` is high
 within a picosecond of any port valid and in every cycle that follows a
-taken beat or holds an open burst.
+taken beat or holds an open burst. The watch samples the ``q_outcome`` cover point at
+every answer.
 
 Corner cases and design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
