@@ -242,17 +242,25 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
    q_accept                ``Q_POLICY`` 2 with frames of every mode open on a  accept on edge 4, ports closed, ``Q_STOPPED``,    exists
                            quiet block, the clock stopped while accepted,      ``QACTIVE`` with the clock stopped, the same
                            records presented while stopped                     frames go on and decode exactly
+   q_accept_age            ``Q_POLICY`` 2 accept with the age timeout set and  frames closed and committed while stopped,      exists
+                           the clock left running                              ``QACTIVE`` high meanwhile, ports closed
    q_flush                 ``Q_POLICY`` 1 with 24 streams open, then records   every frame closed and committed before the      exists
                            still in the buffer at the request                  accept, ``NEXT_SEQ`` kept
+   q_flush_deny            ``Q_POLICY`` 1 with 24 streams open, denied by an   frames open at the deny stay open, closed       exists
+                           APB access while the flush runs                     ones stay closed, the next record opens a new
+                                                                               frame only where one was closed
    q_deny_open             ``Q_POLICY`` 0 with a frame open, with none, and    deny on edge 4, accept with no frame open,      exists
                            with a frame opened by a buffered record            frames kept open after a deny
    q_deny_activity         ingest, AR, AW and APB activity while a held read   deny one edge after the valid, the transfer     exists
                            keeps a request pending, then write responses of    taken while denied, no deny on responses
                            migration while pending
-   q_bursts                ``qreqn_i`` falls with 8 write bursts in flight,    accept only after the last B response, no       exists
-                           B responses 300 to 400 cycles late                  frame started while pending or stopped
+   q_bursts                ``qreqn_i`` falls with 8 write bursts in flight,    accept only after the last B response, at most  exists
+                           B responses 300 to 400 cycles late                  eight frames started ahead, frames still HOT,
+                                                                               nothing moves while stopped
    q_timeout               a held read with ``Q_TIMEOUT`` 1, 2, 37, 300, a     deny on edge ``Q_TIMEOUT`` + 3, none at 0,      exists
                            random value and 4096, then 0                       accept once the read ends
+   q_drop                  ``qreqn_i`` raised while a held read keeps the      no answer, run state kept, the next request     exists
+                           request pending                                     accepted on edge 4
    q_full_hot              a 17th frame waiting for its slot, then a full hot  deny on the time-out, with ``Q_TIMEOUT`` 0      exists
                            tier with a record waiting for space, each with     the drains run and the request is accepted
                            the cold port stalled, then moving
@@ -273,7 +281,8 @@ judged cycle is denied in the next one, that an accept leaves no read, slave
 write or master burst open, and that the ports and the master requests stay
 low while ``qacceptn_o`` is low. It also checks that ``qactive_o`` is high
 within a picosecond of any port valid and in every cycle that follows a
-taken beat or holds an open burst.
+taken beat or holds an open burst. The watch samples the ``q_outcome`` cover point at
+every answer.
 
 Corner cases and design review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

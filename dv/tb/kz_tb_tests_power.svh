@@ -9,6 +9,15 @@
     Q_DENIED
   } kz_q_answer_e;
 
+  // Outcome of a request for the q_outcome cover point. A deny that is neither one edge after a
+  // valid nor on the time-out edge is taken as a deny for an open frame.
+  typedef enum int unsigned {
+    OUTCOME_ACCEPT,
+    OUTCOME_DENY_ACTIVITY,
+    OUTCOME_DENY_OPEN,
+    OUTCOME_DENY_TIMEOUT
+  } kz_q_outcome_e;
+
   // Q-CHANNEL WATCH
   // Samples the ports at every rising edge and follows each request from the first edge that
   // samples QREQn low (edge 1). It counts answers for the scoreboard, checks the rules that hold
@@ -40,16 +49,24 @@
     int unsigned last_read_done_edge;
     int unsigned last_b_edge;
     bit quiet_stopped;  // no valid and no work is expected while stopped
+    bit may_abandon;  // the test raises QREQn with no answer, which drops the request
+    bit bursts_at_request;  // master bursts unanswered when QREQn fell
+    int unsigned outcomes[4];
+
+    covergroup q_outcome with function sample (kz_q_outcome_e outcome, bit bursts);
+      coverpoint outcome;
+      coverpoint bursts;
+    endgroup
 
     // work in the block, counted from the handshakes up to the previous edge
     bit beat_taken;
     int unsigned reads_open;
     int unsigned host_writes_open;
     int unsigned master_open;
-    int unsigned master_starts;  // first bursts of frames, from the cold ring tracker
 
     function new(kz_env env);
       this.env = env;
+      q_outcome = new();
       ctl = env.ctl;
       q = env.q.vif;
       axis = env.source.vif;
@@ -68,6 +85,7 @@
       released = 0;
       first_valid_edge = 0;
       b_while_pending = 0;
+      bursts_at_request = master_open != 0;
     endfunction
 
     function void clear();
@@ -163,7 +181,7 @@
         if (answer == Q_NONE && valid && sample_edge >= Q_JUDGE_EDGE && first_valid_edge == 0)
           first_valid_edge = sample_edge;
       end else if (in_request) begin
-        if (answer == Q_NONE && !releasing)
+        if (answer == Q_NONE && !releasing && !may_abandon)
           tb_fail($sformatf("QREQn rose on edge %0d of a request with no answer", sample_edge));
         releasing = 1;
         release_edge++;
@@ -199,7 +217,17 @@
     // Rules of every answer: not before the first judged cycle has ended, not after the
     // time-out, a deny in the cycle after a valid, and an accept only with nothing in flight
     function void answered();
+      kz_q_outcome_e outcome = OUTCOME_ACCEPT;
       answer_edge = sample_edge;
+      if (answer == Q_DENIED) begin
+        if (first_valid_edge != 0 && sample_edge == first_valid_edge + 1)
+          outcome = OUTCOME_DENY_ACTIVITY;
+        else if (q_timeout != 0 && sample_edge == q_timeout + Q_JUDGE_EDGE)
+          outcome = OUTCOME_DENY_TIMEOUT;
+        else outcome = OUTCOME_DENY_OPEN;
+      end
+      outcomes[outcome]++;
+      q_outcome.sample(outcome, bursts_at_request);
       commits_at_answer = env.frames.commits;
       frames_at_answer = env.cold.tracker.attempts.size();
       if (answer == Q_DENIED) env.q.denies++;
@@ -225,6 +253,8 @@
     endfunction
   endclass
 
+  typedef kz_mode_stream kz_mode_streams_t[$];
+
   // BASE OF THE POWER TESTS
   class kz_power_test extends kz_tier_test;
     kz_q_watch watch;
@@ -234,6 +264,16 @@
       super.new(name, env);
       watch = new(env);
       rng   = new($urandom());
+    endfunction
+
+    function void report_outcomes();
+      tb_note($sformatf(
+              "Q-Channel outcomes: %0d accepts, %0d denies on activity, %0d for open frames, %0d on the time-out",
+              watch.outcomes[OUTCOME_ACCEPT],
+              watch.outcomes[OUTCOME_DENY_ACTIVITY],
+              watch.outcomes[OUTCOME_DENY_OPEN],
+              watch.outcomes[OUTCOME_DENY_TIMEOUT]
+              ));
     endfunction
 
     task set_policy(int unsigned policy);
@@ -291,7 +331,7 @@
                 "Q-Channel %s: %s sampled on edge %0d", when, expected.name(), watch.answer_edge));
     endtask
 
-    // QREQn rises; the block is back in the run state three edges after the synchronizer
+    // QREQn rises; the block is back in the run state after the third edge that samples it high
     task q_raise(string when);
       int unsigned waited = 0;
       @(env.q.vif.cb);
@@ -393,6 +433,18 @@
         end
     endfunction
 
+    function kz_mode_streams_t random_sources(int unsigned count);
+      kz_mode_streams_t sources;
+      bit used[int unsigned];
+      while (sources.size() < count) begin
+        int unsigned stream = rng.below(STREAMS);
+        if (used.exists(stream)) continue;
+        used[stream] = 1;
+        sources.push_back(mode_stream(stream, kz_model_mode_e'(rng.below(4)), 2'(rng.below(3))));
+      end
+      return sources;
+    endfunction
+
     function kz_uints_t numbers(kz_mode_stream sources[$]);
       kz_uints_t result;
       foreach (sources[i]) result.push_back(sources[i].stream);
@@ -446,6 +498,7 @@
       env.reg_read(ADDR_IRQ_STATUS, value);
       tb_check(value[IRQ_Q_DENY], "IRQ_STATUS.Q_DENY not set after a deny");
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -485,6 +538,10 @@
       int unsigned streams[$];
       bit [31:0] earlier[$], later[$];
       longint unsigned taken;
+      kz_read_burst read;
+      kz_write_burst write;
+      byte unsigned none[$];
+      bit have[$];
       watch.start();
       sources.push_back(mode_stream(5, MODEL_RAW, 2));
       sources.push_back(mode_stream(17, MODEL_LZSS, 0));
@@ -526,15 +583,23 @@
       expect_stopped(1, "after the clock restarted");
       expect_states(streams, earlier, "after the clock restarted");
 
-      // records presented while stopped wait for the release
+      // a record, a read and a write presented while stopped wait for the release
       watch.quiet_stopped = 0;
       taken = env.source.beats_accepted;
       send_records(sources, 1);
+      read = kz_read_burst::make(read_address(5, 0, 0), 3);
+      write = new(read_address(5, 0, 0), 0);
+      env.host.read(read);
+      env.host.write(write);
       env.cycles(300);
       tb_check_equal(env.source.beats_accepted, taken, "beats taken while stopped");
-      expect_qactive(1, "with a record waiting while stopped");
+      tb_check(read.accept_cycle == 0 && !write.aw_done, "AR or AW taken while stopped");
+      expect_qactive(1, "with transfers waiting while stopped");
       q_raise("after the clock stop");
       expect_stopped(0, "after the release");
+      env.host.wait_burst(read);
+      while (!write.done) env.cycles(1);
+      env.check_burst(read, 0, 0, none, have);
 
       // the same frames go on
       send_records(sources, 5, 10);
@@ -548,6 +613,60 @@
                  earlier[i][21:8]
                  ));
       board.final_check(0);
+      report_outcomes();
+    endtask
+  endclass
+
+  // q_accept_age: Q_POLICY 2 accept with the clock left running and the age timeout set. The age
+  // close runs while stopped with QACTIVE high, the frames commit, and the ports stay closed.
+  class kz_test_q_accept_age extends kz_power_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      kz_mode_stream sources[$];
+      int unsigned streams[$];
+      bit [31:0] earlier[$], later[$];
+      bit [31:0] committed_before, committed_after;
+      int unsigned active_cycles = 0;
+      int unsigned age = 20000;
+      watch.start();
+      sources = random_sources(6);
+      streams = numbers(sources);
+      configure(sources);
+      set_policy(2);
+      env.reg_write(ADDR_TIMEOUT, age);
+
+      // frames opened just now, so none is old enough to close before the accept
+      send_records(sources, 2);
+      env.settle();
+      stream_states(streams, earlier);
+      env.counter(CNT_FRAMES_COMMITTED, committed_before);
+      q_lower();
+      q_expect(Q_ACCEPTED, Q_ANSWER_EDGES, Q_ANSWER_EDGES, "frames open with the age timeout set");
+
+      // stopped with the clock running: the epochs end and the frames close
+      for (int cycle = 0; cycle < 3 * age; cycle++) begin
+        env.cycles(1);
+        if (env.q.vif.cb.qactive === 1'b1) active_cycles++;
+      end
+      env.counter(CNT_FRAMES_COMMITTED, committed_after);
+      stream_states(streams, later);
+      tb_check(active_cycles != 0, "QACTIVE never high while the age close ran in the stopped state");
+      tb_check_equal(committed_after - committed_before, streams.size(),
+                     "frames committed by the age timeout while stopped");
+      foreach (streams[i])
+        tb_check(earlier[i][0] && !later[i][0] && later[i][21:8] == earlier[i][21:8], $sformatf(
+                 "stream %0d: OPEN %0b NEXT_SEQ %0d while stopped, OPEN %0b NEXT_SEQ %0d at the accept",
+                 streams[i], later[i][0], later[i][21:8], earlier[i][0], earlier[i][21:8]));
+      expect_stopped(1, "after the age close");
+      tb_note($sformatf("QACTIVE high in %0d cycles of the stopped state", active_cycles));
+      q_raise("after the age close");
+      env.reg_write(ADDR_TIMEOUT, 0);
+      send_records(sources, 2);
+      board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -580,14 +699,8 @@
       int unsigned buffered_streams[$];
       bit [31:0] earlier[$];
       bit [13:0] next_seq[$];
-      bit used[int unsigned];
       watch.start();
-      while (sources.size() < 24) begin
-        int unsigned stream = rng.below(STREAMS);
-        if (used.exists(stream)) continue;
-        used[stream] = 1;
-        sources.push_back(mode_stream(stream, kz_model_mode_e'(rng.below(4)), 2'(rng.below(3))));
-      end
+      sources = random_sources(24);
       streams = numbers(sources);
       configure(sources);
       set_policy(1);
@@ -622,6 +735,70 @@
       send_records(sources, 3, 10);
       env.settle();
       board.final_check(0);
+      report_outcomes();
+    endtask
+  endclass
+
+  // q_flush_deny: a Q_POLICY 1 request denied by an APB access while the flush runs. Frames
+  // closed before the deny stay closed, the others stay open, and the next record opens a new
+  // frame only where a frame was closed.
+  class kz_test_q_flush_deny extends kz_power_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      kz_mode_stream sources[$];
+      int unsigned streams[$];
+      bit [31:0] earlier[$], during[$], later[$];
+      bit [31:0] value;
+      int unsigned closed = 0;
+      watch.start();
+      sources = random_sources(24);
+      streams = numbers(sources);
+      configure(sources);
+      set_policy(1);
+      set_q_timeout(0);
+
+      // frames open, then a deny soon after the flush began
+      send_records(sources, 3, 10);
+      env.settle();
+      stream_states(streams, earlier);
+      q_lower();
+      env.cycles(rng.range(Q_ANSWER_EDGES + 2, 40));
+      env.reg_read(ADDR_ID, value);
+      q_wait(64);
+      tb_note($sformatf("deny during the flush on edge %0d, %0d commits seen then",
+                        watch.answer_edge, watch.commits_at_answer));
+      tb_check(watch.answer == Q_DENIED, $sformatf(
+               "APB access during the flush: answer %s", watch.answer.name()));
+      stream_states(streams, during);
+      tb_note($sformatf("stream states read by cycle %0d, %0d commits seen then", tb_cycle, env.frames.commits));
+      q_raise("after a deny during the flush");
+      foreach (streams[i]) begin
+        tb_check(earlier[i][0] && during[i][21:8] == earlier[i][21:8], $sformatf(
+                 "stream %0d: NEXT_SEQ %0d after a deny during the flush, %0d before",
+                 streams[i], during[i][21:8], earlier[i][21:8]));
+        closed += !during[i][0];
+      end
+      tb_note($sformatf("%0d of %0d frames closed before the deny", closed, streams.size()));
+      env.cycles(2000);
+      stream_states(streams, later);
+      foreach (streams[i])
+        tb_check(later[i] == during[i], $sformatf(
+                 "stream %0d: OPEN %0b NEXT_SEQ %0d 2000 cycles after the deny, OPEN %0b just after it",
+                 streams[i], later[i][0], later[i][21:8], during[i][0]));
+
+      // the next record opens a new frame only where the flush closed one
+      send_records(sources, 1);
+      env.settle();
+      stream_states(streams, later);
+      foreach (streams[i])
+        tb_check(later[i][0] && later[i][21:8] == during[i][21:8] + !during[i][0], $sformatf(
+                 "stream %0d: OPEN %0b NEXT_SEQ %0d after the deny, %0s before",
+                 streams[i], later[i][0], later[i][21:8], during[i][0] ? "open" : "closed"));
+      board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -672,6 +849,7 @@
       // the denied frames go on
       for (int i = 0; i < 4; i++) void'(good(streams[i%2], random_length()));
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -757,6 +935,7 @@
       env.cold.latency = 8;
       env.cold.latency_max = 8;
       board.final_check(1);
+      report_outcomes();
     endtask
   endclass
 
@@ -809,7 +988,50 @@
       tb_check(watch.answer_edge > watch.last_read_done_edge, "accept before the read ended");
       q_raise("after the wait");
       end_read(held);
+
       board.final_check(0);
+      report_outcomes();
+    endtask
+  endclass
+
+  // q_drop: QREQn raised while a request is pending. The block drops the request without an
+  // answer, stays in the run state and answers the next request as usual.
+  class kz_test_q_drop extends kz_power_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      kz_read_burst held;
+      watch.start();
+      enable_streams('{21});
+      set_policy(2);
+      set_q_timeout(0);
+      for (int i = 0; i < 3; i++) void'(good(21, random_length()));
+      env.settle();
+
+      // QREQn raised with no answer: the request is dropped and the block stays in the run state
+      hold_read(held);
+      q_lower();
+      env.cycles(rng.range(5, 200));
+      watch.may_abandon = 1;
+      @(env.q.vif.cb);
+      env.q.vif.cb.qreqn <= 1'b1;
+      env.q.qreqn_q = 1;
+      for (int cycle = 0; cycle < 200; cycle++) begin
+        env.cycles(1);
+        if (env.q.vif.cb.qacceptn !== 1'b1 || env.q.vif.cb.qdeny !== 1'b0) begin
+          tb_fail("the block answered a request that QREQn dropped");
+          break;
+        end
+      end
+      watch.may_abandon = 0;
+      end_read(held);
+      q_lower();
+      q_expect(Q_ACCEPTED, Q_ANSWER_EDGES, Q_ANSWER_EDGES, "after a dropped request");
+      q_raise("after a dropped request");
+      board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -909,6 +1131,7 @@
       env.cycles(1000);
       q_raise("after the drain");
       board.final_check(1);
+      report_outcomes();
     endtask
   endclass
 
@@ -938,6 +1161,7 @@
       int unsigned limit = 0;
       int unsigned started;
       int unsigned hot = 0;
+      int unsigned done_at_hold = 0;
       bit [2:0] at_accept[$], after_stop[$];
       bit [13:0] seq;
       watch.start();
@@ -959,6 +1183,10 @@
       tb_check_equal(env.cold.in_flight, COLD_MAX_IN_FLIGHT, "write bursts in flight at the request");
       started = env.cold.tracker.attempts.size();
       q_lower();
+
+      // frames whose responses all came before the hold; at most eight more may have started
+      env.cycles(SYNC_EDGES + 1);
+      foreach (env.cold.tracker.attempts[i]) done_at_hold += env.cold.tracker.attempts[i].state == ATTEMPT_DONE;
       q_expect(Q_ACCEPTED, Q_ANSWER_EDGES, 30000, "8 write bursts in flight");
       tb_check(watch.b_while_pending >= COLD_MAX_IN_FLIGHT, $sformatf(
                "%0d write responses while pending", watch.b_while_pending));
@@ -971,11 +1199,15 @@
         hot += at_accept[i] == MODEL_HOT;
       end
       tb_check(hot != 0, "every frame left the hot tier while the request was pending");
+      tb_check(watch.frames_at_answer <= done_at_hold + 8, $sformatf(
+               "%0d frames migrated by the accept, %0d had finished at the hold, at most 8 more may have started",
+               watch.frames_at_answer, done_at_hold));
       tb_note($sformatf(
-              "accept on edge %0d, last write response on edge %0d, frames with bursts %0d at the request and %0d at the accept, %0d still HOT",
+              "accept on edge %0d, last write response on edge %0d, frames with bursts %0d at the request (%0d finished) and %0d at the accept, %0d still HOT",
               watch.answer_edge,
               watch.last_b_edge,
               started,
+              done_at_hold,
               watch.frames_at_answer,
               hot
               ));
@@ -988,6 +1220,7 @@
       env.cold.latency = 2;
       env.cold.latency_max = 20;
       board.final_check(1);
+      report_outcomes();
     endtask
   endclass
 
@@ -1112,6 +1345,7 @@
       // a fresh run
       open_frames(streams);
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -1219,7 +1453,7 @@
         if (status[IRQ_Q_DENY]) set_offsets.push_back(offset);
         tb_check(offset > 0 || status[IRQ_Q_DENY], $sformatf(
                  "Q_DENY cleared by a write at offset %0d from the deny's cycle", offset));
-        tb_check(offset < 3 || !status[IRQ_Q_DENY], $sformatf(
+        tb_check(offset <= 0 || !status[IRQ_Q_DENY], $sformatf(
                  "Q_DENY still set after a write %0d cycles after the deny", offset));
         env.reg_write(ADDR_IRQ_STATUS, 32'h1 << IRQ_Q_DENY);
       end
@@ -1233,6 +1467,7 @@
       q_expect(Q_DENIED, Q_ANSWER_EDGES, Q_ANSWER_EDGES, "last deny");
       q_raise("last deny");
       board.final_check(0);
+      report_outcomes();
     endtask
   endclass
 
@@ -1240,9 +1475,12 @@
     kz_test_q_deny q_deny;
     kz_test_q_accept q_accept;
     kz_test_q_flush q_flush;
+    kz_test_q_accept_age q_accept_age;
+    kz_test_q_flush_deny q_flush_deny;
     kz_test_q_deny_open q_deny_open;
     kz_test_q_deny_activity q_deny_activity;
     kz_test_q_timeout q_timeout;
+    kz_test_q_drop q_drop;
     kz_test_q_full_hot q_full_hot;
     kz_test_q_bursts q_bursts;
     kz_test_q_reset q_reset;
@@ -1256,9 +1494,17 @@
         q_accept = new(name, env);
         return q_accept;
       end
+      "q_accept_age": begin
+        q_accept_age = new(name, env);
+        return q_accept_age;
+      end
       "q_flush": begin
         q_flush = new(name, env);
         return q_flush;
+      end
+      "q_flush_deny": begin
+        q_flush_deny = new(name, env);
+        return q_flush_deny;
       end
       "q_deny_open": begin
         q_deny_open = new(name, env);
@@ -1271,6 +1517,10 @@
       "q_timeout": begin
         q_timeout = new(name, env);
         return q_timeout;
+      end
+      "q_drop": begin
+        q_drop = new(name, env);
+        return q_drop;
       end
       "q_full_hot": begin
         q_full_hot = new(name, env);
