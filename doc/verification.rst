@@ -4,11 +4,11 @@ Kazachok-LZSS verification plan
 Kazachok-LZSS is checked at its ports against one transaction-level
 reference model. The model and the tests are written from the interface
 specification by engineers who do not read the RTL, and where the model and
-the RTL disagree, the specification decides which one is fixed. This release builds the RAW path
-from ingest through the hot tier to the read port, with the registers and
-the Q-Channel deny handshake. The time-series encoder, the CAM match finder,
-migration, cold fetch and power control follow, and each brings the tests
-marked *planned* below.
+the RTL disagree, the specification decides which one is fixed. This
+release builds every coding mode, the hot tier, migration to the cold ring,
+the read port for frames held in the hot tier, the registers and the
+Q-Channel. Cold fetch and the measurement of idle flop activity follow, and
+each brings the tests marked *planned* below.
 
 Testbench
 ---------
@@ -176,10 +176,9 @@ Tests
                            seed
    ======================  ====================================================  ==============================================
 
-The tests below are planned. Each joins the list when the unit it needs
-passes its own tests.
+The test below is planned. It joins the list when its measurement exists.
 
-.. table:: Planned tests of the modes and the targets
+.. table:: Planned test of the targets
 
    ======================  ====================================================  ==============================================
    test                    drives                                                checks
