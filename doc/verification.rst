@@ -89,7 +89,7 @@ the unit's ports at random against a small model of the unit.
    =============  ==============================================================  ========
    name           checks                                                           status
    =============  ==============================================================  ========
-   regs           register map, legal ranges, counters, interrupts, Q deny        exists
+   regs           register map, legal ranges, counters, interrupts, Q_STOPPED     exists
    ingest         chunked buffer, overflow policies, record checks, reservations  exists
    frame_build    packed words, page chains, header words, CRC, commit            exists
    hot            page banks, link table, free list, reservation counters         exists
@@ -103,6 +103,7 @@ the unit's ports at random against a small model of the unit.
    ts_enc         timestamp and value codes, context across frames and at wrap    exists
    cam            match choice against a brute-force search, window sets, swap    exists
    migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   exists
+   power          Q-Channel policies, deny causes, time-outs, reset in handshake  exists
    cold_fetch     staging buffers, tags, CRC and header checks, prefetch          planned
    =============  ==============================================================  ========
 
