@@ -811,6 +811,8 @@ passes it after the reset. It is not quiescent before the init sweep ends, so su
 accepted after the sweep (1,024 cycles, below the reset value of ``Q_TIMEOUT``), or denied by activity
 or the time-out. A controller that raises ``qreqn_i`` while a request is pending breaks the protocol.
 The block then drops the request without an answer and returns to Q_RUN.
+An answer that was already on its way when the rise reached the
+synchronizer can show for one cycle before that.
 
 Tiering protocol model
 ~~~~~~~~~~~~~~~~~~~~~~
