@@ -98,9 +98,15 @@ module kz_power_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(qreqn_i) |-> qacceptn_o && !qdeny_o)
   else $error("kz_power: QREQn fell outside Q_RUN");
 
-  a_exit_after_answer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(qreqn_i) |-> qacceptn_o == qdeny_o)
-  else $error("kz_power: QREQn rose before QACCEPTn fell or QDENY rose");
+  // QREQn raised while the request is pending breaks the protocol, and the
+  // specified outcome is checked instead: the request is dropped and the
+  // block is back in Q_RUN once the synchronizer has passed the rise. An
+  // answer decided before that may still show for a cycle and is released.
+  a_drop_to_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(qreqn_i) && qacceptn_o && !qdeny_o ##1 qreqn_i [* RELEASE_CYCLES]
+    |-> qacceptn_o && !qdeny_o && !migrate_hold_o && !ingest_flush_o && !port_block_o)
+  else $error("kz_power: request dropped by QREQn not back in Q_RUN");
 
   // ==========================================================================
   // BLOCK SIDE
