@@ -59,12 +59,14 @@ module kz_ingest_streams
   assign open_set   = class_streams_open_i ? stream_bit : '0;
   assign close_set  = class_streams_close_i ? (STREAMS'(1) << class_streams_close_stream_i) : '0;
   assign any_open   = open_q != '0;
-  assign open_pend  = pend_q & open_q;
+  // The power flush is taken as a level, not marked in pend_q, so that it
+  // ends with the request: a frame still open at the answer stays open.
+  assign open_pend  = (pend_q | {STREAMS{power_flush_i}}) & open_q;
 
   // Flush commands mark the frames open at that moment
   always_comb begin
     flush_set = '0;
-    if (cmd_i.op == CMD_FLUSH_ALL || power_flush_i) begin
+    if (cmd_i.op == CMD_FLUSH_ALL) begin
       flush_set = '1;
     end else if (cmd_i.op == CMD_FLUSH) begin
       flush_set = STREAMS'(1) << cmd_i.arg[FRAME_IDX_W-1-:STREAM_W];

@@ -1234,9 +1234,9 @@ module tb;
     for (int s = 0; s < STREAMS; s++) begin
       flush_perm[s]++;
     end
+    wait_idle();
     @(negedge clk);
     power_flush = 1'b0;
-    wait_idle();
     expect_equal("frames open after power flush", open_count(), 0);
 
     // flushes in the middle of traffic
