@@ -115,11 +115,15 @@ module kz_power_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(qdeny_o && !qacceptn_o))
   else $error("kz_power: QACCEPTn low with QDENY high");
 
+  // An answer is decided on QREQn as the synchronizer passed it, so it may
+  // still show in the cycles after a controller raises QREQn too early.
   a_accept_fall :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       qacceptn_o
   ) |-> $past(
-      !qreqn_i && !qdeny_o
+      !qdeny_o
+  ) && !$past(
+      qreqn_i, RELEASE_CYCLES
   ))
   else $error("kz_power: QACCEPTn fell outside Q_REQUEST");
 
@@ -135,7 +139,9 @@ module kz_power_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       qdeny_o
   ) |-> $past(
-      !qreqn_i && qacceptn_o
+      qacceptn_o
+  ) && !$past(
+      qreqn_i, RELEASE_CYCLES
   ))
   else $error("kz_power: QDENY rose outside Q_REQUEST");
 
@@ -227,7 +233,8 @@ module kz_power_chk
 
   a_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ingest_flush_o |-> (cfg_i.q_policy == Q_POLICY_FLUSH) && qacceptn_o && !qdeny_o && !qreqn_i)
+    ingest_flush_o |-> (cfg_i.q_policy == Q_POLICY_FLUSH) && qacceptn_o && !qdeny_o
+                   && !$past(qreqn_i, RELEASE_CYCLES))
   else $error("kz_power: flush outside a pending request under the flush policy");
 
   a_flush_held :

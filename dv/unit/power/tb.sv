@@ -182,6 +182,7 @@ module tb;
   int unsigned n_long_wait;
   int unsigned n_stopped_valid;
   int unsigned n_qactive_low;
+  int unsigned n_drop;
 
   always @(negedge clk) begin
     bit exp_stopped;
@@ -363,8 +364,12 @@ module tb;
     bit          answered;
     bit          reset_now;
     int unsigned reset_at;
+    bit          drop_now;
+    int unsigned drop_at;
     kind = $urandom_range(0, 99);
     reset_now = $urandom_range(0, 99) < 8;
+    drop_now = !reset_now && $urandom_range(0, 99) < 6;
+    drop_at = $urandom_range(0, 40);
     reset_at = $urandom_range(0, 12);
 
     // Configuration changes only between requests, as in the block, where
@@ -413,6 +418,20 @@ module tb;
       end
       apply_reset($urandom_range(1, 4), 1'b0);
       n_reset_held++;
+    end
+
+    // QREQn raised before an answer: the request is dropped
+    if (drop_now) begin
+      for (int waited = 0; waited < drop_at && qacceptn && !qdeny; waited++) @(negedge clk);
+      if (qacceptn && !qdeny) begin
+        n_drop++;
+        qreqn = 1'b1;
+        wait_cycles(3);
+        if (!qacceptn || qdeny || migrate_hold || ingest_flush)
+          fail("not back in Q_RUN three edges after a dropped request");
+        if ($urandom_range(0, 3) == 0) ingest_open = 1'b0;
+        return;
+      end
     end
     wait_answer(answered);
     if (!answered) return;
@@ -463,6 +482,8 @@ module tb;
              n_reset_held);
     $display("waits over 1000 cycles %0d, valids while stopped %0d, cycles with QACTIVE low %0d",
              n_long_wait, n_stopped_valid, n_qactive_low);
+    $display("requests dropped by QREQn before an answer: %0d", n_drop);
+    if (n_drop == 0) fail("no request was dropped");
     if (n_accept[0] == 0 || n_accept[1] == 0 || n_accept[2] == 0) fail("a policy never accepted");
     if (n_flush_accept == 0) fail("no accept after a flush");
     if (n_cause[CAUSE_ACTIVITY] == 0 || n_cause[CAUSE_OPEN] == 0 || n_cause[CAUSE_TIMEOUT] == 0)
