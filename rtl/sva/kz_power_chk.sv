@@ -103,9 +103,10 @@ module kz_power_chk
   // block is back in Q_RUN once the synchronizer has passed the rise. An
   // answer decided before that may still show for a cycle and is released.
   a_drop_to_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $rose(qreqn_i) && qacceptn_o && !qdeny_o ##1 qreqn_i [* RELEASE_CYCLES]
-    |-> qacceptn_o && !qdeny_o && !migrate_hold_o && !ingest_flush_o && !port_block_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      qreqn_i
+  ) && qacceptn_o && !qdeny_o ##1 qreqn_i [* RELEASE_CYCLES] |-> qacceptn_o && !qdeny_o &&
+      !migrate_hold_o && !ingest_flush_o && !port_block_o)
   else $error("kz_power: request dropped by QREQn not back in Q_RUN");
 
   // ==========================================================================
@@ -234,7 +235,9 @@ module kz_power_chk
   a_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ingest_flush_o |-> (cfg_i.q_policy == Q_POLICY_FLUSH) && qacceptn_o && !qdeny_o
-                   && !$past(qreqn_i, RELEASE_CYCLES))
+                   && !$past(
+      qreqn_i, RELEASE_CYCLES
+  ))
   else $error("kz_power: flush outside a pending request under the flush policy");
 
   a_flush_held :
