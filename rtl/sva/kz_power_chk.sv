@@ -98,9 +98,16 @@ module kz_power_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(qreqn_i) |-> qacceptn_o && !qdeny_o)
   else $error("kz_power: QREQn fell outside Q_RUN");
 
-  a_exit_after_answer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(qreqn_i) |-> qacceptn_o == qdeny_o)
-  else $error("kz_power: QREQn rose before QACCEPTn fell or QDENY rose");
+  // QREQn raised while the request is pending breaks the protocol, and the
+  // specified outcome is checked instead: the request is dropped and the
+  // block is back in Q_RUN once the synchronizer has passed the rise. An
+  // answer decided before that may still show for a cycle and is released.
+  a_drop_to_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      qreqn_i
+  ) && qacceptn_o && !qdeny_o ##1 qreqn_i [* RELEASE_CYCLES] |-> qacceptn_o && !qdeny_o &&
+      !migrate_hold_o && !ingest_flush_o && !port_block_o)
+  else $error("kz_power: request dropped by QREQn not back in Q_RUN");
 
   // ==========================================================================
   // BLOCK SIDE
@@ -109,11 +116,15 @@ module kz_power_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(qdeny_o && !qacceptn_o))
   else $error("kz_power: QACCEPTn low with QDENY high");
 
+  // An answer is decided on QREQn as the synchronizer passed it, so it may
+  // still show in the cycles after a controller raises QREQn too early.
   a_accept_fall :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       qacceptn_o
   ) |-> $past(
-      !qreqn_i && !qdeny_o
+      !qdeny_o
+  ) && !$past(
+      qreqn_i, RELEASE_CYCLES
   ))
   else $error("kz_power: QACCEPTn fell outside Q_REQUEST");
 
@@ -129,7 +140,9 @@ module kz_power_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       qdeny_o
   ) |-> $past(
-      !qreqn_i && qacceptn_o
+      qacceptn_o
+  ) && !$past(
+      qreqn_i, RELEASE_CYCLES
   ))
   else $error("kz_power: QDENY rose outside Q_REQUEST");
 
@@ -221,7 +234,10 @@ module kz_power_chk
 
   a_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ingest_flush_o |-> (cfg_i.q_policy == Q_POLICY_FLUSH) && qacceptn_o && !qdeny_o && !qreqn_i)
+    ingest_flush_o |-> (cfg_i.q_policy == Q_POLICY_FLUSH) && qacceptn_o && !qdeny_o
+                   && !$past(
+      qreqn_i, RELEASE_CYCLES
+  ))
   else $error("kz_power: flush outside a pending request under the flush policy");
 
   a_flush_held :
