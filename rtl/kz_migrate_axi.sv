@@ -341,6 +341,7 @@ module kz_migrate_axi
   // just a free place among the eight bursts in flight. Bursts in flight and
   // re-issues waiting then never exceed eight together, and a failed burst
   // always finds room to wait.
+  logic                                   aw_load_q;  // AW built in this cycle
   logic                                   aw_valid_q;
   logic        [            M_ADDR_W-1:0] aw_addr_q;
   logic        [                     7:0] aw_len_q;
@@ -360,7 +361,7 @@ module kz_migrate_axi
 
   // The next burst starts in the cycle of the last read of the one before,
   // so reads run back to back.
-  assign start_free = (!job_active_q || job_end) && !aw_valid_q;
+  assign start_free = (!job_active_q || job_end) && !aw_load_q && !aw_valid_q;
   assign room_new = burst_count < BURST_COUNT_W'(BURSTS_MAX);
   assign retry_pop = start_free && retry_valid;
   assign page_take  = start_free && !retry_valid && cur_valid_q && (hdr_state_q == HDR_DONE)
@@ -381,11 +382,21 @@ module kz_migrate_axi
 
   assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
 
+  // The AW is built from the registered job in the cycle after the start,
+  // which keeps the base adder out of the start decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_load_q <= 1'b0;
+    end else if (job_start || aw_load_q) begin
+      aw_load_q <= job_start;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
-    end else if (job_start || aw_fire) begin
-      aw_valid_q <= job_start;
+    end else if (aw_load_q || aw_fire) begin
+      aw_valid_q <= aw_load_q;
     end
   end
 
@@ -393,9 +404,9 @@ module kz_migrate_axi
     if (!rst_ni) begin
       aw_addr_q <= '0;
       aw_len_q  <= '0;
-    end else if (job_start) begin
-      aw_addr_q <= {cold_base_i + job_d.block, 8'h00};
-      aw_len_q  <= 8'(job_d.beats - 1'b1);
+    end else if (aw_load_q) begin
+      aw_addr_q <= {cold_base_i + job_q.block, 8'h00};
+      aw_len_q  <= 8'(job_q.beats - 1'b1);
     end
   end
 
@@ -451,12 +462,12 @@ module kz_migrate_axi
       .count_o    (retry_count)
   );
 
-  assign bursts_idle_o = !burst_valid && !retry_valid && !aw_valid_q;
+  assign bursts_idle_o = !burst_valid && !retry_valid && !aw_load_q && !aw_valid_q;
   assign idle_o = bursts_idle_o && !cur_valid_q && !job_active_q && !w_valid && !p1_valid_q
                && !p2_valid_q;
 
   logic unused_axi;
   assign unused_axi = ^{retry_count, m_axi_bid_i, m_axi_bresp_i[0], hot_rdata_valid_i, w_room, burst_room,
-                        retry_room, job_q.slot, job_q.block};
+                        retry_room, job_q.slot};
 
 endmodule

@@ -266,13 +266,14 @@ module kz_migrate_ring
 
   // The victim's blocks are passed over when its first block lies within
   // the span ahead of the pointer. Its distance is registered and compared
-  // in FRONT_COMPARE.
+  // in FRONT_COMPARE. In FRONT_EVICT the known head's distance is taken every
+  // cycle, and is used only when the head is known.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_ahead_q <= '0;
     end else if (rsp_i && (front_state_q == FRONT_VICTIM)) begin
       victim_ahead_q <= ahead(rsp_entry_i.loc, ring_ptr_q, cold_blocks);
-    end else if ((front_state_q == FRONT_EVICT) && list_idle_i && head_known) begin
+    end else if (front_state_q == FRONT_EVICT) begin
       victim_ahead_q <= ahead(victim_entry_q.loc, ring_ptr_q, cold_blocks);
     end
   end
