@@ -85,9 +85,6 @@ package kz_pkg;
     WINDOW_512 = 2'd2
   } kz_window_e;
 
-  // Modes the encode path accepts in this release; records of other modes are
-  // dropped at dispatch and counted as mode drops.
-  localparam logic [3:0] MODES_BUILT = 4'b1111;
 
   // Per-stream mode table entry (shadow in the registers, active copy latched
   // at frame open)
