@@ -85,7 +85,6 @@ package kz_pkg;
     WINDOW_512 = 2'd2
   } kz_window_e;
 
-
   // Per-stream mode table entry (shadow in the registers, active copy latched
   // at frame open)
   typedef struct packed {
