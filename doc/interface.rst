@@ -461,7 +461,8 @@ Page i of the frame, in chain order, is written as one INCR burst to block
 b + i with ``AWID`` 0 and ``AWSIZE`` 3. The burst has 32 beats, except on
 the frame's last page, where it has as many beats as needed to hold the
 rest of the frame. ``WSTRB`` is 0xFF except on the frame's last beat, which
-strobes only the frame's own bytes. The cold copy of a frame is therefore
+strobes only the frame's own bytes, and the data lanes without a strobe
+are zero. The cold copy of a frame is therefore
 its 24-byte header and payload, contiguous from the start of block b. At
 most 8 bursts are in flight, and they may belong to two or more frames.
 Because one ID is used, the responses return in order.
@@ -484,12 +485,14 @@ Because one ID is used, the responses return in order.
    ===============================  ===============================================
 
 A failure within the limit always gets its re-issue, even when a later
-burst of the same frame has already failed beyond it. A FAULTED frame stays readable from the hot tier. Its cold blocks are given
+burst of the same frame has already failed beyond it. Once a failure passes
+the limit, the pages of the frame not yet sent are skipped. A FAULTED frame stays readable from the hot tier. Its cold blocks are given
 up, and a later attempt allocates new ones. ``REQUEUE`` with the frame
 index of a FAULTED entry makes it HOT and appends it to the hot queue. On
 any other entry the command does nothing. Up to four REQUEUE commands wait
 for the table, and one given while four wait is ignored. A ``MIGRATE_ALL``
-given while the hot queue is empty does nothing. Commands take effect in
+given while the hot queue is empty does nothing, unless a requeue written
+before it is still on its way to the queue. Commands take effect in
 the order they are written. Frames go COLD or FAULTED in the order they
 were taken, even when a later frame's responses arrive first.
 
