@@ -343,6 +343,7 @@ module kz_decomp
   logic [  WORDNUM_W-1:0] last_word_q;
   logic                   left_set;
   logic [      POS_W-1:0] left_value;
+  logic [      POS_W-1:0] left_skip;
   logic [      POS_W-1:0] payload_bytes;
   /* verilator lint_off UNUSEDSIGNAL */  // the header check bounds the length
   logic [PAYLOAD_LEN_W:0] payload_last;
@@ -358,9 +359,12 @@ module kz_decomp
   // once the header is known. A restart's own value is never used.
   assign payload_bytes = POS_W'(hdr_payload_len_q);
   assign left_set = flush || hdr_go_q;
-  assign left_value = job_seek ? payload_bytes - POS_W'(pend_q.offset)
-                    : (job_rewind || reseek) ? payload_bytes
-                    : payload_bytes - POS_W'(job_offset_q);
+  // The value is chosen from registers only, so the job start that loads it
+  // does not pass through the subtractor. The header step never meets a job
+  // start, so in a RAW frame it takes the running offset and a seek the
+  // requested one, and a coded frame always starts from the payload start.
+  assign left_skip = hdr_go_q ? POS_W'(job_offset_q) : POS_W'(pend_q.offset);
+  assign left_value = tag_raw ? payload_bytes - left_skip : payload_bytes;
   assign payload_last = (PAYLOAD_LEN_W + 1)'(HDR_BYTES - 1) + (PAYLOAD_LEN_W + 1)'(hdr_payload_len_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -324,6 +324,19 @@ module kz_decomp_ts
     end
   end
 
+  // Value sum
+  // The running value is added in two halves, with both upper sums formed at
+  // once, for the same reason as the gap.
+  logic [16:0] value_low;
+  logic [15:0] value_high;
+  logic [15:0] value_high_carry;
+  logic [31:0] value_next;
+
+  assign value_low = {1'b0, prev_v_q[15:0]} + {1'b0, difference_q[15:0]};
+  assign value_high = prev_v_q[31:16] + difference_q[31:16];
+  assign value_high_carry = prev_v_q[31:16] + difference_q[31:16] + 1'b1;
+  assign value_next = {value_low[16] ? value_high_carry : value_high, value_low[15:0]};
+
   // The sum step moves the stream state by the record it ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,7 +364,7 @@ module kz_decomp_ts
       end
       prev_t_q <= t_q;
       prev_r_q <= r_q;
-      prev_v_q <= prev_v_q + difference_q;
+      prev_v_q <= value_next;
     end
   end
 

@@ -253,6 +253,8 @@ module kz_read_port
   logic                  engine_valid_q;
   logic  [RAW_LEN_W-1:0] byte_q;  // next byte of the current beat
   logic  [RAW_LEN_W-1:0] beat_end_q;  // first byte past the current beat
+  logic                  byte_wanted_q;  // byte_q below beat end and limit
+  logic                  byte_last_q;  // byte_q is the last wanted one of the beat
   logic  [          7:0] beat_q;
   logic                  burst_error_q;
   logic  [ S_DATA_W-1:0] assembly_q;
@@ -275,8 +277,8 @@ module kz_read_port
   assign serve = slot_q[serve_ptr_q];
   assign size_bytes = RAW_LEN_W'(1) << serve.size;
   assign lane = byte_q[LANE_W-1:0];
-  assign byte_wanted = engine_valid_q && (byte_q < beat_end_q) && (byte_q < serve.limit);
-  assign byte_last = (byte_q + 1'b1 == beat_end_q) || (byte_q + 1'b1 == serve.limit);
+  assign byte_wanted = engine_valid_q && byte_wanted_q;
+  assign byte_last = byte_last_q;
   assign dec_ready_o = byte_wanted;
   assign byte_take = dec_ready_o && dec_valid_i;
 
@@ -303,6 +305,52 @@ module kz_read_port
   assign load_slot   = engine_valid_q ? !serve_ptr_q : serve_ptr_q;
   assign next        = slot_q[load_slot];
   assign engine_load = (!engine_valid_q || burst_end) && (next.state == SLOT_READY);
+
+  // Byte flags
+  // The compares against the beat end and the limit are made a cycle ahead,
+  // from the registered fields only, so a take does not pass through them.
+  logic [RAW_LEN_W-1:0] load_mask;
+  logic [RAW_LEN_W-1:0] load_end;
+  logic                 load_wrap;
+  logic [RAW_LEN_W-1:0] step_end;
+  logic                 step_wrap;
+  logic                 load_wanted;
+  logic                 load_last;
+  logic                 step_wanted;
+  logic                 step_last;
+  logic                 take_last;
+  logic                 flags_en;
+
+  assign load_mask = (RAW_LEN_W'(1) << next.size) - 1'b1;
+  assign {load_wrap, load_end} = {1'b0, RAW_LEN_W'(next.offset) & ~load_mask}
+                              + {1'b0, load_mask} + 1'b1;
+  assign {step_wrap, step_end} = {1'b0, beat_end_q} + {1'b0, size_bytes};
+
+  assign load_wanted = !load_wrap && (RAW_LEN_W'(next.offset) < next.limit);
+  assign load_last = (RAW_LEN_W'(next.offset) + 1'b1 == load_end)
+                  || (RAW_LEN_W'(next.offset) + 1'b1 == next.limit);
+  assign step_wanted = !step_wrap && (beat_end_q < serve.limit);
+  assign step_last = (serve.size == '0) || (beat_end_q + 1'b1 == serve.limit);
+  assign take_last = (byte_q + RAW_LEN_W'(2) == beat_end_q) || (byte_q + RAW_LEN_W'(2) == serve.limit);
+  assign flags_en = engine_load || beat_emit || byte_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      byte_wanted_q <= 1'b0;
+      byte_last_q   <= 1'b0;
+    end else if (flags_en) begin
+      if (engine_load) begin
+        byte_wanted_q <= load_wanted;
+        byte_last_q   <= load_last;
+      end else if (beat_emit) begin
+        byte_wanted_q <= step_wanted;
+        byte_last_q   <= step_last;
+      end else begin
+        byte_wanted_q <= !byte_last_q;
+        byte_last_q   <= take_last;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -336,10 +384,9 @@ module kz_read_port
     if (!rst_ni) begin
       beat_end_q <= '0;
     end else if (engine_load) begin
-      beat_end_q <= (RAW_LEN_W'(next.offset) & ~((RAW_LEN_W'(1) << next.size) - 1'b1))
-                  + (RAW_LEN_W'(1) << next.size);
+      beat_end_q <= load_end;
     end else if (beat_emit) begin
-      beat_end_q <= beat_end_q + size_bytes;
+      beat_end_q <= step_end;
     end
   end
 

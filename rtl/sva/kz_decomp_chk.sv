@@ -15,6 +15,7 @@ module kz_decomp_chk
     input logic                        job_valid_q,
     input logic                        job_error_q,
     input logic                        job_start,
+    input logic                        hdr_go_q,
     input logic                        job_seek,
     input logic                        job_rewind,
     input logic                        tag_match,
@@ -78,6 +79,10 @@ module kz_decomp_chk
     job_start && tag_match && !job_seek && !job_rewind |-> !flush)
   else $error("kz_decomp: a resumed request flushed the decode");
 
+  a_header_step_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_go_q |-> !job_start)
+  else $error("kz_decomp: job start in the header step");
+
   a_position_in_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     elem_pop |-> RAW_LEN_W'(pos_q) < tag_raw_len_q)
@@ -117,6 +122,7 @@ bind kz_decomp kz_decomp_chk u_decomp_chk (
     .job_valid_q  (job_valid_q),
     .job_error_q  (job_error_q),
     .job_start    (job_start),
+    .hdr_go_q     (hdr_go_q),
     .job_seek     (job_seek),
     .job_rewind   (job_rewind),
     .tag_match    (tag_match),
