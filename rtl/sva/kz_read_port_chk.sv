@@ -2,41 +2,47 @@
 module kz_read_port_chk
   import kz_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       init_done_i,
-    input logic                       port_block_i,
-    input logic                       s_axi_awready_o,
-    input logic                       s_axi_wready_o,
-    input logic        [  S_ID_W-1:0] s_axi_bid_o,
-    input logic        [         1:0] s_axi_bresp_o,
-    input logic                       s_axi_bvalid_o,
-    input logic                       s_axi_bready_i,
-    input logic                       s_axi_arready_o,
-    input logic        [  S_ID_W-1:0] s_axi_rid_o,
-    input logic        [S_DATA_W-1:0] s_axi_rdata_o,
-    input logic        [         1:0] s_axi_rresp_o,
-    input logic                       s_axi_rlast_o,
-    input logic                       s_axi_rvalid_o,
-    input logic                       s_axi_rready_i,
-    input logic                       lookup_valid_o,
-    input kz_lookup_t                 lookup_o,
-    input logic                       lookup_ready_i,
-    input logic                       lookup_rsp_valid_i,
-    input kz_pin_t     [         1:0] pins_o,
-    input logic                       dec_req_valid_o,
-    input kz_dec_req_t                dec_req_o,
-    input logic                       dec_req_ready_i,
-    input logic                       dec_valid_i,
-    input logic                       dec_ready_o,
-    input logic                       power_idle_o,
-    input logic                       count_read_error,
-    input logic                       irq_read_error,
-    input logic                       lookup_busy,
-    input logic                       lookup_slot,
-    input logic                       rsp_check,
-    input logic        [         2:0] slot0_state,
-    input logic        [         2:0] slot1_state
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        init_done_i,
+    input logic                        port_block_i,
+    input logic                        s_axi_awready_o,
+    input logic                        s_axi_wready_o,
+    input logic        [   S_ID_W-1:0] s_axi_bid_o,
+    input logic        [          1:0] s_axi_bresp_o,
+    input logic                        s_axi_bvalid_o,
+    input logic                        s_axi_bready_i,
+    input logic                        s_axi_arready_o,
+    input logic        [   S_ID_W-1:0] s_axi_rid_o,
+    input logic        [ S_DATA_W-1:0] s_axi_rdata_o,
+    input logic        [          1:0] s_axi_rresp_o,
+    input logic                        s_axi_rlast_o,
+    input logic                        s_axi_rvalid_o,
+    input logic                        s_axi_rready_i,
+    input logic                        lookup_valid_o,
+    input kz_lookup_t                  lookup_o,
+    input logic                        lookup_ready_i,
+    input logic                        lookup_rsp_valid_i,
+    input kz_pin_t     [          1:0] pins_o,
+    input logic                        dec_req_valid_o,
+    input kz_dec_req_t                 dec_req_o,
+    input logic                        dec_req_ready_i,
+    input logic                        dec_valid_i,
+    input logic                        dec_ready_o,
+    input logic                        power_idle_o,
+    input logic                        count_read_error,
+    input logic                        irq_read_error,
+    input logic                        lookup_busy,
+    input logic                        lookup_slot,
+    input logic                        rsp_check,
+    input logic        [          2:0] slot0_state,
+    input logic        [          2:0] slot1_state,
+    input logic                        engine_valid,
+    input logic        [RAW_LEN_W-1:0] byte_next,
+    input logic        [RAW_LEN_W-1:0] beat_end,
+    input logic        [RAW_LEN_W-1:0] serve_limit,
+    input logic                        byte_wanted,
+    input logic                        byte_last
 );
 
   // ==========================================================================
@@ -173,6 +179,20 @@ module kz_read_port_chk
     dec_valid_i && dec_ready_o |-> !power_idle_o)
   else $error("kz_read_port: decoded byte taken while idle");
 
+  // ==========================================================================
+  // BEAT ENGINE
+  // ==========================================================================
+  a_byte_wanted_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    engine_valid |-> byte_wanted == ((byte_next < beat_end) && (byte_next < serve_limit)))
+  else $error("kz_read_port: byte flag disagrees with the beat end and limit");
+
+  a_byte_last_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    engine_valid && byte_wanted |-> byte_last
+        == ((byte_next + 1'b1 == beat_end) || (byte_next + 1'b1 == serve_limit)))
+  else $error("kz_read_port: last-byte flag disagrees with the beat end and limit");
+
 endmodule
 
 bind kz_read_port kz_read_port_chk u_read_port_chk (
@@ -210,5 +230,11 @@ bind kz_read_port kz_read_port_chk u_read_port_chk (
     .lookup_slot       (lookup_slot_q),
     .rsp_check         (rsp_check_q),
     .slot0_state       (slot_q[0].state),
-    .slot1_state       (slot_q[1].state)
+    .slot1_state       (slot_q[1].state),
+    .engine_valid      (engine_valid_q),
+    .byte_next         (byte_q),
+    .beat_end          (beat_end_q),
+    .serve_limit       (serve.limit),
+    .byte_wanted       (byte_wanted_q),
+    .byte_last         (byte_last_q)
 );
