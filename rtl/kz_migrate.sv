@@ -115,12 +115,20 @@ module kz_migrate
   kz_tier_entry_t         rsp_q;
   kz_mig_tier_req_t       req;
   logic                   lock_release;
+  logic             [4:0] owned;  // locked owner, one-hot
+  logic             [4:0] pick_owner;  // owner picked this cycle, one-hot
+  logic             [4:0] grant;
+  logic             [4:0] op_ready;
+  logic             [4:0] ack_owner;
 
   always_comb begin
     owner_pick = OWNER_FRONT;
+    pick_owner = '0;
     for (int i = 4; i >= 0; i--) begin
       if (want[i]) begin
-        owner_pick = kz_mig_owner_e'(i);
+        owner_pick    = kz_mig_owner_e'(i);
+        pick_owner    = '0;
+        pick_owner[i] = 1'b1;
       end
     end
   end
@@ -143,8 +151,18 @@ module kz_migrate
   assign tier_free_valid_o = active && (req.op == TIER_OP_FREE);
   assign tier_free_idx_o = req.idx;
 
-  assign ack = (tier_upd_valid_o && tier_upd_ready_i) || (tier_evict_valid_o && tier_evict_ready_i)
-            || (tier_free_valid_o && tier_free_ready_i);
+  // The acknowledgement is formed per owner from its own offer, not through
+  // the multiplexed request, because the swap, free and take logic hangs on it.
+  assign grant = lock_q ? owned : pick_owner;
+
+  for (genvar i = 0; i < 5; i++) begin : g_ack
+    assign op_ready[i] = ((offer[i].op == TIER_OP_UPD) && tier_upd_ready_i)
+                      || ((offer[i].op == TIER_OP_EVICT) && tier_evict_ready_i)
+                      || ((offer[i].op == TIER_OP_FREE) && tier_free_ready_i);
+    assign ack_owner[i] = grant[i] && op_ready[i];
+  end
+
+  assign ack = ack_owner != '0;
   assign lock_release = ack || rsp_valid_q;
 
   // a request granted in the cycle it is picked takes no lock
@@ -191,17 +209,15 @@ module kz_migrate
   logic rsp_drain;
   logic rsp_front;
 
-  assign ack_back    = ack && (owner == OWNER_BACK);
-  assign ack_free    = ack && (owner == OWNER_FREE);
-  assign ack_requeue = ack && (owner == OWNER_REQUEUE);
-  assign ack_front   = ack && (owner == OWNER_FRONT);
+  assign ack_back    = ack_owner[OWNER_BACK];
+  assign ack_free    = ack_owner[OWNER_FREE];
+  assign ack_requeue = ack_owner[OWNER_REQUEUE];
+  assign ack_front   = ack_owner[OWNER_FRONT];
   assign rsp_requeue = rsp_valid_q && (owner_q == OWNER_REQUEUE);
   assign rsp_drain   = rsp_valid_q && (owner_q == OWNER_DRAIN);
   assign rsp_front   = rsp_valid_q && (owner_q == OWNER_FRONT);
 
   // An owner asks again only after its request was answered.
-  logic [4:0] owned;
-
   for (genvar i = 0; i < 5; i++) begin : g_owned
     assign owned[i] = lock_q && (owner_q == kz_mig_owner_e'(i));
   end
@@ -579,6 +595,9 @@ module kz_migrate
   kz_mig_free_t                    free_in;
   kz_mig_free_t                    free_head;
   logic                            free_valid;
+  logic                            free_load;
+  kz_mig_free_t                    free_head_q;
+  logic                            free_head_valid_q;
   logic         [FREE_COUNT_W-1:0] free_count;
   kz_hot_loc_t                     head_loc;
 
@@ -598,25 +617,45 @@ module kz_migrate
       .in_ready_o (free_room),
       .in_data_i  (free_in),
       .out_valid_o(free_valid),
-      .out_ready_i(ack_free),
+      .out_ready_i(free_load),
       .out_data_o (free_head),
       .count_o    (free_count)
   );
 
-  assign want[OWNER_FREE] = free_valid && hot_free_ready_i && !pinned(
-      pins_i, free_head.idx
+  // The chain at the FIFO head is registered before it asks for the table,
+  // which keeps the FIFO read out of the pin compare and the grant.
+  assign free_load = free_valid && !free_head_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_head_valid_q <= 1'b0;
+    end else if (free_load || ack_free) begin
+      free_head_valid_q <= free_load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_head_q <= '0;
+    end else if (free_load) begin
+      free_head_q <= free_head;
+    end
+  end
+
+  assign want[OWNER_FREE] = free_head_valid_q && hot_free_ready_i && !pinned(
+      pins_i, free_head_q.idx
   ) && !owned[OWNER_FREE];
   assign offer[OWNER_FREE] = '{
           owner: OWNER_FREE,
           op: TIER_OP_FREE,
           pop: 1'b0,
           push: 1'b0,
-          idx: free_head.idx,
+          idx: free_head_q.idx,
           entry: '0
       };
 
   assign hot_free_valid_o = ack_free;
-  assign hot_free_o = free_head.chain;
+  assign hot_free_o = free_head_q.chain;
 
   // ==========================================================================
   // REQUEUE
@@ -774,11 +813,25 @@ module kz_migrate
   // ==========================================================================
   // PAGES ON THEIR WAY OUT
   // ==========================================================================
-  assign leaving_en = take_done || fault_done || hot_free_valid_o;
-  assign leaving_d  = leaving_q
-                    + (take_done ? PAGE_COUNT_W'(take_entry.pages) : '0)
-                    - (fault_done ? PAGE_COUNT_W'(head_entry.pages) : '0)
-                    - (hot_free_valid_o ? PAGE_COUNT_W'(free_head.chain.pages) : '0);
+  // The take, the fault and the free are grants of different owners, so at
+  // most one comes in a cycle. Each sum is formed ahead of its grant.
+  logic [PAGE_COUNT_W-1:0] leaving_take;
+  logic [PAGE_COUNT_W-1:0] leaving_fault;
+  logic [PAGE_COUNT_W-1:0] leaving_free;
+
+  assign leaving_take  = leaving_q + PAGE_COUNT_W'(take_entry.pages);
+  assign leaving_fault = leaving_q - PAGE_COUNT_W'(head_entry.pages);
+  assign leaving_free  = leaving_q - PAGE_COUNT_W'(free_head_q.chain.pages);
+  assign leaving_en    = take_done || fault_done || hot_free_valid_o;
+
+  always_comb begin
+    leaving_d = leaving_free;
+    if (take_done) begin
+      leaving_d = leaving_take;
+    end else if (fault_done) begin
+      leaving_d = leaving_fault;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -819,7 +872,8 @@ module kz_migrate
   end
 
   assign power_idle_o = front_idle && !start_ok && (slot_count_q == '0) && axi_idle
-                     && list_idle && !free_valid && !requeue_fifo_valid && !drain_fifo_valid
+                     && list_idle && !free_valid && !free_head_valid_q && !requeue_fifo_valid
+                     && !drain_fifo_valid
                      && (requeue_state_q == REQUEUE_IDLE) && !lock_q;
 
   logic unused_migrate;

@@ -94,14 +94,19 @@ module kz_migrate_list
     end
   end
 
-  for (genvar i = 0; i < OPS; i++) begin : g_ops
-    logic                local_here;
-    logic                retire_here;
-    logic [OP_PTR_W-1:0] retire_ptr;
+  // A retire goes one place further when a local operation comes with it.
+  // Both places are decoded ahead, so the late local push only selects.
+  logic [OP_PTR_W-1:0] wr_ptr_next;
 
-    assign retire_ptr  = wr_ptr_q + OP_PTR_W'(local_push);
-    assign local_here  = local_push && (wr_ptr_q == OP_PTR_W'(i));
-    assign retire_here = retire_push && (retire_ptr == OP_PTR_W'(i));
+  assign wr_ptr_next = wr_ptr_q + 1'b1;
+
+  for (genvar i = 0; i < OPS; i++) begin : g_ops
+    logic local_here;
+    logic retire_here;
+
+    assign local_here = local_push && (wr_ptr_q == OP_PTR_W'(i));
+    assign retire_here = retire_push
+                      && (local_push ? (wr_ptr_next == OP_PTR_W'(i)) : (wr_ptr_q == OP_PTR_W'(i)));
 
     always_ff @(posedge clk_i) begin
       if (local_here || retire_here) begin

@@ -44,6 +44,7 @@ module kz_migrate_ring
     FRONT_ROOM,
     FRONT_EVICT,
     FRONT_VICTIM,
+    FRONT_DISTANCE,
     FRONT_COMPARE,
     FRONT_KILL,
     FRONT_TAKE
@@ -67,20 +68,36 @@ module kz_migrate_ring
   logic                                alloc_en;
   kz_frame_idx_t                       victim_idx_q;
   kz_tier_entry_t                      victim_entry_q;
-  logic            [BLOCK_COUNT_W-1:0] victim_ahead_q;
   logic                                victim_hit;
   logic                                victim_cold;
   logic                                room_ok;
   logic            [BLOCK_COUNT_W-1:0] ptr_wide;
   logic            [BLOCK_COUNT_W-1:0] cold_blocks;
 
-  // Ring distance from the pointer to a block
-  function automatic logic [BLOCK_COUNT_W-1:0] ahead(input logic [BLOCK_W-1:0] block,
-                                                     input logic [BLOCK_W-1:0] ptr,
-                                                     input logic [BLOCK_COUNT_W-1:0] blocks);
+  // Ring distance from the pointer to a block, in two steps. The difference,
+  // the sum with the blocks left to the end (to_end_q, taken at the
+  // allocation) and the order are registered apart and chosen a cycle later.
+  // Chosen at once, synthesis merges them into one slow carry chain. The sum
+  // equals the difference plus the ring size modulo the width, also on a
+  // shrunk ring.
+  typedef struct packed {
+    logic                     behind;   // block before the pointer
     logic [BLOCK_COUNT_W-1:0] diff;
-    diff = {1'b0, block} - {1'b0, ptr};
-    return (block >= ptr) ? diff : diff + blocks;
+    logic [BLOCK_COUNT_W-1:0] wrapped;
+  } kz_ring_dist_t;
+
+  function automatic kz_ring_dist_t distance(input logic [BLOCK_W-1:0] block,
+                                             input logic [BLOCK_W-1:0] ptr,
+                                             input logic [BLOCK_COUNT_W-1:0] to_end);
+    kz_ring_dist_t result;
+    result.behind  = block < ptr;
+    result.diff    = {1'b0, block} - {1'b0, ptr};
+    result.wrapped = {1'b0, block} + to_end;
+    return result;
+  endfunction
+
+  function automatic logic [BLOCK_COUNT_W-1:0] ahead(input kz_ring_dist_t value);
+    return value.behind ? value.wrapped : value.diff;
   endfunction
 
   assign cold_blocks = cold_blocks_i;
@@ -130,17 +147,34 @@ module kz_migrate_ring
   // behind the pointer from the oldest one's first block, so a new frame
   // waits until it passes over none of them. The distance is registered; it
   // lags a slot's release by a cycle, which only makes the wait longer.
-  logic [BLOCK_COUNT_W-1:0] oldest_ahead_q;
+  // The oldest block is registered first, a further cycle of lag that only
+  // makes the wait longer, so the slot read is not in front of the sums.
+  // Both distances load in the same states. With exclusive enables synthesis
+  // shares one adder between them behind a slow operand multiplexer.
+  logic          [BLOCK_W-1:0] oldest_block_q;
+  kz_ring_dist_t               oldest_dist_q;
+  logic                        dist_en;
+
+  assign dist_en = place_en || (front_state_q == FRONT_ROOM) || (front_state_q == FRONT_DISTANCE)
+                || (front_state_q == FRONT_EVICT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      oldest_ahead_q <= '0;
-    end else if (place_en || (front_state_q == FRONT_ROOM)) begin
-      oldest_ahead_q <= ahead(oldest_block_i, ring_ptr_q, cold_blocks);
+      oldest_block_q <= '0;
+    end else if (alloc_en || place_en || (front_state_q == FRONT_ROOM)) begin
+      oldest_block_q <= oldest_block_i;
     end
   end
 
-  assign room_ok = slots_empty_i || (oldest_ahead_q >= alloc_span_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_dist_q <= '0;
+    end else if (dist_en) begin
+      oldest_dist_q <= distance(oldest_block_q, ring_ptr_q, to_end_q);
+    end
+  end
+
+  assign room_ok = slots_empty_i || (ahead(oldest_dist_q) >= alloc_span_q);
 
   assign victim_cold = victim_entry_q.state == TIER_COLD;
 
@@ -200,8 +234,11 @@ module kz_migrate_ring
       end
       FRONT_VICTIM: begin
         if (rsp_i) begin
-          front_state_d = FRONT_COMPARE;
+          front_state_d = FRONT_DISTANCE;
         end
+      end
+      FRONT_DISTANCE: begin
+        front_state_d = FRONT_COMPARE;
       end
       // A head that is no longer COLD was retired, and its unlink is queued.
       FRONT_COMPARE: begin
@@ -265,20 +302,20 @@ module kz_migrate_ring
   end
 
   // The victim's blocks are passed over when its first block lies within
-  // the span ahead of the pointer. Its distance is registered and compared
-  // in FRONT_COMPARE. In FRONT_EVICT the known head's distance is taken every
-  // cycle, and is used only when the head is known.
+  // the span ahead of the pointer. Its distance is taken from the registered
+  // entry in FRONT_DISTANCE, or every cycle of FRONT_EVICT for a known head,
+  // and compared in FRONT_COMPARE.
+  kz_ring_dist_t victim_dist_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      victim_ahead_q <= '0;
-    end else if (rsp_i && (front_state_q == FRONT_VICTIM)) begin
-      victim_ahead_q <= ahead(rsp_entry_i.loc, ring_ptr_q, cold_blocks);
-    end else if (front_state_q == FRONT_EVICT) begin
-      victim_ahead_q <= ahead(victim_entry_q.loc, ring_ptr_q, cold_blocks);
+      victim_dist_q <= '0;
+    end else if (dist_en) begin
+      victim_dist_q <= distance(victim_entry_q.loc, ring_ptr_q, to_end_q);
     end
   end
 
-  assign victim_hit = victim_ahead_q < alloc_span_q;
+  assign victim_hit = ahead(victim_dist_q) < alloc_span_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
