@@ -206,6 +206,12 @@ module kz_migrate_chk
     hot_free_valid_o |-> hot_free_ready_i && (hot_free_o.pages != '0))
   else $error("kz_migrate: free refused or empty");
 
+  // the pages on their way out take one of these a cycle
+  a_leaving_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {take_done, fault_done, hot_free_valid_o}
+  ))
+  else $error("kz_migrate: take, fault and free in one cycle");
 
   // ==========================================================================
   // ALLOCATION LIST
