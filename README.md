@@ -63,8 +63,8 @@ Each figure was measured on this release by the make target named beside it.
 | write bursts in flight on the master port, most reached | 8 | at most 8 | `make test` (migrate_bursts) |
 | a stream's 17th frame opens after its record was taken | 13 cycles | | `make test` (slots_rollover) |
 | CRC-32 network, 64 / 8 data bits | 505 XORs depth 6 / 70 XORs depth 4 | | `make crc-tables` |
-| whole design, slow corner | 207,180 cells, 36,812 flops, 19 SRAM macros, setup slack -1.874 ns in netlist timing (+0.016 ns layout estimate) | 80 MHz | `make synth` |
-| mutants of the table | see below | at most 2 waived | `make mutants` |
+| whole design, slow corner | 206,549 cells, 37,038 flops, 19 SRAM macros, setup slack -0.876 ns in netlist timing (71 failing endpoints), +0.025 ns in the layout estimate | 80 MHz | `make synth` |
+| mutants of the table (28 rows, the 2 of cold fetch not drawn yet) | 24 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
 
 ## Building and testing
 
@@ -75,7 +75,8 @@ and slang on the shipped file list, with and without the checkers),
 (the timestamp study), `make mutants` (the mutation table),
 `make test-verilator` (six top-level tests built and run in Verilator from
 a random start) and `make test` (every unit test and top-level test on
-fixed seeds, assertions on). `.ci/run` installs what it needs and runs it.
+fixed seeds, assertions on). It takes about seven minutes on eight cores.
+`.ci/run` installs what it needs and runs it.
 `make model` runs the Murphi model (Debian package rumur), `make formal`
 the CAM choice proof and `make synth` the synthesis, all outside CI. The
 tools and the step each one runs are listed in `tools/README.rst`.
@@ -106,15 +107,17 @@ Features not built yet:
 
 Failing checks and missed targets:
 
-- Whole-design synthesis misses 80 MHz in netlist timing by 1.874 ns on the
-  cold ring's allocation path in migration (`make synth`). Every other unit
-  meets the clock.
-- Test `migrate_basic` fails as listed: migration takes one frame more than
-  the watermark rule allows before it stops.
+- Whole-design synthesis misses 80 MHz in netlist timing by 0.876 ns
+  (`make synth`), on the decompressor's payload count (`left_q`) and the
+  ingest buffer's chunk links. Each unit meets the clock when built alone,
+  and two rounds of fixes on the read path and migration brought the whole
+  design from -1.874 ns to this figure. The layout of this release has not
+  been run.
 - The CAM choice proof (`make formal`, bounded to depth 64 at a 16-byte
-  window with 2-bit bytes) does not reach its depth in time: no
-  counterexample was found up to step 15, and each step costs two to four
-  times the last.
+  window with 2-bit bytes) is undecided: abc bmc3 reached step 16 in 33
+  minutes with no counterexample, and each step costs two to four times the
+  last. Other solvers, PDR and k-induction did no better. A planted
+  farther-on-tie choice fails it at step 13.
 
 Weaknesses found by tests, probes and reading:
 
