@@ -440,6 +440,16 @@ module kz_frame_build_chk
         flag_expected
     );
 
+  a_close_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_go && beat_step |-> beat_info_q.mode[0] == shadow.lzss)
+  else
+    $error(
+        "kz_frame_build: CLOSE of stream %0d in mode %0d, opened in another",
+        beat_stream_q,
+        beat_info_q.mode
+    );
+
   a_data_in_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_step && beat_kind_q == BEAT_DATA |-> shadow.lzss == ctx_cur.lzss)
