@@ -109,9 +109,10 @@ Failing checks and missed targets:
 
 - Whole-design synthesis misses 80 MHz in netlist timing by 0.876 ns
   (`make synth`), on the decompressor's payload count (`left_q`) and the
-  ingest buffer's chunk links. Each unit meets the clock when built alone,
-  and two rounds of fixes on the read path and migration brought the whole
-  design from -1.874 ns to this figure. The layout of this release has not
+  ingest buffer's chunk links. The read path, migration, the CAM, the
+  time-series encoder and the frame builder meet the clock when built alone
+  (`make synth-units`), and two rounds of fixes on the read path and
+  migration brought the whole design from -1.874 ns to this figure. The layout of this release has not
   been run.
 - The CAM choice proof (`make formal`, bounded to depth 64 at a 16-byte
   window with 2-bit bytes) is undecided: abc bmc3 reached step 16 in 33
