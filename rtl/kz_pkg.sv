@@ -278,6 +278,23 @@ package kz_pkg;
   } kz_dec_req_t;
 
   // ==========================================================================
+  // COLD STAGING (decompressor <-> cold fetch)
+  // ==========================================================================
+  localparam int unsigned STAGE_WORD_W = 10;  // words of one staging buffer
+  localparam int unsigned STAGE_BUFS = 2;
+
+  typedef struct packed {
+    kz_frame_idx_t    idx;
+    logic [SEQ_W-1:0] seq;
+    kz_tier_entry_t   entry;
+  } kz_stage_req_t;
+
+  typedef struct packed {
+    logic                    buf_sel;
+    logic [STAGE_WORD_W-1:0] word;
+  } kz_stage_rd_t;
+
+  // ==========================================================================
   // CONFIGURATION AND EVENTS (registers <-> units)
   // ==========================================================================
   typedef enum logic [1:0] {
