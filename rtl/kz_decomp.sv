@@ -63,7 +63,7 @@ module kz_decomp
   // ==========================================================================
   // EVENTS OF WAITING REQUESTS
   // ==========================================================================
-  // A request left the tier table a few cycles ahead_of_offset it reaches us, so the
+  // A request left the tier table a few cycles before it reaches us, so the
   // events of those cycles are kept. An event for a request that waits marks
   // it, and its decode then leaves no resume state behind.
   logic [EVT_HISTORY-1:0] evt_seen_q;
@@ -130,6 +130,7 @@ module kz_decomp
   kz_window_e                        hdr_window_q;
   logic          [             31:0] hdr_first_ts_q;
   logic          [             31:0] hdr_start_delta_q;
+  logic          [             31:0] hdr_anchor_q;
   logic          [PAYLOAD_LEN_W-1:0] hdr_payload_len_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the walk starts from the first page
@@ -141,9 +142,17 @@ module kz_decomp
   logic                              job_seek;
   logic                              job_rewind;
   logic                              job_restart;
+  logic                              job_idle_start;
+  logic                              job_chain_start;
+  logic                              pend_continues;
   logic          [    RAW_LEN_W-1:0] pend_offset;
 
-  assign job_start = pend_valid_q && (!job_valid_q || job_end);
+  // Only a request that continues the decode starts in the cycle the last
+  // job ends. Every other one waits for a cycle without a job, so the flush
+  // comes from registers and not from the end of the output path.
+  assign job_idle_start = pend_valid_q && !job_valid_q;
+  assign job_chain_start = pend_valid_q && job_end && pend_continues;
+  assign job_start = job_idle_start || job_chain_start;
 
   assign pend_loc = kz_hot_loc_t'(pend_q.entry.loc);
   assign pend_offset = RAW_LEN_W'(pend_q.offset);
@@ -152,9 +161,11 @@ module kz_decomp
                   && (pend_q.seq == tag_seq_q) && (pend_loc.first_page == tag_first_q);
   assign tag_raw = hdr_mode_q == MODE_RAW;
 
-  assign job_seek = job_start && tag_match && tag_raw && (pend_offset != tag_next_q);
-  assign job_rewind = job_start && tag_match && !tag_raw && (pend_offset < tag_next_q);
-  assign job_restart = job_start && !tag_match;
+  assign pend_continues = tag_match
+                       && (tag_raw ? (pend_offset == tag_next_q) : (pend_offset >= tag_next_q));
+  assign job_seek = job_idle_start && tag_match && tag_raw && (pend_offset != tag_next_q);
+  assign job_rewind = job_idle_start && tag_match && !tag_raw && (pend_offset < tag_next_q);
+  assign job_restart = job_idle_start && !tag_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,11 +271,15 @@ module kz_decomp
     end
   end
 
+  // The time-series anchor is formed from the registered fields while the
+  // last header word lands, a cycle ahead of the decode start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_payload_len_q <= '0;
+      hdr_anchor_q      <= '0;
     end else if (hdr_done) begin
       hdr_payload_len_q <= hdr_high.payload_len;
+      hdr_anchor_q      <= hdr_first_ts_q - hdr_start_delta_q;
     end
   end
 
@@ -479,7 +494,7 @@ module kz_decomp
       .rst_ni       (rst_ni),
       .init_i       (dec_init),
       .run_i        (ts_run),
-      .first_ts_i   (hdr_first_ts_q),
+      .anchor_i     (hdr_anchor_q),
       .start_delta_i(hdr_start_delta_q),
       .raw_len_i    (tag_raw_len_q),
       .in_avail_i   (ts_in_avail),
@@ -495,7 +510,7 @@ module kz_decomp
   // ==========================================================================
   // OUTPUT
   // ==========================================================================
-  // Decoded bytes ahead_of_offset the requested offset are dropped. A fault makes the
+  // Decoded bytes before the requested offset are dropped. A fault makes the
   // byte where it was found, and every later byte of the request, an error
   // byte, and it stays until the decode starts again.
   logic                     elem_valid;

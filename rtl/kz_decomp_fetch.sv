@@ -278,27 +278,17 @@ module kz_decomp_fetch
   logic [BUF_COUNT_W+BYTE_W-1:0] held;
   logic [              BYTE_W:0] byte_next;
   logic                          src_step;
+  logic [                   1:0] left_few_q;  // payload bytes still to come, at most 3
   logic [            TAKE_W-1:0] taken_q;
   logic [             POS_W-1:0] left_now;
-  logic [                   2:0] left_few;
+  logic [                   1:0] left_few_value;
 
   assign pair = {buf_q[buf_rd_q+1'b1], buf_q[buf_rd_q]};
   assign pair_shifted = pair >> {byte_q, 3'b000};
   assign peek_o = pair_shifted[23:0];
 
   assign held = (buf_count_q == '0) ? '0 : {buf_count_q, 3'b000} - (BUF_COUNT_W + BYTE_W)'(byte_q);
-  // The count lags the takes by a cycle, so the take does not reach a
-  // subtractor in its own cycle.
-  assign left_now = left_q - POS_W'(taken_q);
-
-  always_comb begin
-    left_few = left_q[2:0] - 3'(taken_q);
-    if (left_q >= POS_W'(6) || left_few >= 3'd3) begin
-      left_o = TAKE_W'(3);
-    end else begin
-      left_o = TAKE_W'(left_few);
-    end
-  end
+  assign left_o = TAKE_W'(left_few_q);
 
   always_comb begin
     if (held < (BUF_COUNT_W + BYTE_W)'(left_o)) begin
@@ -312,7 +302,6 @@ module kz_decomp_fetch
   assign buf_pop   = byte_next[BYTE_W];
   assign src_step  = take_i != '0;
 
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       byte_q <= '0;
@@ -322,6 +311,25 @@ module kz_decomp_fetch
       byte_q <= byte_next[BYTE_W-1:0];
     end
   end
+
+  // Payload count
+  // The count lags the takes by a cycle, so the take does not reach a
+  // subtractor in its own cycle. It only selects the next of the four small
+  // counts, which are formed from registers.
+  logic [1:0] left_few_after[4];  // after a take of 0 to 3 bytes
+
+  assign left_now = left_q - POS_W'(taken_q);
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      left_few_after[k] = 2'd3;
+      if (left_now < POS_W'(k + 3)) begin
+        left_few_after[k] = 2'(left_now - POS_W'(k));
+      end
+    end
+  end
+
+  assign left_few_value = (left_value_i < POS_W'(3)) ? left_value_i[1:0] : 2'd3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,6 +348,16 @@ module kz_decomp_fetch
       taken_q <= '0;
     end else if (src_step || taken_q != '0) begin
       taken_q <= take_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_few_q <= '0;
+    end else if (left_set_i) begin
+      left_few_q <= left_few_value;
+    end else if (src_step) begin
+      left_few_q <= left_few_after[take_i];
     end
   end
 

@@ -8,7 +8,7 @@ module kz_decomp_ts
 
     input logic                 init_i,         // a frame's decode starts
     input logic                 run_i,
-    input logic [         31:0] first_ts_i,
+    input logic [         31:0] anchor_i,       // first timestamp less the start delta
     input logic [         31:0] start_delta_i,
     input logic [RAW_LEN_W-1:0] raw_len_i,
 
@@ -314,12 +314,31 @@ module kz_decomp_ts
     end
   end
 
+  // Record time
+  // The three terms of ref + delta + r are first reduced to a sum and a carry
+  // word, and the last add is made in halves like the gap.
+  logic [31:0] time_sum;
+  logic [31:0] time_carry;
+  logic [16:0] time_low;
+  logic [15:0] time_high;
+  logic [15:0] time_high_carry;
+  logic [31:0] time_next;
+
+  assign time_sum = ref_q ^ delta_q ^ r_q;
+  assign time_carry = {
+    (ref_q[30:0] & delta_q[30:0]) | (ref_q[30:0] & r_q[30:0]) | (delta_q[30:0] & r_q[30:0]), 1'b0
+  };
+  assign time_low = {1'b0, time_sum[15:0]} + {1'b0, time_carry[15:0]};
+  assign time_high = time_sum[31:16] + time_carry[31:16];
+  assign time_high_carry = time_sum[31:16] + time_carry[31:16] + 1'b1;
+  assign time_next = {time_low[16] ? time_high_carry : time_high, time_low[15:0]};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t_q          <= '0;
       difference_q <= '0;
     end else if (value_go) begin
-      t_q          <= ref_q + delta_q + r_q;
+      t_q          <= time_next;
       difference_q <= difference;
     end
   end
@@ -337,6 +356,17 @@ module kz_decomp_ts
   assign value_high_carry = prev_v_q[31:16] + difference_q[31:16] + 1'b1;
   assign value_next = {value_low[16] ? value_high_carry : value_high, value_low[15:0]};
 
+  // Reference step, in halves like the gap
+  logic [16:0] step_low;
+  logic [15:0] step_high;
+  logic [15:0] step_high_carry;
+  logic [31:0] step_next;
+
+  assign step_low = {1'b0, ref_q[15:0]} + {1'b0, delta_q[15:0]};
+  assign step_high = ref_q[31:16] + delta_q[31:16];
+  assign step_high_carry = ref_q[31:16] + delta_q[31:16] + 1'b1;
+  assign step_next = {step_low[16] ? step_high_carry : step_high, step_low[15:0]};
+
   // The sum step moves the stream state by the record it ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,9 +376,9 @@ module kz_decomp_ts
       prev_r_q <= '0;
       prev_v_q <= '0;
     end else if (init_i) begin
-      ref_q    <= first_ts_i - start_delta_i;
+      ref_q    <= anchor_i;
       delta_q  <= start_delta_i;
-      prev_t_q <= first_ts_i - start_delta_i;
+      prev_t_q <= anchor_i;
       prev_r_q <= '0;
       prev_v_q <= '0;
     end else if (sum_go) begin
@@ -358,7 +388,7 @@ module kz_decomp_ts
         delta_q <= gap;
         ref_q   <= t_q;
       end else if (r_q != prev_r_q) begin
-        ref_q <= ref_q + delta_q;
+        ref_q <= step_next;
       end else begin
         ref_q <= t_q;
       end
