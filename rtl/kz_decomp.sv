@@ -1,4 +1,4 @@
-// Frame decompressor: header check, resume state and RAW, LZSS, TS and TS+LZSS decode from the hot tier.
+// Frame decompressor: header check, resume state and RAW, LZSS, TS and TS+LZSS decode of hot or staged frames.
 module kz_decomp
   import kz_pkg::*;
   import kz_decomp_pkg::*;
@@ -22,6 +22,17 @@ module kz_decomp
     input  logic       [WORD_W-1:0] hot_rdata_i,
     output logic       [PAGE_W-1:0] hot_link_page_o,
     input  logic       [PAGE_W-1:0] hot_link_next_i,
+
+    output logic                           stage_req_valid_o,
+    output kz_stage_req_t                  stage_req_o,
+    input  logic                           stage_req_ready_i,
+    input  logic                           stage_rsp_valid_i,
+    input  logic                           stage_rsp_error_i,
+    input  logic                           stage_rsp_buf_i,
+    output logic          [STAGE_BUFS-1:0] stage_hold_o,
+    output logic                           stage_rd_valid_o,
+    output kz_stage_rd_t                   stage_rd_o,
+    input  logic          [    WORD_W-1:0] stage_rdata_i,
 
     /* verilator lint_off UNUSEDSIGNAL */  // every event kind clears the resume state
     input kz_tier_evt_t tier_evt_i
@@ -119,7 +130,8 @@ module kz_decomp
 
   kz_frame_idx_t                     tag_idx_q;
   logic          [        SEQ_W-1:0] tag_seq_q;
-  logic          [       PAGE_W-1:0] tag_first_q;
+  logic          [ COLD_BLOCK_W-1:0] tag_loc_q;
+  logic                              tag_cold_q;
   logic          [    RAW_LEN_W-1:0] tag_raw_len_q;
   logic          [FRAME_PAGES_W-1:0] tag_pages_q;
   logic          [    RAW_LEN_W-1:0] tag_next_q;
@@ -145,6 +157,11 @@ module kz_decomp
   logic                              job_idle_start;
   logic                              job_chain_start;
   logic                              pend_continues;
+  logic                              pend_cold;
+  logic                              loc_match;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the first page is compared
+  kz_hot_loc_t                       tag_hot_loc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [    RAW_LEN_W-1:0] pend_offset;
 
   // Only a request that continues the decode starts in the cycle the last
@@ -157,8 +174,14 @@ module kz_decomp
   assign pend_loc = kz_hot_loc_t'(pend_q.entry.loc);
   assign pend_offset = RAW_LEN_W'(pend_q.offset);
   assign evt_tag = tier_evt_i.valid && (tier_evt_i.idx == tag_idx_q);
+  assign pend_cold = pend_q.entry.state == TIER_COLD;
+  assign tag_hot_loc = kz_hot_loc_t'(tag_loc_q);
+
+  // A hot frame is known by its first page and a staged one by its cold block.
+  assign loc_match = pend_cold ? (pend_q.entry.loc == tag_loc_q)
+                               : (pend_loc.first_page == tag_hot_loc.first_page);
   assign tag_match = tag_valid_q && !evt_tag && !pend_evt_q && (pend_q.idx == tag_idx_q)
-                  && (pend_q.seq == tag_seq_q) && (pend_loc.first_page == tag_first_q);
+                  && (pend_q.seq == tag_seq_q) && (pend_cold == tag_cold_q) && loc_match;
   assign tag_raw = hdr_mode_q == MODE_RAW;
 
   assign pend_continues = tag_match
@@ -189,16 +212,94 @@ module kz_decomp
     if (!rst_ni) begin
       tag_idx_q     <= '0;
       tag_seq_q     <= '0;
-      tag_first_q   <= '0;
+      tag_loc_q     <= '0;
+      tag_cold_q    <= 1'b0;
       tag_raw_len_q <= '0;
       tag_pages_q   <= '0;
     end else if (job_restart) begin
       tag_idx_q     <= pend_q.idx;
       tag_seq_q     <= pend_q.seq;
-      tag_first_q   <= pend_loc.first_page;
+      tag_loc_q     <= pend_q.entry.loc;
+      tag_cold_q    <= pend_cold;
       tag_raw_len_q <= pend_q.entry.raw_len;
       tag_pages_q   <= pend_q.entry.pages;
     end
+  end
+
+  // ==========================================================================
+  // STAGING
+  // ==========================================================================
+  // A restart of a staged frame asks the cold fetch unit for its buffer and
+  // holds that buffer from the answer on, while the resume state may still
+  // read it, until another restart or an event of the tagged frame.
+  logic          stage_req_valid_q;
+  kz_stage_req_t stage_req_q;
+  logic          stage_wait_q;
+  logic          stage_go_q;
+  logic          stage_fail_q;
+  logic          stage_buf_q;
+  logic          stage_hold_q;
+  logic          stage_ask;
+  logic          stage_answer;
+  logic          stage_hold_en;
+
+  assign stage_ask = job_restart && pend_cold;
+  assign stage_answer = stage_rsp_valid_i && stage_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_req_valid_q <= 1'b0;
+    end else if (stage_ask || stage_req_ready_i) begin
+      stage_req_valid_q <= stage_ask;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_req_q <= '0;
+    end else if (stage_ask) begin
+      stage_req_q.idx   <= pend_q.idx;
+      stage_req_q.seq   <= pend_q.seq;
+      stage_req_q.entry <= pend_q.entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_wait_q <= 1'b0;
+    end else if (stage_ask || stage_answer) begin
+      stage_wait_q <= stage_ask;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_go_q   <= 1'b0;
+      stage_fail_q <= 1'b0;
+    end else if (stage_answer || stage_go_q || stage_fail_q) begin
+      stage_go_q   <= stage_answer && !stage_rsp_error_i;
+      stage_fail_q <= stage_answer && stage_rsp_error_i;
+    end
+  end
+
+  assign stage_hold_en = (stage_answer && !stage_rsp_error_i) || job_restart || evt_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_hold_q <= 1'b0;
+      stage_buf_q  <= 1'b0;
+    end else if (stage_hold_en) begin
+      stage_hold_q <= stage_answer && !stage_rsp_error_i;
+      stage_buf_q  <= stage_answer ? stage_rsp_buf_i : stage_buf_q;
+    end
+  end
+
+  assign stage_req_valid_o = stage_req_valid_q;
+  assign stage_req_o = stage_req_q;
+
+  always_comb begin
+    stage_hold_o = '0;
+    stage_hold_o[stage_buf_q] = stage_hold_q;
   end
 
   // ==========================================================================
@@ -295,7 +396,7 @@ module kz_decomp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_wait_q <= 1'b0;
-    end else if (job_restart || hdr_go_q || (hdr_done && !hdr_ok)) begin
+    end else if (job_restart || hdr_go_q || (hdr_done && !hdr_ok) || stage_fail_q) begin
       hdr_wait_q <= job_restart;
     end
   end
@@ -305,7 +406,7 @@ module kz_decomp
       job_error_q <= 1'b0;
     end else if (job_start) begin
       job_error_q <= 1'b0;
-    end else if (hdr_done && !hdr_ok) begin
+    end else if ((hdr_done && !hdr_ok) || stage_fail_q) begin
       job_error_q <= 1'b1;
     end
   end
@@ -353,6 +454,9 @@ module kz_decomp
   logic                   reseek;
   logic                   flush;
   logic                   flush_header;
+  logic                   flush_idle;
+  logic                   flush_cold;
+  logic [   OFFSET_W-1:0] flush_skip;
   logic [      POS_W-1:0] flush_pos;
   logic [     PAGE_W-1:0] flush_page;
   logic [  WORDNUM_W-1:0] last_word_q;
@@ -366,10 +470,15 @@ module kz_decomp
 
   assign reseek = hdr_go_q && !tag_raw && (job_offset_q != '0);
   assign dec_init = hdr_go_q || job_rewind;
-  assign flush = job_restart || job_seek || job_rewind || reseek;
-  assign flush_header = job_restart;
-  assign flush_pos = (job_restart || job_seek) ? PAYLOAD_POS + POS_W'(pend_q.offset) : PAYLOAD_POS;
-  assign flush_page = job_restart ? pend_loc.first_page : tag_first_q;
+  // A staged frame's restart parks the fetch until the buffer is known, and
+  // its decode then starts like a hot one's from the registered offset.
+  assign flush = job_restart || stage_go_q || job_seek || job_rewind || reseek;
+  assign flush_header = (job_restart && !pend_cold) || stage_go_q;
+  assign flush_idle = job_restart && pend_cold;
+  assign flush_cold = stage_go_q || (!job_restart && tag_cold_q);
+  assign flush_skip = (job_restart || job_seek) ? pend_q.offset : (stage_go_q ? job_offset_q : '0);
+  assign flush_pos = PAYLOAD_POS + POS_W'(flush_skip);
+  assign flush_page = job_restart ? pend_loc.first_page : tag_hot_loc.first_page;
   // Payload bytes from the first fetched one on, set by every flush and again
   // once the header is known. A restart's own value is never used.
   assign payload_bytes = POS_W'(hdr_payload_len_q);
@@ -433,6 +542,9 @@ module kz_decomp
       .flush_header_i   (flush_header),
       .flush_pos_i      (flush_pos),
       .first_page_i     (flush_page),
+      .flush_cold_i     (flush_cold),
+      .flush_buf_i      (stage_buf_q),
+      .flush_idle_i     (flush_idle),
       .last_word_i      (last_word_q),
       .left_set_i       (left_set),
       .left_value_i     (left_value),
@@ -449,7 +561,10 @@ module kz_decomp
       .hot_rdata_valid_i(hot_rdata_valid_i),
       .hot_rdata_i      (hot_rdata_i),
       .hot_link_page_o  (hot_link_page_o),
-      .hot_link_next_i  (hot_link_next_i)
+      .hot_link_next_i  (hot_link_next_i),
+      .stage_rd_valid_o (stage_rd_valid_o),
+      .stage_rd_o       (stage_rd_o),
+      .stage_rdata_i    (stage_rdata_i)
   );
 
   assign lz_run = dec_run_q && ((hdr_mode_q == MODE_LZSS) || (hdr_mode_q == MODE_TS_LZSS));

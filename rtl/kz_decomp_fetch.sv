@@ -1,4 +1,4 @@
-// Decompressor fetch: header and payload reads from the hot tier, chain walk and payload bytes.
+// Decompressor fetch: header and payload reads from hot pages or a staging buffer, and payload bytes.
 module kz_decomp_fetch
   import kz_pkg::*;
   import kz_decomp_pkg::*;
@@ -10,6 +10,9 @@ module kz_decomp_fetch
     input logic                 flush_header_i,  // read the three header words first
     input logic [    POS_W-1:0] flush_pos_i,     // image byte of the first byte to hand on
     input logic [   PAGE_W-1:0] first_page_i,
+    input logic                 flush_cold_i,    // read the frame from a staging buffer
+    input logic                 flush_buf_i,
+    input logic                 flush_idle_i,    // read nothing until the next flush
     input logic [WORDNUM_W-1:0] last_word_i,
     input logic                 left_set_i,
     input logic [    POS_W-1:0] left_value_i,    // payload bytes from the next one on
@@ -29,7 +32,11 @@ module kz_decomp_fetch
     input  logic                    hot_rdata_valid_i,
     input  logic       [WORD_W-1:0] hot_rdata_i,
     output logic       [PAGE_W-1:0] hot_link_page_o,
-    input  logic       [PAGE_W-1:0] hot_link_next_i
+    input  logic       [PAGE_W-1:0] hot_link_next_i,
+
+    output logic                      stage_rd_valid_o,
+    output kz_stage_rd_t              stage_rd_o,
+    input  logic         [WORD_W-1:0] stage_rdata_i
 );
 
   localparam int unsigned BUF_DEPTH = 4;
@@ -51,8 +58,13 @@ module kz_decomp_fetch
   logic       [PAGE_WORD_W-1:0] word_q;
   logic       [  WORDNUM_W-1:0] wordnum_q;
   logic       [BUF_COUNT_W-1:0] credit_q;
+  logic                         cold_q;
+  logic                         idle_q;
+  logic                         cold_buf_q;
   logic                         rd_valid_q;
   kz_hot_rd_t                   rd_q;
+  logic                         rd_cold_q;
+  logic                         rd_buf_q;
   logic       [            1:0] rd_kind_q;
   logic                         rd_stale_q;
   logic                         rd_grant;
@@ -62,16 +74,21 @@ module kz_decomp_fetch
   logic                         walk_step;
   logic                         buf_pop;
 
-  assign rd_grant = rd_valid_q && hot_rd_ready_i;
+  // A staging buffer read is always taken. Each request keeps its own target,
+  // so a hot read overtaken by a flush stays on the hot port until granted.
+  assign rd_grant = rd_valid_q && (rd_cold_q || hot_rd_ready_i);
   assign rd_free = !rd_valid_q || rd_grant;
   assign load_header = rd_free && !flush_i && (hdr_left_q != 2'd0);
-  assign load_data   = rd_free && !flush_i && (hdr_left_q == 2'd0) && (walk_left_q == '0)
+  assign load_data   = rd_free && !flush_i && !idle_q && (hdr_left_q == 2'd0) && (walk_left_q == '0)
                     && (wordnum_q <= last_word_i) && (credit_q != BUF_FULL);
   assign walk_step = !flush_i && (walk_left_q != '0);
 
   assign hot_link_page_o = page_q;
-  assign hot_rd_valid_o = rd_valid_q;
+  assign hot_rd_valid_o = rd_valid_q && !rd_cold_q;
   assign hot_rd_o = rd_q;
+  assign stage_rd_valid_o = rd_valid_q && rd_cold_q;
+  assign stage_rd_o.buf_sel = rd_buf_q;
+  assign stage_rd_o.word = {rd_q.page[STAGE_WORD_W-PAGE_WORD_W-1:0], rd_q.word};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,9 +102,15 @@ module kz_decomp_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q <= '0;
+      first_q    <= '0;
+      cold_q     <= 1'b0;
+      cold_buf_q <= 1'b0;
+      idle_q     <= 1'b0;
     end else if (flush_i) begin
-      first_q <= first_page_i;
+      first_q    <= flush_cold_i ? '0 : first_page_i;
+      cold_q     <= flush_cold_i;
+      cold_buf_q <= flush_buf_i;
+      idle_q     <= flush_idle_i;
     end
   end
 
@@ -95,21 +118,22 @@ module kz_decomp_fetch
     if (!rst_ni) begin
       walk_left_q <= '0;
     end else if (flush_i) begin
-      walk_left_q <= flush_pos_i[POS_W-1-:PAGE_IDX_W];
+      walk_left_q <= flush_cold_i ? '0 : flush_pos_i[POS_W-1-:PAGE_IDX_W];
     end else if (walk_step) begin
       walk_left_q <= walk_left_q - 1'b1;
     end
   end
 
   // Links are read one per cycle, by the walk while seeking and at the last
-  // word of a page while streaming. The two never overlap.
+  // word of a page while streaming. The two never overlap. A staged frame
+  // keeps its pages in order, so it seeks straight to the page.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       page_q <= '0;
     end else if (flush_i) begin
-      page_q <= first_page_i;
+      page_q <= flush_cold_i ? PAGE_W'(flush_pos_i[POS_W-1-:PAGE_IDX_W]) : first_page_i;
     end else if (walk_step || (load_data && word_q == PAGE_WORD_LAST)) begin
-      page_q <= hot_link_next_i;
+      page_q <= cold_q ? page_q + 1'b1 : hot_link_next_i;
     end
   end
 
@@ -148,6 +172,8 @@ module kz_decomp_fetch
       rd_q       <= '0;
       rd_kind_q  <= '0;
       rd_stale_q <= 1'b0;
+      rd_cold_q  <= 1'b0;
+      rd_buf_q   <= 1'b0;
     end else if (rd_en) begin
       if (load_header) begin
         rd_valid_q <= 1'b1;
@@ -155,12 +181,16 @@ module kz_decomp_fetch
         rd_q.word  <= PAGE_WORD_W'(2'd3 - hdr_left_q);
         rd_kind_q  <= 2'd3 - hdr_left_q;
         rd_stale_q <= 1'b0;
+        rd_cold_q  <= cold_q;
+        rd_buf_q   <= cold_buf_q;
       end else if (load_data) begin
         rd_valid_q <= 1'b1;
         rd_q.page  <= page_q;
         rd_q.word  <= word_q;
         rd_kind_q  <= KIND_DATA;
         rd_stale_q <= 1'b0;
+        rd_cold_q  <= cold_q;
+        rd_buf_q   <= cold_buf_q;
       end else if (rd_grant) begin
         rd_valid_q <= 1'b0;
       end else begin
@@ -172,27 +202,39 @@ module kz_decomp_fetch
   // ==========================================================================
   // READ RETURN
   // ==========================================================================
-  // The SRAM data arrives late in the cycle, so it goes straight into the
-  // landing register, and everything that looks at it works from there.
+  // The SRAM data arrives late in the cycle, so it goes straight into a
+  // landing register, one for each source, and everything that looks at it
+  // works from there.
   logic              infl_valid_q;
   logic [       1:0] infl_kind_q;
   logic              infl_stale_q;
+  logic              infl_cold_q;
   logic              land_valid_q;
   logic [       1:0] land_kind_q;
   logic              land_stale_q;
+  logic              land_cold_q;
   logic [WORD_W-1:0] land_q;
+  logic [WORD_W-1:0] land_stage_q;
+  logic [WORD_W-1:0] land_data;
+  logic              stage_rdata_valid;
+  logic              rdata_valid;
   logic              land_take;
   logic              buf_push;
+
+  assign stage_rdata_valid = infl_valid_q && infl_cold_q;
+  assign rdata_valid = hot_rdata_valid_i || stage_rdata_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       infl_valid_q <= 1'b0;
       infl_kind_q  <= '0;
       infl_stale_q <= 1'b0;
+      infl_cold_q  <= 1'b0;
     end else if (rd_grant || infl_valid_q) begin
       infl_valid_q <= rd_grant;
       infl_kind_q  <= rd_kind_q;
       infl_stale_q <= rd_stale_q || flush_i;
+      infl_cold_q  <= rd_cold_q;
     end
   end
 
@@ -201,10 +243,12 @@ module kz_decomp_fetch
       land_valid_q <= 1'b0;
       land_kind_q  <= '0;
       land_stale_q <= 1'b0;
-    end else if (hot_rdata_valid_i || land_valid_q) begin
-      land_valid_q <= hot_rdata_valid_i;
+      land_cold_q  <= 1'b0;
+    end else if (rdata_valid || land_valid_q) begin
+      land_valid_q <= rdata_valid;
       land_kind_q  <= infl_kind_q;
       land_stale_q <= infl_stale_q || flush_i;
+      land_cold_q  <= infl_cold_q;
     end
   end
 
@@ -214,13 +258,21 @@ module kz_decomp_fetch
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (stage_rdata_valid) begin
+      land_stage_q <= stage_rdata_i;
+    end
+  end
+
+  assign land_data = land_cold_q ? land_stage_q : land_q;
+
   // A flush resets the buffer pointers ahead of a push in the same cycle, so
   // the push is not gated by it, which keeps the flush off this path.
   assign land_take   = land_valid_q && !land_stale_q;
   assign buf_push    = land_take && (land_kind_q == KIND_DATA);
   assign hdr_valid_o = land_take && (land_kind_q != KIND_DATA);
   assign hdr_word_o  = land_kind_q;
-  assign hdr_data_o  = land_q;
+  assign hdr_data_o  = land_data;
 
   // ==========================================================================
   // WORD BUFFER
@@ -232,7 +284,7 @@ module kz_decomp_fetch
 
   always_ff @(posedge clk_i) begin
     if (buf_push) begin
-      buf_q[buf_wr_q] <= land_q;
+      buf_q[buf_wr_q] <= land_data;
     end
   end
 

@@ -224,12 +224,13 @@ module kz_read_port
     end
   end
 
-  // Cold frames are refused until the cold fetch path exists.
+  // A COLD frame is served like a hot one, and the decompressor fetches it.
   assign rsp_slot = slot_q[lookup_slot_q];
   assign rsp_entry = rsp_slot.entry;
   assign rsp_hit = (rsp_entry.state != TIER_EMPTY) && (rsp_entry.seq == rsp_slot.seq);
   assign rsp_served   = rsp_hit && ((rsp_entry.state == TIER_HOT)
-                     || (rsp_entry.state == TIER_MIGRATING) || (rsp_entry.state == TIER_FAULTED));
+                     || (rsp_entry.state == TIER_MIGRATING) || (rsp_entry.state == TIER_FAULTED)
+                     || (rsp_entry.state == TIER_COLD));
   assign rsp_in_range = RAW_LEN_W'(rsp_slot.offset) < rsp_entry.raw_len;
   assign rsp_end = (rsp_slot.stop < rsp_entry.raw_len) ? rsp_slot.stop : rsp_entry.raw_len;
 

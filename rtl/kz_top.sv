@@ -238,6 +238,18 @@ module kz_top
   logic              [              7:0] decomp_read_data;
   logic                                  decomp_read_error;
   logic                                  read_decomp_ready;
+  logic                                  decomp_stage_req_valid;
+  logic                                  stage_decomp_req_ready;
+  logic                                  stage_decomp_rsp_valid;
+  logic                                  stage_decomp_rsp_error;
+  logic                                  stage_decomp_rsp_buf;
+  logic              [       WORD_W-1:0] stage_decomp_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the cold fetch unit, not in this release
+  kz_stage_req_t                         decomp_stage_req;
+  logic              [   STAGE_BUFS-1:0] decomp_stage_hold;
+  logic                                  decomp_stage_rd_valid;
+  kz_stage_rd_t                          decomp_stage_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // status views
   logic                                  regs_ingest_status_valid;
@@ -276,6 +288,14 @@ module kz_top
   assign m_axi_arburst_o = '0;
   assign m_axi_arvalid_o = 1'b0;
   assign m_axi_rready_o = 1'b1;
+
+  // Cold fetch stand-in: every stage request answers an error at once, so
+  // every beat of a COLD frame answers SLVERR.
+  assign stage_decomp_req_ready = 1'b1;
+  assign stage_decomp_rsp_valid = decomp_stage_req_valid;
+  assign stage_decomp_rsp_error = 1'b1;
+  assign stage_decomp_rsp_buf = 1'b0;
+  assign stage_decomp_rdata = '0;
 
 
   // ==========================================================================
@@ -645,6 +665,16 @@ module kz_top
       .hot_rdata_i      (hot_decomp_rdata),
       .hot_link_page_o  (decomp_hot_link_page),
       .hot_link_next_i  (hot_decomp_link_next),
+      .stage_req_valid_o(decomp_stage_req_valid),
+      .stage_req_o      (decomp_stage_req),
+      .stage_req_ready_i(stage_decomp_req_ready),
+      .stage_rsp_valid_i(stage_decomp_rsp_valid),
+      .stage_rsp_error_i(stage_decomp_rsp_error),
+      .stage_rsp_buf_i  (stage_decomp_rsp_buf),
+      .stage_hold_o     (decomp_stage_hold),
+      .stage_rd_valid_o (decomp_stage_rd_valid),
+      .stage_rd_o       (decomp_stage_rd),
+      .stage_rdata_i    (stage_decomp_rdata),
       .tier_evt_i       (tier_evt)
   );
 

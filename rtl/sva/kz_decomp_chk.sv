@@ -3,33 +3,47 @@ module kz_decomp_chk
   import kz_pkg::*;
   import kz_decomp_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        req_valid_i,
-    input kz_dec_req_t                 req_i,
-    input logic                        req_ready_o,
-    input logic                        out_valid_o,
-    input logic        [          7:0] out_data_o,
-    input logic                        out_error_o,
-    input logic                        out_ready_i,
-    input logic                        job_valid_q,
-    input logic                        job_error_q,
-    input logic                        job_start,
-    input logic                        hdr_go_q,
-    input logic                        job_seek,
-    input logic                        job_rewind,
-    input logic                        tag_match,
-    input logic                        tag_raw,
-    input logic        [ OFFSET_W-1:0] pend_offset,
-    input logic        [RAW_LEN_W-1:0] tag_next_q,
-    input logic        [RAW_LEN_W-1:0] tag_raw_len_q,
-    input logic                        flush,
-    input logic                        load,
-    input logic                        load_error,
-    input logic                        elem_pop,
-    input logic                        fault_q,
-    input logic        [    POS_W-1:0] pos_q,
-    input logic                        dec_run_q
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           req_valid_i,
+    input kz_dec_req_t                    req_i,
+    input logic                           req_ready_o,
+    input logic                           out_valid_o,
+    input logic          [           7:0] out_data_o,
+    input logic                           out_error_o,
+    input logic                           out_ready_i,
+    input logic                           job_valid_q,
+    input logic                           job_error_q,
+    input logic                           job_start,
+    input logic                           hdr_go_q,
+    input logic                           job_seek,
+    input logic                           job_rewind,
+    input logic                           tag_match,
+    input logic                           tag_raw,
+    input logic          [  OFFSET_W-1:0] pend_offset,
+    input logic          [ RAW_LEN_W-1:0] tag_next_q,
+    input logic          [ RAW_LEN_W-1:0] tag_raw_len_q,
+    input logic                           flush,
+    input logic                           load,
+    input logic                           load_error,
+    input logic                           elem_pop,
+    input logic                           fault_q,
+    input logic          [     POS_W-1:0] pos_q,
+    input logic                           dec_run_q,
+    input logic                           stage_req_valid_o,
+    input kz_stage_req_t                  stage_req_o,
+    input logic                           stage_req_ready_i,
+    input logic                           stage_rsp_valid_i,
+    input logic                           stage_wait_q,
+    input logic          [STAGE_BUFS-1:0] stage_hold_o,
+    input logic                           stage_rd_valid_o,
+    input logic                           stage_rd_buf,
+    input logic                           hot_rd_valid_o,
+    input logic                           tag_valid_q,
+    input logic                           tag_cold_q,
+    input logic                           hdr_wait_q,
+    input logic                           job_restart,
+    input logic                           pend_cold
 );
 
   // ==========================================================================
@@ -107,34 +121,106 @@ module kz_decomp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_q && job_error_q |-> !dec_run_q)
   else $error("kz_decomp: decode runs for a frame whose header failed");
 
+  // ==========================================================================
+  // STAGING
+  // ==========================================================================
+  a_stage_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_req_valid_o && !stage_req_ready_i |=> stage_req_valid_o && $stable(
+      stage_req_o
+  ))
+  else $error("kz_decomp: stage request changed before it was taken");
+
+  a_stage_req_cold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_req_valid_o |-> stage_req_o.entry.state == TIER_COLD)
+  else $error("kz_decomp: stage request for a frame that is not COLD");
+
+  a_stage_one_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_req_valid_o |-> stage_wait_q)
+  else $error("kz_decomp: stage request without a wait for its answer");
+
+  a_stage_answer_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_rsp_valid_i |-> stage_wait_q)
+  else $error("kz_decomp: stage answer without a request");
+
+  a_stage_answer_after_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_rsp_valid_i |-> !(stage_req_valid_o && !stage_req_ready_i))
+  else $error("kz_decomp: stage answer before the request was taken");
+
+  a_stage_request_unheld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_req_valid_o |-> stage_hold_o == '0)
+  else $error("kz_decomp: stage request while a buffer is held");
+
+  a_stage_hold_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(stage_hold_o))
+  else $error("kz_decomp: both staging buffers held");
+
+  a_stage_read_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_rd_valid_o |-> stage_hold_o[stage_rd_buf])
+  else $error("kz_decomp: staging buffer %0d read while not held", stage_rd_buf);
+
+  a_stage_read_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(stage_rd_valid_o && hot_rd_valid_o))
+  else $error("kz_decomp: hot and staging reads in one cycle");
+
+  a_stage_tag_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_valid_q && tag_cold_q |-> stage_hold_o != '0)
+  else $error("kz_decomp: resume state of a staged frame without its buffer held");
+
+  a_stage_wait_no_bytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_wait_q |-> hdr_wait_q)
+  else $error("kz_decomp: decode runs while the buffer is not known");
+
+  a_stage_ask_cold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_restart && pend_cold |=> stage_req_valid_o)
+  else $error("kz_decomp: restart of a COLD frame sent no stage request");
+
 endmodule
 
 bind kz_decomp kz_decomp_chk u_decomp_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .req_valid_i  (req_valid_i),
-    .req_i        (req_i),
-    .req_ready_o  (req_ready_o),
-    .out_valid_o  (out_valid_o),
-    .out_data_o   (out_data_o),
-    .out_error_o  (out_error_o),
-    .out_ready_i  (out_ready_i),
-    .job_valid_q  (job_valid_q),
-    .job_error_q  (job_error_q),
-    .job_start    (job_start),
-    .hdr_go_q     (hdr_go_q),
-    .job_seek     (job_seek),
-    .job_rewind   (job_rewind),
-    .tag_match    (tag_match),
-    .tag_raw      (tag_raw),
-    .pend_offset  (pend_q.offset),
-    .tag_next_q   (tag_next_q),
-    .tag_raw_len_q(tag_raw_len_q),
-    .flush        (flush),
-    .load         (load),
-    .load_error   (load_error),
-    .elem_pop     (elem_pop),
-    .fault_q      (fault_q),
-    .pos_q        (pos_q),
-    .dec_run_q    (dec_run_q)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .req_valid_i      (req_valid_i),
+    .req_i            (req_i),
+    .req_ready_o      (req_ready_o),
+    .out_valid_o      (out_valid_o),
+    .out_data_o       (out_data_o),
+    .out_error_o      (out_error_o),
+    .out_ready_i      (out_ready_i),
+    .job_valid_q      (job_valid_q),
+    .job_error_q      (job_error_q),
+    .job_start        (job_start),
+    .hdr_go_q         (hdr_go_q),
+    .job_seek         (job_seek),
+    .job_rewind       (job_rewind),
+    .tag_match        (tag_match),
+    .tag_raw          (tag_raw),
+    .pend_offset      (pend_q.offset),
+    .tag_next_q       (tag_next_q),
+    .tag_raw_len_q    (tag_raw_len_q),
+    .flush            (flush),
+    .load             (load),
+    .load_error       (load_error),
+    .elem_pop         (elem_pop),
+    .fault_q          (fault_q),
+    .pos_q            (pos_q),
+    .dec_run_q        (dec_run_q),
+    .stage_req_valid_o(stage_req_valid_o),
+    .stage_req_o      (stage_req_o),
+    .stage_req_ready_i(stage_req_ready_i),
+    .stage_rsp_valid_i(stage_rsp_valid_i),
+    .stage_wait_q     (stage_wait_q),
+    .stage_hold_o     (stage_hold_o),
+    .stage_rd_valid_o (stage_rd_valid_o),
+    .stage_rd_buf     (stage_rd_o.buf_sel),
+    .hot_rd_valid_o   (hot_rd_valid_o),
+    .tag_valid_q      (tag_valid_q),
+    .tag_cold_q       (tag_cold_q),
+    .hdr_wait_q       (hdr_wait_q),
+    .job_restart      (job_restart),
+    .pend_cold        (pend_cold)
 );

@@ -1,4 +1,4 @@
-// Read path testbench: tier table, read port and decompressor over a behavioral hot tier.
+// Read path testbench: tier table, read port and decompressor over behavioral hot pages and staging buffers.
 module tb;
   import kz_pkg::*;
 
@@ -27,79 +27,90 @@ module tb;
   // ==========================================================================
   // DEVICES UNDER TEST
   // ==========================================================================
-  logic                          tier_init_done;
-  logic                          port_block;
+  logic                            tier_init_done;
+  logic                            port_block;
 
-  logic           [  S_ID_W-1:0] awid;
-  logic           [S_ADDR_W-1:0] awaddr;
-  logic           [         7:0] awlen;
-  logic           [         2:0] awsize;
-  logic           [         1:0] awburst;
-  logic                          awvalid;
-  logic                          awready;
-  logic           [S_DATA_W-1:0] wdata;
-  logic           [S_STRB_W-1:0] wstrb;
-  logic                          wlast;
-  logic                          wvalid;
-  logic                          wready;
-  logic           [  S_ID_W-1:0] bid;
-  logic           [         1:0] bresp;
-  logic                          bvalid;
-  logic                          bready;
-  logic           [  S_ID_W-1:0] arid;
-  logic           [S_ADDR_W-1:0] araddr;
-  logic           [         7:0] arlen;
-  logic           [         2:0] arsize;
-  logic           [         1:0] arburst;
-  logic                          arvalid;
-  logic                          arready;
-  logic           [  S_ID_W-1:0] rid;
-  logic           [S_DATA_W-1:0] rdata;
-  logic           [         1:0] rresp;
-  logic                          rlast;
-  logic                          rvalid;
-  logic                          rready;
+  logic           [    S_ID_W-1:0] awid;
+  logic           [  S_ADDR_W-1:0] awaddr;
+  logic           [           7:0] awlen;
+  logic           [           2:0] awsize;
+  logic           [           1:0] awburst;
+  logic                            awvalid;
+  logic                            awready;
+  logic           [  S_DATA_W-1:0] wdata;
+  logic           [  S_STRB_W-1:0] wstrb;
+  logic                            wlast;
+  logic                            wvalid;
+  logic                            wready;
+  logic           [    S_ID_W-1:0] bid;
+  logic           [           1:0] bresp;
+  logic                            bvalid;
+  logic                            bready;
+  logic           [    S_ID_W-1:0] arid;
+  logic           [  S_ADDR_W-1:0] araddr;
+  logic           [           7:0] arlen;
+  logic           [           2:0] arsize;
+  logic           [           1:0] arburst;
+  logic                            arvalid;
+  logic                            arready;
+  logic           [    S_ID_W-1:0] rid;
+  logic           [  S_DATA_W-1:0] rdata;
+  logic           [           1:0] rresp;
+  logic                            rlast;
+  logic                            rvalid;
+  logic                            rready;
 
-  logic                          commit_valid;
-  kz_commit_t                    commit;
-  logic                          commit_ready;
-  logic                          check_valid;
-  kz_frame_idx_t                 check_idx;
-  logic                          check_ready;
-  logic                          check_rsp_valid;
-  kz_tier_entry_t                check_rsp;
-  logic                          hotq_nonempty;
-  logic                          lookup_valid;
-  kz_lookup_t                    lookup;
-  logic                          lookup_ready;
-  logic                          lookup_rsp_valid;
-  kz_tier_entry_t                lookup_rsp;
-  kz_pin_t        [         1:0] pins;
-  logic                          head_valid;
-  kz_frame_idx_t                 head_idx;
-  logic                          upd_valid;
-  kz_frame_idx_t                 upd_idx;
-  kz_tier_entry_t                upd_entry;
-  logic                          upd_ready;
-  kz_tier_evt_t                  tier_evt;
+  logic                            commit_valid;
+  kz_commit_t                      commit;
+  logic                            commit_ready;
+  logic                            check_valid;
+  kz_frame_idx_t                   check_idx;
+  logic                            check_ready;
+  logic                            check_rsp_valid;
+  kz_tier_entry_t                  check_rsp;
+  logic                            hotq_nonempty;
+  logic                            lookup_valid;
+  kz_lookup_t                      lookup;
+  logic                            lookup_ready;
+  logic                            lookup_rsp_valid;
+  kz_tier_entry_t                  lookup_rsp;
+  kz_pin_t        [           1:0] pins;
+  logic                            head_valid;
+  kz_frame_idx_t                   head_idx;
+  logic                            upd_valid;
+  kz_frame_idx_t                   upd_idx;
+  kz_tier_entry_t                  upd_entry;
+  logic                            upd_ready;
+  kz_tier_evt_t                    tier_evt;
 
-  logic                          dec_req_valid;
-  kz_dec_req_t                   dec_req;
-  logic                          dec_req_ready;
-  logic                          dec_valid;
-  logic           [         7:0] dec_data;
-  logic                          dec_error;
-  logic                          dec_ready;
-  logic                          hot_rd_valid;
-  kz_hot_rd_t                    hot_rd;
-  logic                          hot_rd_ready;
-  logic                          hot_rdata_valid;
-  logic           [  WORD_W-1:0] hot_rdata;
-  logic           [  PAGE_W-1:0] hot_link_page;
-  logic           [  PAGE_W-1:0] hot_link_next;
-  logic                          read_idle;
-  kz_count_t                     read_count;
-  kz_irq_t                       read_irq;
+  logic                            dec_req_valid;
+  kz_dec_req_t                     dec_req;
+  logic                            dec_req_ready;
+  logic                            dec_valid;
+  logic           [           7:0] dec_data;
+  logic                            dec_error;
+  logic                            dec_ready;
+  logic                            hot_rd_valid;
+  kz_hot_rd_t                      hot_rd;
+  logic                            hot_rd_ready;
+  logic                            hot_rdata_valid;
+  logic           [    WORD_W-1:0] hot_rdata;
+  logic           [    PAGE_W-1:0] hot_link_page;
+  logic           [    PAGE_W-1:0] hot_link_next;
+  logic                            read_idle;
+  kz_count_t                       read_count;
+  kz_irq_t                         read_irq;
+
+  logic                            stage_req_valid;
+  kz_stage_req_t                   stage_req;
+  logic                            stage_req_ready;
+  logic                            stage_rsp_valid;
+  logic                            stage_rsp_error;
+  logic                            stage_rsp_buf;
+  logic           [STAGE_BUFS-1:0] stage_hold;
+  logic                            stage_rd_valid;
+  kz_stage_rd_t                    stage_rd;
+  logic           [    WORD_W-1:0] stage_rdata;
 
   kz_tier u_tier (
       .clk_i               (clk),
@@ -203,6 +214,16 @@ module tb;
       .hot_rdata_i      (hot_rdata),
       .hot_link_page_o  (hot_link_page),
       .hot_link_next_i  (hot_link_next),
+      .stage_req_valid_o(stage_req_valid),
+      .stage_req_o      (stage_req),
+      .stage_req_ready_i(stage_req_ready),
+      .stage_rsp_valid_i(stage_rsp_valid),
+      .stage_rsp_error_i(stage_rsp_error),
+      .stage_rsp_buf_i  (stage_rsp_buf),
+      .stage_hold_o     (stage_hold),
+      .stage_rd_valid_o (stage_rd_valid),
+      .stage_rd_o       (stage_rd),
+      .stage_rdata_i    (stage_rdata),
       .tier_evt_i       (tier_evt)
   );
 
@@ -233,17 +254,19 @@ module tb;
   // FRAME MODEL
   // ==========================================================================
   class frame_c;
-    int unsigned    stream;
-    int unsigned    seq;
-    int unsigned    raw_len;
+    int unsigned stream;
+    int unsigned seq;
+    int unsigned raw_len;
     kz_tier_state_e state;
-    int unsigned    pages[$];
-    byte unsigned   data[];
-    int unsigned    bad;  // zero for a good header, else the field written wrong
-    int unsigned    mode;
-    int unsigned    fault_pos;  // first error byte of a broken payload, else the raw length
-    int unsigned    payload_len;
-    string          fault;
+    int unsigned pages[$];
+    byte unsigned data[];
+    int unsigned bad;  // zero for a good header, else the field written wrong
+    int unsigned mode;
+    int unsigned fault_pos;  // first error byte of a broken payload, else the raw length
+    int unsigned payload_len;
+    string fault;
+    byte unsigned image[];  // header and payload, as the cold copy holds them
+    bit cold_bad;  // every cold fetch of the frame fails a check
   endclass
 
   frame_c      frames      [ FRAMES];
@@ -276,6 +299,11 @@ module tb;
 
   function automatic bit is_hot_state(input kz_tier_state_e state);
     return state inside {TIER_HOT, TIER_MIGRATING, TIER_FAULTED};
+  endfunction
+
+  // A COLD frame is served from its cold copy unless its fetch fails.
+  function automatic bit is_served(input frame_c f);
+    return is_hot_state(f.state) || (f.state == TIER_COLD && !f.cold_bad);
   endfunction
 
   function automatic void model_reset();
@@ -311,7 +339,7 @@ module tb;
       3: seq = (f.seq + 1) % (1 << SEQ_W);
       4: raw_len = f.raw_len + 1;
       5: begin
-        mode = 1;
+        mode   = 1;
         window = 3;
       end
       6: payload_len = f.raw_len - 1;
@@ -337,6 +365,7 @@ module tb;
   endfunction
 
   function automatic void write_image(input frame_c f, input byte unsigned image[]);
+    f.image = image;
     for (int k = 0; k < image.size(); k++) begin
       u_hot.write_byte(f.pages[k/PAGE_BYTES], k % PAGE_BYTES, image[k]);
     end
@@ -419,15 +448,15 @@ module tb;
     int unsigned pages;
     int unsigned pick;
 
-    f         = new();
-    f.stream  = stream;
-    f.seq     = next_seq[stream];
-    f.raw_len = raw_len;
-    f.bad     = bad;
-    f.state   = TIER_HOT;
-    f.mode    = MODE_RAW;
+    f           = new();
+    f.stream    = stream;
+    f.seq       = next_seq[stream];
+    f.raw_len   = raw_len;
+    f.bad       = bad;
+    f.state     = TIER_HOT;
+    f.mode      = MODE_RAW;
     f.fault_pos = raw_len;
-    f.data    = new[raw_len];
+    f.data      = new[raw_len];
     foreach (f.data[k]) f.data[k] = 8'($urandom);
     next_seq[stream] = (next_seq[stream] + 1) % (1 << SEQ_W);
     idx = idx_of(stream, f.seq);
@@ -473,9 +502,9 @@ module tb;
     BREAK_PAD        // nonzero padding
   } break_e;
 
-  kz_model_pkg::kz_ts_state ts_states[STREAMS];
-  int unsigned              coded_frames[4];
-  int unsigned              broken_frames[4];
+  kz_model_pkg::kz_ts_state ts_states    [STREAMS];
+  int unsigned              coded_frames [      4];
+  int unsigned              broken_frames[      4];
 
   function automatic int unsigned window_bytes(input int unsigned window);
     return 128 << window;
@@ -499,7 +528,7 @@ module tb;
                                        input int unsigned raw_target);
     kz_model_pkg::kz_text_gen text;
     kz_model_pkg::kz_record   record;
-    byte unsigned             bytes[$];
+    byte unsigned             bytes  [$];
     byte unsigned             pattern[$];
     int unsigned              length;
     int unsigned              period;
@@ -517,12 +546,13 @@ module tb;
         CONTENT_RUNS: begin
           length = $urandom_range(4, 256);
           repeat (length) bytes.push_back(($urandom_range(0, 3) == 0) ? 8'($urandom) : 8'h20);
-          for (int k = 1; k < bytes.size(); k++) if ($urandom_range(0, 9) != 0) bytes[k] = bytes[k-1];
+          for (int k = 1; k < bytes.size(); k++)
+          if ($urandom_range(0, 9) != 0) bytes[k] = bytes[k-1];
         end
         CONTENT_PERIOD: begin
           length = $urandom_range(4, 256);
           for (int k = 0; k < length; k++) begin
-            bytes.push_back(pattern[(frame.raw_length() + k) % period]);
+            bytes.push_back(pattern[(frame.raw_length()+k)%period]);
           end
         end
         default: begin
@@ -565,15 +595,15 @@ module tb;
   function automatic void token_payload(input int unsigned window, input int unsigned raw_target,
                                         input bit broken, output byte unsigned payload[$]);
     byte unsigned group[$];
-    logic  [7:0]  flags;
-    logic  [15:0] code;
-    int unsigned  tokens;
-    int unsigned  pos;
-    int unsigned  length;
-    int unsigned  distance;
-    int unsigned  reach;
-    int unsigned  break_at;
-    int unsigned  pick;
+    logic [7:0] flags;
+    logic [15:0] code;
+    int unsigned tokens;
+    int unsigned pos;
+    int unsigned length;
+    int unsigned distance;
+    int unsigned reach;
+    int unsigned break_at;
+    int unsigned pick;
 
     payload.delete();
     flags    = '0;
@@ -621,7 +651,8 @@ module tb;
   // length of 64k + 1 codes to 72k + 2 payload bytes, which puts the last flag
   // byte first in the frame's last word. The byte four words back, which the
   // decoder's buffer still holds in that word's slot, has bit 0 set.
-  function automatic void lone_payload(input int unsigned raw_target, output byte unsigned payload[$]);
+  function automatic void lone_payload(input int unsigned raw_target,
+                                       output byte unsigned payload[$]);
     payload.delete();
     for (int unsigned pos = 0; pos < raw_target; pos++) begin
       if (pos % 8 == 0) payload.push_back(8'h00);
@@ -640,7 +671,7 @@ module tb;
     int unsigned literal_flag[$];
     int unsigned literal_slot[$];
     int unsigned pick;
-    logic [7:0]  flags;
+    logic [7:0] flags;
     logic [15:0] code;
 
     index = 0;
@@ -677,12 +708,12 @@ module tb;
 
   // Expected bytes and first error byte from the model's decoders
   function automatic void expect_decode(input frame_c f, input kz_model_pkg::kz_frame frame);
-    kz_model_pkg::kz_bytes_t  decoded;
-    kz_model_pkg::kz_bytes_t  coded;
-    kz_model_pkg::kz_record   records[$];
-    string                    error;
-    string                    ts_error;
-    int unsigned              count;
+    kz_model_pkg::kz_bytes_t decoded;
+    kz_model_pkg::kz_bytes_t coded;
+    kz_model_pkg::kz_record  records  [$];
+    string                   error;
+    string                   ts_error;
+    int unsigned             count;
 
     count    = frame.raw_len / 8;
     error    = "";
@@ -734,18 +765,18 @@ module tb;
     int unsigned              pad;
     string                    error;
 
-    f        = new();
-    f.stream = stream;
-    f.seq    = next_seq[stream];
-    f.state  = TIER_HOT;
-    f.mode   = mode;
-    f.bad    = 0;
+    f                = new();
+    f.stream         = stream;
+    f.seq            = next_seq[stream];
+    f.state          = TIER_HOT;
+    f.mode           = mode;
+    f.bad            = 0;
     next_seq[stream] = (next_seq[stream] + 1) % (1 << SEQ_W);
-    idx = idx_of(stream, f.seq);
+    idx              = idx_of(stream, f.seq);
 
-    frame = new(stream, kz_model_pkg::kz_model_mode_e'(mode), 2'(window), 14'(f.seq));
-    state = stream_state(stream);
-    opened = state.copy();
+    frame            = new(stream, kz_model_pkg::kz_model_mode_e'(mode), 2'(window), 14'(f.seq));
+    state            = stream_state(stream);
+    opened           = state.copy();
     if (mode == MODE_TS || mode == MODE_TS_LZSS) begin
       ts_records(frame, stream, content, size / 8);
       void'(frame.encode(state));
@@ -761,7 +792,7 @@ module tb;
       else token_payload(window_bytes(window), size, broken == BREAK_DISTANCE, frame.payload);
       error = kz_model_pkg::kz_lzss::decode(frame.payload, window_bytes(window), FRAME_BYTES_MAX,
                                             decoded);
-      frame.raw_len  = size;
+      frame.raw_len = size;
       if (decoded.size() >= 4) frame.first_ts = {decoded[3], decoded[2], decoded[1], decoded[0]};
     end else begin
       byte_records(frame, stream, content, size);
@@ -779,8 +810,8 @@ module tb;
     frame.crc         = kz_model_pkg::kz_crc::zlib(frame.payload);
     image             = {frame.header_bytes(), frame.payload};
 
-    f.raw_len     = frame.raw_len;
-    f.payload_len = frame.payload_len;
+    f.raw_len         = frame.raw_len;
+    f.payload_len     = frame.payload_len;
     expect_decode(f, frame);
     if (broken == BREAK_NONE && content != CONTENT_TOKENS && content != CONTENT_LONE) begin
       checks++;
@@ -800,8 +831,9 @@ module tb;
     end
     if (broken != BREAK_NONE && f.fault_pos < f.raw_len) broken_frames[mode]++;
     if (broken != BREAK_NONE) begin
-      $display("tb: frame of mode %0d broken by kind %0d: raw %0d, payload %0d, first error byte %0d (%s)",
-               mode, broken, frame.raw_len, frame.payload.size(), f.fault_pos, f.fault);
+      $display(
+          "tb: frame of mode %0d broken by kind %0d: raw %0d, payload %0d, first error byte %0d (%s)",
+          mode, broken, frame.raw_len, frame.payload.size(), f.fault_pos, f.fault);
     end
     coded_frames[mode]++;
 
@@ -911,6 +943,10 @@ module tb;
   int unsigned                  resumes;
   int unsigned                  header_faults;
   int unsigned                  stale_reads;
+  int unsigned                  cold_resumes;
+  int unsigned                  cold_seeks;
+  int unsigned                  cold_rewinds;
+  int unsigned                  cold_header_faults;
   int unsigned                  r_stalls;
   longint unsigned              measure_start;
   longint unsigned              last_r_cycle;
@@ -936,7 +972,7 @@ module tb;
     seq       = b.addr[25:12];
     offset    = b.addr[11:0];
     f         = frames[idx_of(stream, seq)];
-    served    = (f != null) && (f.seq == seq) && is_hot_state(f.state) && (f.bad == 0);
+    served    = (f != null) && (f.seq == seq) && is_served(f) && (f.bad == 0);
     refused   = (b.burst != AXI_BURST_INCR) || (b.size > 2);
     bytes     = 1 << b.size;
     aligned   = offset - (offset % bytes);
@@ -1115,6 +1151,134 @@ module tb;
   end
 
   // ==========================================================================
+  // STAGING MODEL
+  // ==========================================================================
+  // Stands in for the cold fetch unit. A request is answered after a random
+  // delay, with an error for a frame whose fetch fails, else with a buffer
+  // that now holds the frame's cold copy. Buffers that are not held are
+  // overwritten at random, as a prefetch would, so a read of a buffer the
+  // decompressor does not hold shows in the data.
+  localparam int unsigned STAGE_WORDS = 1 << STAGE_WORD_W;
+  localparam int unsigned STAGE_GUARD = 3;  // cycles from an answer until the hold must show
+
+  logic [WORD_W-1:0] stage_mem[STAGE_BUFS][STAGE_WORDS];
+  int unsigned stage_delay_max;
+  int unsigned stage_stall_percent;
+  int unsigned stage_scribble_percent;
+  int unsigned stage_error_percent;  // of frames with a bad header, answered as an error
+  int unsigned stage_requests;
+  int unsigned stage_errors;
+  int unsigned stage_reads;
+  int unsigned stage_scribbles;
+  int unsigned stage_held_waits;  // cycles a held buffer waited for a later burst
+  int unsigned stage_guard[STAGE_BUFS];
+  bit stage_busy;
+  int unsigned stage_countdown;
+  kz_stage_req_t stage_current;
+
+  initial begin
+    for (int b = 0; b < STAGE_BUFS; b++) begin
+      for (int w = 0; w < STAGE_WORDS; w++) stage_mem[b][w] = {$urandom, $urandom};
+    end
+  end
+
+  function automatic void stage_fill(input int unsigned buffer, input frame_c f);
+    logic [WORD_W-1:0] word;
+    for (int w = 0; w < STAGE_WORDS; w++) begin
+      word = {$urandom, $urandom};
+      for (int b = 0; b < WORD_BYTES; b++) begin
+        if (WORD_BYTES * w + b < f.image.size()) word[8*b+:8] = f.image[WORD_BYTES*w+b];
+      end
+      stage_mem[buffer][w] = word;
+    end
+  endfunction
+
+  // The answer for a request, checked against the frame model
+  task automatic stage_answer(input kz_stage_req_t request, output bit error,
+                              output int unsigned buffer);
+    frame_c f;
+    f = frames[request.idx];
+    error = 1'b1;
+    buffer = $urandom_range(0, STAGE_BUFS - 1);
+    checks++;
+    if (f == null || f.state != TIER_COLD || request.seq != SEQ_W'(f.seq)) begin
+      fail($sformatf(
+           "stage request for frame %0h sequence %0d that is not COLD", request.idx, request.seq));
+    end else if (request.entry !== entry_of(f)) begin
+      fail($sformatf("stage request for frame %0h with an entry that differs", request.idx));
+    end else if (stage_hold != '0) begin
+      fail("stage request while a buffer is held");
+    end else if (f.cold_bad) begin
+      error = 1'b1;
+    end else if (f.bad != 0 && $urandom_range(0, 99) < stage_error_percent) begin
+      error = 1'b1;
+    end else begin
+      error = 1'b0;
+      stage_fill(buffer, f);
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    bit          error;
+    int unsigned buffer;
+    if (!rst_n) begin
+      stage_req_ready <= 1'b0;
+      stage_rsp_valid <= 1'b0;
+      stage_rsp_error <= 1'b0;
+      stage_rsp_buf   <= 1'b0;
+      stage_busy = 0;
+      foreach (stage_guard[b]) stage_guard[b] = 0;
+    end else begin
+      stage_rsp_valid <= 1'b0;
+
+      // raw SRAM output: the word of this cycle's read, else anything
+      stage_rdata <= {$urandom, $urandom};
+      if (stage_rd_valid) begin
+        stage_reads++;
+        stage_rdata <= stage_mem[stage_rd.buf_sel][stage_rd.word];
+        if (!stage_hold[stage_rd.buf_sel]) begin
+          fail($sformatf("staging buffer %0d read while not held", stage_rd.buf_sel));
+        end
+      end
+      checks++;
+      if (stage_hold == 2'b11) fail("both staging buffers held");
+      if (stage_hold != '0 && !u_decomp.job_valid_q && !stage_busy) stage_held_waits++;
+
+      if (stage_busy) begin
+        if (stage_countdown == 0) begin
+          stage_answer(stage_current, error, buffer);
+          stage_busy = 0;
+          stage_rsp_valid <= 1'b1;
+          stage_rsp_error <= error;
+          stage_rsp_buf   <= 1'(buffer);
+          if (error) stage_errors++;
+          else stage_guard[buffer] = STAGE_GUARD;
+        end else begin
+          stage_countdown--;
+        end
+      end
+      if (stage_req_valid && stage_req_ready) begin
+        stage_requests++;
+        if (stage_busy) fail("stage request before the last one was answered");
+        stage_busy      = 1;
+        stage_current   = stage_req;
+        stage_countdown = $urandom_range(0, stage_delay_max);
+      end
+      stage_req_ready <= $urandom_range(0, 99) >= stage_stall_percent;
+
+      // prefetch traffic into buffers nobody holds
+      for (int b = 0; b < STAGE_BUFS; b++) begin
+        if (stage_guard[b] > 0) begin
+          stage_guard[b]--;
+        end else if (!stage_hold[b] && $urandom_range(0, 99) < stage_scribble_percent) begin
+          stage_scribbles++;
+          stage_mem[b][$urandom_range(0, STAGE_WORDS-1)] = {$urandom, $urandom};
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // CONTENTION ON THE TABLE PORT
   // ==========================================================================
   kz_tier_entry_t check_expect;
@@ -1188,7 +1352,12 @@ module tb;
           && u_decomp.pend_q.offset != u_decomp.tag_next_q) begin
         coded_skips++;
       end
-      if (u_decomp.job_start && !u_decomp.job_restart && !u_decomp.job_seek && !u_decomp.job_rewind) resumes++;
+      if (u_decomp.job_start && !u_decomp.job_restart && !u_decomp.job_seek && !u_decomp.job_rewind)
+        resumes++;
+      if (u_decomp.job_start && !u_decomp.job_restart && u_decomp.tag_cold_q) cold_resumes++;
+      if (u_decomp.job_seek && u_decomp.tag_cold_q) cold_seeks++;
+      if (u_decomp.job_rewind && u_decomp.tag_cold_q) cold_rewinds++;
+      if (u_decomp.hdr_done && !u_decomp.hdr_ok && u_decomp.tag_cold_q) cold_header_faults++;
       if (u_decomp.hdr_done && !u_decomp.hdr_ok) header_faults++;
       if (u_decomp.flush && u_decomp.u_fetch.rd_valid_q && !u_decomp.hot_rd_ready_i) stale_reads++;
       if (rvalid && !rready) r_stalls++;
@@ -1400,7 +1569,10 @@ module tb;
       pick = $urandom_range(0, 99);
       if (pick < 10) set_state(idx, TIER_MIGRATING);
       else if (pick < 15) set_state(idx, TIER_FAULTED);
-      else if (pick < 20) swap_out(idx, 1'b0);
+      else if (pick < 20) begin
+        swap_out(idx, 1'b0);
+        frames[idx].cold_bad = $urandom_range(0, 4) == 0;
+      end
     end
   endtask
 
@@ -1411,6 +1583,10 @@ module tb;
     b_stall_percent = $urandom_range(0, 50);
     check_percent = $urandom_range(0, 30);
     u_hot.stall_percent = $urandom_range(0, 40);
+    stage_delay_max = $urandom_range(0, 40);
+    stage_stall_percent = $urandom_range(0, 60);
+    stage_scribble_percent = $urandom_range(0, 50);
+    stage_error_percent = $urandom_range(0, 100);
     for (int n = 0; n < bursts; n++) begin
       queue_random_burst();
       if (writes > 0 && $urandom_range(0, bursts - 1) < writes) queue_write();
@@ -1517,6 +1693,173 @@ module tb;
     end
   endtask
 
+  // COLD frames of every mode, read in sequential bursts, by page seeks and
+  // rewinds, with header faults that only the decompressor sees, and with
+  // fetches that fail once and then pass.
+  task automatic cold_directed();
+    kz_frame_idx_t idx;
+    frame_c        f;
+    int unsigned   requests_before;
+
+    clear_hot();
+    wait_idle();
+    r_stall_percent        = 20;
+    stage_delay_max        = 30;
+    stage_stall_percent    = 30;
+    stage_scribble_percent = 50;
+    stage_error_percent    = 0;
+
+    // RAW: sequential, forward and backward seeks, a resume after a pause
+    make_frame(20, 3000, 0, idx);
+    swap_out(idx, 1'b0);
+    f = frames[idx];
+    for (int offset = 0; offset < 512; offset += 64) begin
+      ar_pending.push_back(make_burst(f.stream, f.seq, offset, 15, 2, AXI_BURST_INCR));
+    end
+    ar_pending.push_back(make_burst(f.stream, f.seq, 2100, 31, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(f.stream, f.seq, 300, 7, 0, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(f.stream, f.seq, 2990, 3, 2, AXI_BURST_INCR));
+    wait_idle();
+    repeat (50) @(posedge clk);
+    ar_pending.push_back(make_burst(f.stream, f.seq, 308, 15, 1, AXI_BURST_INCR));
+    wait_idle();
+
+    // coded frames: sequential, then a rewind and a forward skip
+    for (int mode = MODE_LZSS; mode <= MODE_TS_LZSS; mode++) begin
+      make_coded_frame(21, mode, $urandom_range(0, 2),
+                       (mode == MODE_LZSS) ? CONTENT_TEXT : CONTENT_SENSOR, BREAK_NONE,
+                       8 * $urandom_range(100, 500), idx);
+      swap_out(idx, 1'b0);
+      f = frames[idx];
+      for (int offset = 0; offset + 64 <= f.raw_len; offset += 64) begin
+        ar_pending.push_back(make_burst(f.stream, f.seq, offset, 15, 2, AXI_BURST_INCR));
+      end
+      ar_pending.push_back(make_burst(f.stream, f.seq, 40, 7, 2, AXI_BURST_INCR));
+      ar_pending.push_back(make_burst(f.stream, f.seq, f.raw_len - 40, 3, 2, AXI_BURST_INCR));
+      wait_idle();
+    end
+
+    // broken payloads decode to the same error bytes as from hot pages
+    for (int mode = MODE_LZSS; mode <= MODE_TS_LZSS; mode++) begin
+      make_coded_frame(22, mode, 2, (mode == MODE_LZSS) ? CONTENT_TEXT : CONTENT_SENSOR,
+                       (mode == MODE_TS) ? BREAK_PAD : BREAK_DISTANCE, 8 * $urandom_range(100, 500),
+                       idx);
+      swap_out(idx, 1'b0);
+      f = frames[idx];
+      for (int offset = 0; offset + 64 <= f.raw_len; offset += 64) begin
+        ar_pending.push_back(make_burst(f.stream, f.seq, offset, 15, 2, AXI_BURST_INCR));
+      end
+      wait_idle();
+    end
+
+    // header faults in staged headers, answered as good fetches
+    for (int bad = 1; bad <= BAD_KINDS; bad++) begin
+      make_frame(23, 300, bad, idx);
+      swap_out(idx, 1'b0);
+      ar_pending.push_back(make_burst(23, frames[idx].seq, 10, 7, 2, AXI_BURST_INCR));
+      ar_pending.push_back(make_burst(23, frames[idx].seq, 42, 7, 2, AXI_BURST_INCR));
+    end
+    wait_idle();
+
+    // a fetch that fails, then the next burst fetches again and passes
+    make_frame(24, 700, 0, idx);
+    swap_out(idx, 1'b0);
+    f = frames[idx];
+    f.cold_bad = 1;
+    requests_before = stage_requests;
+    ar_pending.push_back(make_burst(f.stream, f.seq, 0, 15, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(f.stream, f.seq, 64, 15, 2, AXI_BURST_INCR));
+    wait_idle();
+    f.cold_bad = 0;
+    ar_pending.push_back(make_burst(f.stream, f.seq, 128, 15, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(f.stream, f.seq, 192, 15, 2, AXI_BURST_INCR));
+    wait_idle();
+    checks++;
+    if (stage_requests - requests_before != 3) begin
+      fail($sformatf(
+           "%0d stage requests for two failed bursts and a sequential pair",
+           stage_requests - requests_before
+           ));
+    end
+
+    // a hot frame read between two bursts of a staged one releases the buffer
+    make_frame(25, 900, 0, idx);
+    swap_out(idx, 1'b0);
+    f = frames[idx];
+    make_frame(26, 200, 0, idx);
+    ar_pending.push_back(make_burst(f.stream, f.seq, 0, 15, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(26, frames[idx].seq, 0, 15, 2, AXI_BURST_INCR));
+    ar_pending.push_back(make_burst(f.stream, f.seq, 64, 15, 2, AXI_BURST_INCR));
+    wait_idle();
+    checks++;
+    if (stage_hold != '0 && !u_decomp.tag_cold_q) fail("buffer held after a hot frame's decode");
+  endtask
+
+  // Sequential bursts over COLD frames, one frame after another, with the
+  // buffer answered within a few cycles as a prefetched frame is.
+  task automatic measure_cold(input int unsigned mode, input int unsigned count,
+                              input int unsigned beats);
+    kz_frame_idx_t idx;
+    kz_frame_idx_t picked          [$];
+    frame_c        f;
+    int unsigned   total;
+    int unsigned   requests_before;
+    int unsigned   stop;
+    real           rate;
+
+    clear_hot();
+    for (int n = 0; n < count; n++) begin
+      if (mode == MODE_RAW) make_frame(30 + n, FRAME_BYTES_MAX, 0, idx);
+      else begin
+        make_coded_frame(30 + n, mode, 2, (mode == MODE_LZSS) ? CONTENT_TEXT : CONTENT_SENSOR,
+                         BREAK_NONE, FRAME_BYTES_MAX, idx);
+      end
+      swap_out(idx, 1'b0);
+      picked.push_back(idx);
+    end
+    wait_idle();
+    r_stall_percent        = 0;
+    ar_gap_percent         = 0;
+    check_percent          = 0;
+    stage_delay_max        = 2;
+    stage_stall_percent    = 0;
+    stage_scribble_percent = 20;
+    repeat (4) @(posedge clk);
+
+    total = 0;
+    requests_before = stage_requests;
+    measure_armed = 1;
+    foreach (picked[n]) begin
+      f = frames[picked[n]];
+      stop = f.raw_len - f.raw_len % 4;
+      total += stop;
+      for (int offset = 0; offset < stop; offset += 4 * beats) begin
+        ar_pending.push_back(make_burst(
+                             f.stream,
+                             f.seq,
+                             offset,
+                             ((stop - offset) / 4 < beats) ? (stop - offset) / 4 - 1 : beats - 1,
+                             2,
+                             AXI_BURST_INCR
+                             ));
+      end
+    end
+    wait_idle();
+    rate = real'(total) / real'(last_r_cycle - measure_start);
+    $display(
+        "tb: sequential %0d-beat bursts over %0d COLD frames of mode %0d, %0d bytes: %0.3f bytes per cycle (%0d cycles), %0d stage requests",
+        beats, count, mode, total, rate, last_r_cycle - measure_start,
+        stage_requests - requests_before);
+    checks++;
+    if (rate < THROUGHPUT_TARGET) begin
+      fail($sformatf(
+           "COLD decode rate of mode %0d is %0.3f, below %0.2f", mode, rate, THROUGHPUT_TARGET));
+    end
+    if (stage_requests - requests_before != count) begin
+      fail("a sequential read of a COLD frame asked for its buffer more than once");
+    end
+  endtask
+
   // Coded frames whose header disagrees with the entry answer SLVERR on every beat.
   task automatic coded_header_faults();
     kz_frame_idx_t idx;
@@ -1555,14 +1898,15 @@ module tb;
           size = (n == 0) ? FRAME_BYTES_MAX : 8 * $urandom_range(1, 300);
           make_coded_frame(45 + n, mode, $urandom_range(0, 2),
                            (mode == MODE_LZSS) ? ((n == 1) ? CONTENT_TOKENS : CONTENT_TEXT)
-                           : ((n == 2) ? CONTENT_WRAP : CONTENT_SENSOR), broken, size, idx);
+                           : ((n == 2) ? CONTENT_WRAP : CONTENT_SENSOR),
+                           broken, size, idx);
           f = frames[idx];
           for (offset = 0; offset + 64 <= f.raw_len; offset += 64) begin
             ar_pending.push_back(make_burst(f.stream, f.seq, offset, 15, 2, AXI_BURST_INCR));
           end
           offset = $urandom_range(0, f.raw_len - 1);
-          ar_pending.push_back(make_burst(f.stream, f.seq, offset, fit_len(offset, 7, 0), 0,
-                                          AXI_BURST_INCR));
+          ar_pending.push_back(make_burst(
+                               f.stream, f.seq, offset, fit_len(offset, 7, 0), 0, AXI_BURST_INCR));
           wait_idle();
         end
       end
@@ -1574,7 +1918,7 @@ module tb;
   task automatic measure_mode(input int unsigned mode, input int unsigned count,
                               input int unsigned beats, input bit wild = 0);
     kz_frame_idx_t idx;
-    kz_frame_idx_t picked[$];
+    kz_frame_idx_t picked          [$];
     frame_c        f;
     int unsigned   total;
     int unsigned   restarts_before;
@@ -1623,10 +1967,11 @@ module tb;
     // Random timestamps and values code to up to 9 bytes a record, above the
     // LZSS stage's byte a cycle in TS+LZSS, so that figure is shown only.
     if (rate < THROUGHPUT_TARGET && !wild) begin
-      fail($sformatf("decode rate of mode %0d is %0.3f, below %0.2f", mode, rate,
-                     THROUGHPUT_TARGET));
+      fail($sformatf("decode rate of mode %0d is %0.3f, below %0.2f", mode, rate, THROUGHPUT_TARGET
+           ));
     end
-    if (restarts - restarts_before != count) fail("a sequential read decoded a frame more than once");
+    if (restarts - restarts_before != count)
+      fail("a sequential read decoded a frame more than once");
   endtask
 
   // The group parse reads a flag byte only once it is at hand. A restart of
@@ -1669,8 +2014,8 @@ module tb;
       end
       found++;
       for (int k = image_bytes; k < pages_end; k++) u_hot.erase_byte(last_page, k % PAGE_BYTES);
-      ar_pending.push_back(make_burst(f.stream, f.seq, offset, fit_len(offset, 3, 0), 0,
-                                      AXI_BURST_INCR));
+      ar_pending.push_back(make_burst(
+                           f.stream, f.seq, offset, fit_len(offset, 3, 0), 0, AXI_BURST_INCR));
       ar_pending.push_back(make_burst(f.stream, f.seq, 0, 3, 2, AXI_BURST_INCR));
       wait_idle();
       for (int k = image_bytes; k < pages_end; k++) begin
@@ -1687,8 +2032,8 @@ module tb;
                        idx);
       f = frames[idx];
       for (offset = 0; offset < f.raw_len; offset += 64) begin
-        ar_pending.push_back(make_burst(f.stream, f.seq, offset, fit_len(offset, 63, 0), 0,
-                                        AXI_BURST_INCR));
+        ar_pending.push_back(make_burst(
+                             f.stream, f.seq, offset, fit_len(offset, 63, 0), 0, AXI_BURST_INCR));
       end
       wait_idle();
       swap_out(idx, 1'b0);
@@ -1725,8 +2070,8 @@ module tb;
       wait_idle();
       checks++;
       if (u_decomp.tag_valid_q && u_decomp.tag_idx_q == waiting) begin
-        fail($sformatf("resume state kept for a frame whose SWAP came %0d cycles after its lookup",
-                       delay));
+        fail($sformatf(
+             "resume state kept for a frame whose SWAP came %0d cycles after its lookup", delay));
       end
       while (parked_pages.size() > 0) free_pages.push_back(parked_pages.pop_front());
     end
@@ -1864,6 +2209,15 @@ module tb;
     header_faults = 0;
     stale_reads = 0;
     r_stalls = 0;
+    cold_resumes = 0;
+    cold_seeks = 0;
+    cold_rewinds = 0;
+    cold_header_faults = 0;
+    stage_requests = 0;
+    stage_errors = 0;
+    stage_reads = 0;
+    stage_scribbles = 0;
+    stage_held_waits = 0;
     bursts_sent = 0;
     beats_seen = 0;
     reset_scoreboard();
@@ -1884,6 +2238,10 @@ module tb;
     if (init_cycles != FRAMES) fail($sformatf("init sweep took %0d cycles", init_cycles));
     if (first_ar_pending || first_aw_pending) fail("first access not taken");
 
+    stage_delay_max = 10;
+    stage_stall_percent = 20;
+    stage_scribble_percent = 30;
+    stage_error_percent = 50;
     build_frames(40);
     directed_errors();
     measure(16, 0, 1'b1);
@@ -1894,6 +2252,11 @@ module tb;
     measure_mode(MODE_TS_LZSS, 6, 16);
     measure_mode(MODE_TS, 2, 16, 1'b1);
     measure_mode(MODE_TS_LZSS, 2, 16, 1'b1);
+    measure_cold(MODE_RAW, 3, 16);
+    measure_cold(MODE_LZSS, 3, 16);
+    measure_cold(MODE_TS, 3, 16);
+    measure_cold(MODE_TS_LZSS, 3, 16);
+    cold_directed();
     event_wait_test();
     stale_flag_test();
     directed_breaks();
@@ -1913,12 +2276,23 @@ module tb;
         restarts, seeks, resumes, header_faults, stale_reads, r_stalls);
     $display("tb: %0d cycles with four ARs queued", ar_queue_full);
     $display(
+        "tb: stage requests %0d, error answers %0d, buffer reads %0d, prefetch writes %0d, held waits %0d",
+        stage_requests, stage_errors, stage_reads, stage_scribbles, stage_held_waits);
+    $display("tb: COLD resumes %0d, seeks %0d, rewinds %0d, header faults %0d", cold_resumes,
+             cold_seeks, cold_rewinds, cold_header_faults);
+    if (stage_requests == 0 || stage_errors == 0 || stage_reads == 0 || stage_scribbles == 0
+        || stage_held_waits == 0 || cold_resumes == 0 || cold_seeks == 0 || cold_rewinds == 0
+        || cold_header_faults == 0) begin
+      fail("a staging path was not reached");
+    end
+    $display(
         "tb: coded frames LZSS %0d, TS %0d, TS+LZSS %0d, broken %0d %0d %0d, rewinds %0d, forward skips %0d",
         coded_frames[MODE_LZSS], coded_frames[MODE_TS], coded_frames[MODE_TS_LZSS],
         broken_frames[MODE_LZSS], broken_frames[MODE_TS], broken_frames[MODE_TS_LZSS], rewinds,
         coded_skips);
-    $display("tb: faults met %0d, overlapping matches %0d, tokens with their flag byte %0d, TS records %0d",
-             faults_seen, overlaps, flag_tokens, ts_records_seen);
+    $display(
+        "tb: faults met %0d, overlapping matches %0d, tokens with their flag byte %0d, TS records %0d",
+        faults_seen, overlaps, flag_tokens, ts_records_seen);
     if (rewinds == 0 || coded_skips == 0 || faults_seen == 0 || overlaps == 0 || flag_tokens == 0
         || broken_frames[MODE_LZSS] == 0 || broken_frames[MODE_TS] == 0
         || broken_frames[MODE_TS_LZSS] == 0) begin

@@ -228,6 +228,15 @@ module tb;
       .irq_o             (read_irq)
   );
 
+  // Staging stand-in
+  logic                         stage_req_valid;
+  logic                         stage_req_ready;
+  logic                         stage_rsp_valid;
+  logic        [STAGE_BUFS-1:0] stage_hold;
+  logic                         stage_rd_valid;
+  int unsigned                  stage_countdown;
+  bit                           stage_busy;
+
   kz_decomp u_decomp (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -245,8 +254,46 @@ module tb;
       .hot_rdata_i      (hot_rdata),
       .hot_link_page_o  (hot_link_page),
       .hot_link_next_i  (hot_link_next),
+      .stage_req_valid_o(stage_req_valid),
+      .stage_req_o      (),
+      .stage_req_ready_i(stage_req_ready),
+      .stage_rsp_valid_i(stage_rsp_valid),
+      .stage_rsp_error_i(1'b1),
+      .stage_rsp_buf_i  (1'b0),
+      .stage_hold_o     (stage_hold),
+      .stage_rd_valid_o (stage_rd_valid),
+      .stage_rd_o       (),
+      .stage_rdata_i    ('0),
       .tier_evt_i       (tier_evt)
   );
+
+  // Staging stand-in: these cases hold no cold copies, so every stage request
+  // is answered as a fetch that failed its checks, after a random delay.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_req_ready <= 1'b0;
+      stage_rsp_valid <= 1'b0;
+      stage_busy = 0;
+    end else begin
+      stage_rsp_valid <= 1'b0;
+      if (stage_busy) begin
+        if (stage_countdown == 0) begin
+          stage_rsp_valid <= 1'b1;
+          stage_busy = 0;
+        end else begin
+          stage_countdown--;
+        end
+      end
+      if (stage_req_valid && stage_req_ready) begin
+        if (stage_busy) fail("stage request before the last one was answered");
+        stage_busy      = 1;
+        stage_countdown = $urandom_range(0, 12);
+      end
+      stage_req_ready <= $urandom_range(0, 3) != 0;
+      if (stage_hold != '0 || stage_rd_valid)
+        fail("staging buffer held or read after a failed fetch");
+    end
+  end
 
   // ==========================================================================
   // SCOREBOARD STATE
@@ -572,6 +619,7 @@ module tb;
 
     seq = 32'(b.addr[OFFSET_W+:SEQ_W]);
     offset = 32'(b.addr[OFFSET_W-1:0]);
+    // A COLD entry is served too, but every fetch of the stand-in fails.
     served    = (entry.state inside {TIER_HOT, TIER_MIGRATING, TIER_FAULTED}) && (32'(entry.seq) == seq)
              && (b.burst == AXI_BURST_INCR) && (b.size <= 3'd2);
     bytes = 1 << b.size;
