@@ -34,6 +34,8 @@ module kz_decomp
     output kz_stage_rd_t                   stage_rd_o,
     input  logic          [    WORD_W-1:0] stage_rdata_i,
 
+    output logic power_idle_o,  // no request, job, read or output byte in flight
+
     /* verilator lint_off UNUSEDSIGNAL */  // every event kind clears the resume state
     input kz_tier_evt_t tier_evt_i
     /* verilator lint_on UNUSEDSIGNAL */
@@ -166,9 +168,11 @@ module kz_decomp
 
   // Only a request that continues the decode starts in the cycle the last
   // job ends. Every other one waits for a cycle without a job, so the flush
-  // comes from registers and not from the end of the output path.
-  assign job_idle_start = pend_valid_q && !job_valid_q;
-  assign job_chain_start = pend_valid_q && job_end && pend_continues;
+  // comes from registers and not from the end of the output path. No job
+  // starts in a cycle with a tier event, which then reaches the tag through
+  // its register and keeps the event's frame compare off the flush.
+  assign job_idle_start = pend_valid_q && !job_valid_q && !tier_evt_i.valid;
+  assign job_chain_start = pend_valid_q && job_end && pend_continues && !tier_evt_i.valid;
   assign job_start = job_idle_start || job_chain_start;
 
   assign pend_loc = kz_hot_loc_t'(pend_q.entry.loc);
@@ -180,7 +184,7 @@ module kz_decomp
   // A hot frame is known by its first page and a staged one by its cold block.
   assign loc_match = pend_cold ? (pend_q.entry.loc == tag_loc_q)
                                : (pend_loc.first_page == tag_hot_loc.first_page);
-  assign tag_match = tag_valid_q && !evt_tag && !pend_evt_q && (pend_q.idx == tag_idx_q)
+  assign tag_match = tag_valid_q && !pend_evt_q && (pend_q.idx == tag_idx_q)
                   && (pend_q.seq == tag_seq_q) && (pend_cold == tag_cold_q) && loc_match;
   assign tag_raw = hdr_mode_q == MODE_RAW;
 
@@ -534,6 +538,7 @@ module kz_decomp
   logic         [       1:0]      ts_take;
   logic                           ts_from_lz;
   logic                           elem_pop;
+  logic                           fetch_quiet;
 
   kz_decomp_fetch u_fetch (
       .clk_i            (clk_i),
@@ -564,7 +569,8 @@ module kz_decomp
       .hot_link_next_i  (hot_link_next_i),
       .stage_rd_valid_o (stage_rd_valid_o),
       .stage_rd_o       (stage_rd_o),
-      .stage_rdata_i    (stage_rdata_i)
+      .stage_rdata_i    (stage_rdata_i),
+      .quiet_o          (fetch_quiet)
   );
 
   assign lz_run = dec_run_q && ((hdr_mode_q == MODE_LZSS) || (hdr_mode_q == MODE_TS_LZSS));
@@ -718,7 +724,7 @@ module kz_decomp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (load || out_ready_i) begin
+    end else if (load || (out_valid_q && out_ready_i)) begin
       out_valid_q <= load;
     end
   end
@@ -734,7 +740,16 @@ module kz_decomp
   end
 
   assign out_valid_o = out_valid_q;
-  assign out_data_o  = out_data_q;
+
+  // ==========================================================================
+  // POWER
+  // ==========================================================================
+  // The stages may still work ahead while this is high. They only pause when
+  // the clock stops, because no handshake of theirs is open then.
+  assign power_idle_o = !pend_valid_q && !job_valid_q && !out_valid_q && (evt_seen_q == '0)
+                     && !stage_req_valid_q && !stage_wait_q && !stage_go_q && !stage_fail_q
+                     && fetch_quiet;
+  assign out_data_o = out_data_q;
   assign out_error_o = out_error_q;
 
 endmodule

@@ -36,7 +36,9 @@ module kz_decomp_fetch
 
     output logic                      stage_rd_valid_o,
     output kz_stage_rd_t              stage_rd_o,
-    input  logic         [WORD_W-1:0] stage_rdata_i
+    input  logic         [WORD_W-1:0] stage_rdata_i,
+
+    output logic quiet_o  // no read waits, is in flight or lands
 );
 
   localparam int unsigned BUF_DEPTH = 4;
@@ -217,12 +219,14 @@ module kz_decomp_fetch
   logic [WORD_W-1:0] land_stage_q;
   logic [WORD_W-1:0] land_data;
   logic              stage_rdata_valid;
+  logic [       1:0] stage_kind;
+  logic              stage_stale;
   logic              rdata_valid;
   logic              land_take;
   logic              buf_push;
 
-  assign stage_rdata_valid = infl_valid_q && infl_cold_q;
   assign rdata_valid = hot_rdata_valid_i || stage_rdata_valid;
+  assign quiet_o = !rd_valid_q && !infl_valid_q && !stage_rdata_valid && !land_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,6 +242,35 @@ module kz_decomp_fetch
     end
   end
 
+  // A staging read whose data come a cycle later than a hot read's waits a
+  // cycle more. Hot and staging data never land together, because a flush
+  // that changes the source leaves a cycle without a grant.
+  if (STAGE_RD_LATENCY == 1) begin : g_stage_direct
+    assign stage_rdata_valid = infl_valid_q && infl_cold_q;
+    assign stage_kind        = infl_kind_q;
+    assign stage_stale       = infl_stale_q;
+  end else begin : g_stage_wait
+    logic       wait_valid_q;
+    logic [1:0] wait_kind_q;
+    logic       wait_stale_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_valid_q <= 1'b0;
+        wait_kind_q  <= '0;
+        wait_stale_q <= 1'b0;
+      end else if (infl_valid_q || wait_valid_q) begin
+        wait_valid_q <= infl_valid_q && infl_cold_q;
+        wait_kind_q  <= infl_kind_q;
+        wait_stale_q <= infl_stale_q || flush_i;
+      end
+    end
+
+    assign stage_rdata_valid = wait_valid_q;
+    assign stage_kind        = wait_kind_q;
+    assign stage_stale       = wait_stale_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land_valid_q <= 1'b0;
@@ -246,9 +279,9 @@ module kz_decomp_fetch
       land_cold_q  <= 1'b0;
     end else if (rdata_valid || land_valid_q) begin
       land_valid_q <= rdata_valid;
-      land_kind_q  <= infl_kind_q;
-      land_stale_q <= infl_stale_q || flush_i;
-      land_cold_q  <= infl_cold_q;
+      land_kind_q  <= stage_rdata_valid ? stage_kind : infl_kind_q;
+      land_stale_q <= (stage_rdata_valid ? stage_stale : infl_stale_q) || flush_i;
+      land_cold_q  <= stage_rdata_valid;
     end
   end
 

@@ -12,6 +12,7 @@ package kz_decomp_pkg;
   localparam int unsigned HIST_W = 9;  // 512-byte history
   localparam int unsigned MATCH_LEN_W = 6;  // 3 to 34
   localparam int unsigned RECORDS_W = 10;  // TS records in a frame, up to 512
+  localparam int unsigned STAGE_RD_LATENCY = 2;  // cycles from a staging read to its data, 1 or 2
 
   // ==========================================================================
   // DECODED STREAM

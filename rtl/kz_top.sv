@@ -250,6 +250,9 @@ module kz_top
   logic                                  decomp_stage_rd_valid;
   kz_stage_rd_t                          decomp_stage_rd;
   /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // for the wake rule of the read path clock gate
+  logic                                  decomp_power_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // status views
   logic                                  regs_ingest_status_valid;
@@ -675,6 +678,7 @@ module kz_top
       .stage_rd_valid_o (decomp_stage_rd_valid),
       .stage_rd_o       (decomp_stage_rd),
       .stage_rdata_i    (stage_decomp_rdata),
+      .power_idle_o     (decomp_power_idle),
       .tier_evt_i       (tier_evt)
   );
 

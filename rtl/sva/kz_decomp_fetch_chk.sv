@@ -9,6 +9,7 @@ module kz_decomp_fetch_chk
     input kz_hot_rd_t              hot_rd_o,
     input logic                    hot_rd_ready_i,
     input logic                    hot_rdata_valid_i,
+    input logic                    stage_rdata_valid,
     input logic       [TAKE_W-1:0] take_i,
     input logic       [TAKE_W-1:0] avail_o,
     input logic       [TAKE_W-1:0] left_o,
@@ -30,6 +31,10 @@ module kz_decomp_fetch_chk
       hot_rd_o
   ))
   else $error("kz_decomp: hot read changed before grant");
+
+  a_one_landing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(hot_rdata_valid_i && stage_rdata_valid))
+  else $error("kz_decomp: hot and staging data in one cycle");
 
   a_rdata_after_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hot_rdata_valid_i == $past(
@@ -72,6 +77,7 @@ bind kz_decomp_fetch kz_decomp_fetch_chk u_fetch_chk (
     .hot_rd_o         (hot_rd_o),
     .hot_rd_ready_i   (hot_rd_ready_i),
     .hot_rdata_valid_i(hot_rdata_valid_i),
+    .stage_rdata_valid(stage_rdata_valid),
     .take_i           (take_i),
     .avail_o          (avail_o),
     .left_o           (left_o),

@@ -101,6 +101,7 @@ module tb;
   kz_count_t                       read_count;
   kz_irq_t                         read_irq;
 
+  logic                            decomp_idle;
   logic                            stage_req_valid;
   kz_stage_req_t                   stage_req;
   logic                            stage_req_ready;
@@ -224,6 +225,7 @@ module tb;
       .stage_rd_valid_o (stage_rd_valid),
       .stage_rd_o       (stage_rd),
       .stage_rdata_i    (stage_rdata),
+      .power_idle_o     (decomp_idle),
       .tier_evt_i       (tier_evt)
   );
 
@@ -1175,6 +1177,8 @@ module tb;
   bit stage_busy;
   int unsigned stage_countdown;
   kz_stage_req_t stage_current;
+  logic [WORD_W-1:0] stage_word;
+  logic [WORD_W-1:0] stage_rdata_late;
 
   initial begin
     for (int b = 0; b < STAGE_BUFS; b++) begin
@@ -1231,14 +1235,20 @@ module tb;
     end else begin
       stage_rsp_valid <= 1'b0;
 
-      // raw SRAM output: the word of this cycle's read, else anything
-      stage_rdata <= {$urandom, $urandom};
+      // the word of a read, the read latency later, else anything
+      stage_word = {$urandom, $urandom};
       if (stage_rd_valid) begin
         stage_reads++;
-        stage_rdata <= stage_mem[stage_rd.buf_sel][stage_rd.word];
+        stage_word = stage_mem[stage_rd.buf_sel][stage_rd.word];
         if (!stage_hold[stage_rd.buf_sel]) begin
           fail($sformatf("staging buffer %0d read while not held", stage_rd.buf_sel));
         end
+      end
+      if (kz_decomp_pkg::STAGE_RD_LATENCY == 1) begin
+        stage_rdata <= stage_word;
+      end else begin
+        stage_rdata_late <= stage_word;
+        stage_rdata      <= stage_rdata_late;
       end
       checks++;
       if (stage_hold == 2'b11) fail("both staging buffers held");
@@ -1374,6 +1384,9 @@ module tb;
         fail("read port idle with a burst open");
       end
       if (port_block && (arready || awready || wready)) fail("port ready while blocked");
+      if (decomp_idle && (dec_valid || hot_rd_valid || stage_rd_valid || stage_req_valid)) begin
+        fail("decompressor idle with a handshake open");
+      end
       if (u_read_port.ar_count == 3'd4) ar_queue_full++;
     end
   end

@@ -229,6 +229,7 @@ module tb;
   );
 
   // Staging stand-in
+  logic                         decomp_idle;
   logic                         stage_req_valid;
   logic                         stage_req_ready;
   logic                         stage_rsp_valid;
@@ -264,6 +265,7 @@ module tb;
       .stage_rd_valid_o (stage_rd_valid),
       .stage_rd_o       (),
       .stage_rdata_i    ('0),
+      .power_idle_o     (decomp_idle),
       .tier_evt_i       (tier_evt)
   );
 
