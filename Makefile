@@ -26,7 +26,7 @@ include tools/tools.mk
 RTL_HEAD := rtl/kz_pkg.sv rtl/kz_crc_tables_pkg.sv rtl/kz_ram_1p.sv rtl/kz_ram_2p.sv \
             rtl/kz_fifo.sv rtl/kz_axis_slice.sv rtl/kz_rst_sync.sv rtl/kz_sync.sv rtl/kz_icg.sv rtl/kz_crc32_d8.sv \
             rtl/kz_crc32_d64.sv
-RTL_UNITS := regs power ingest ts_enc cam frame_build hot tier migrate read_port decomp
+RTL_UNITS := regs power ingest ts_enc cam frame_build hot tier migrate read_port decomp cold_fetch
 unit_files = $(sort $(filter %_pkg.sv,$(wildcard rtl/kz_$(1)*.sv))) \
              $(sort $(filter-out %_pkg.sv,$(wildcard rtl/kz_$(1)*.sv)))
 RTL_FILES = $(RTL_HEAD) $(foreach unit,$(RTL_UNITS),$(call unit_files,$(unit))) rtl/kz_top.sv
@@ -338,7 +338,7 @@ formal:
 # mutant-run for it. A unit's rows join CI here once its own tests pass.
 MUTANT_DIR := $(BUILD_DIR)/mutants
 export MUTANT_DIR
-MUTANT_UNITS := kz_regs kz_power kz_ingest kz_ts_enc kz_cam kz_frame_build kz_hot kz_tier kz_migrate kz_read_port kz_decomp
+MUTANT_UNITS := kz_regs kz_power kz_ingest kz_ts_enc kz_cam kz_frame_build kz_hot kz_tier kz_migrate kz_read_port kz_decomp kz_cold_fetch
 MUTANT_JOBS ?= $(JOBS)
 
 MUTANT_PROOFS := $(sort $(wildcard dv/mutants/*.sby dv/mutants/*.eqy))

@@ -46,4 +46,7 @@ rtl/kz_decomp.sv
 rtl/kz_decomp_fetch.sv
 rtl/kz_decomp_lzss.sv
 rtl/kz_decomp_ts.sv
+rtl/kz_cold_fetch_pkg.sv
+rtl/kz_cold_fetch.sv
+rtl/kz_cold_fetch_axi.sv
 rtl/kz_top.sv

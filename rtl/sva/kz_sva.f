@@ -1,5 +1,6 @@
 rtl/sva/kz_axis_slice_chk.sv
 rtl/sva/kz_cam_chk.sv
+rtl/sva/kz_cold_fetch_chk.sv
 rtl/sva/kz_decomp_chk.sv
 rtl/sva/kz_decomp_fetch_chk.sv
 rtl/sva/kz_decomp_lzss_chk.sv
