@@ -26,6 +26,14 @@ module kz_tier
     output kz_tier_entry_t       lookup_rsp_o,
     input  kz_pin_t        [1:0] pins_i,
 
+    // Prefetch lookups of the cold fetch unit, which pin nothing. The inputs
+    // default to idle for benches without that unit.
+    input  logic           pf_lookup_valid_i = 1'b0,
+    input  kz_frame_idx_t  pf_lookup_idx_i = '0,
+    output logic           pf_lookup_ready_o,
+    output logic           pf_lookup_rsp_valid_o,
+    output kz_tier_entry_t pf_lookup_rsp_o,
+
     input  logic           dir_valid_i,
     input  kz_frame_idx_t  dir_idx_i,
     output logic           dir_rsp_valid_o,
@@ -55,7 +63,8 @@ module kz_tier
     input  kz_frame_idx_t  migrate_free_idx_i = '0,
     output logic           migrate_free_ready_o,
 
-    output kz_tier_evt_t evt_o
+    output kz_tier_evt_t evt_o,
+    output logic         power_idle_o
 );
 
   localparam int unsigned ENTRY_W = $bits(kz_tier_entry_t);
@@ -135,6 +144,7 @@ module kz_tier
   logic          read_grant;
   logic          check_grant;
   logic          lookup_grant;
+  logic          pf_grant;
   logic          dir_grant;
   logic          dir_pending_q;
   kz_frame_idx_t dir_idx_q;
@@ -156,8 +166,10 @@ module kz_tier
   assign check_grant = port_free && !commit_read_grant && !migrate_req && check_valid_i;
   assign lookup_grant      = port_free && !commit_read_grant && !migrate_req && !check_valid_i
                           && lookup_valid_i;
+  assign pf_grant          = port_free && !commit_read_grant && !migrate_req && !check_valid_i
+                          && !lookup_valid_i && pf_lookup_valid_i;
   assign dir_grant         = port_free && !commit_read_grant && !migrate_req && !check_valid_i
-                          && !lookup_valid_i && dir_pending_q;
+                          && !lookup_valid_i && !pf_lookup_valid_i && dir_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,6 +216,7 @@ module kz_tier
   assign migrate_read_ready_o = read_grant;
   assign check_ready_o = check_grant;
   assign lookup_ready_o = lookup_grant;
+  assign pf_lookup_ready_o = pf_grant;
 
   // dir arrives as a pulse and waits here for the port
   logic dir_pending_en;
@@ -264,6 +277,8 @@ module kz_tier
       ram_addr = check_idx_i;
     end else if (lookup_grant) begin
       ram_addr = lookup_i.idx;
+    end else if (pf_grant) begin
+      ram_addr = pf_lookup_idx_i;
     end else if (dir_grant) begin
       ram_addr = dir_idx_q;
     end else begin
@@ -289,22 +304,25 @@ module kz_tier
   // ==========================================================================
   logic check_rsp_q;
   logic lookup_rsp_q;
+  logic pf_rsp_q;
   logic dir_rsp_q;
   logic read_rsp_q;
   logic rsp_en;
 
-  assign rsp_en = check_grant || lookup_grant || dir_grant || read_grant || check_rsp_q
-               || lookup_rsp_q || dir_rsp_q || read_rsp_q;
+  assign rsp_en = check_grant || lookup_grant || pf_grant || dir_grant || read_grant || check_rsp_q
+               || lookup_rsp_q || pf_rsp_q || dir_rsp_q || read_rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_rsp_q  <= 1'b0;
       lookup_rsp_q <= 1'b0;
+      pf_rsp_q     <= 1'b0;
       dir_rsp_q    <= 1'b0;
       read_rsp_q   <= 1'b0;
     end else if (rsp_en) begin
       check_rsp_q  <= check_grant;
       lookup_rsp_q <= lookup_grant;
+      pf_rsp_q     <= pf_grant;
       dir_rsp_q    <= dir_grant;
       read_rsp_q   <= read_grant;
     end
@@ -317,6 +335,8 @@ module kz_tier
   assign check_rsp_o              = ram_rdata;
   assign lookup_rsp_valid_o       = lookup_rsp_q;
   assign lookup_rsp_o             = ram_rdata;
+  assign pf_lookup_rsp_valid_o    = pf_rsp_q;
+  assign pf_lookup_rsp_o          = ram_rdata;
   assign dir_rsp_valid_o          = dir_rsp_q;
   assign dir_rsp_o                = ram_rdata;
 
@@ -398,5 +418,14 @@ module kz_tier
   );
 
   assign hotq_nonempty_o = migrate_head_valid_o;
+
+  // ==========================================================================
+  // IDLE
+  // ==========================================================================
+  // The response and event flops are pulses, so they count as work until
+  // they have fallen again.
+  assign power_idle_o = init_done_q && !commit_write_q && !evict_hold_q && !evict_write_q
+                     && !dir_pending_q && !check_rsp_q && !lookup_rsp_q && !pf_rsp_q && !dir_rsp_q
+                     && !read_rsp_q && !evt_q.valid;
 
 endmodule

@@ -44,9 +44,7 @@ module kz_top
     output logic                s_axi_rvalid_o,
     input  logic                s_axi_rready_i,
 
-    // Cold tier master, AXI4. Its read responses are for the cold fetch
-    // unit, which is not in this release.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Cold tier master, AXI4
     output logic [  M_ID_W-1:0] m_axi_awid_o,
     output logic [M_ADDR_W-1:0] m_axi_awaddr_o,
     output logic [         7:0] m_axi_awlen_o,
@@ -76,7 +74,6 @@ module kz_top
     input  logic                m_axi_rlast_i,
     input  logic                m_axi_rvalid_i,
     output logic                m_axi_rready_o,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Configuration, APB4
     input  logic                  psel_i,
@@ -226,6 +223,33 @@ module kz_top
   logic                                  tier_migrate_free_ready;
   kz_count_t                             migrate_regs_count;
   kz_irq_t                               migrate_regs_irq;
+  /* verilator lint_off UNUSEDSIGNAL */  // for the clock gate of the tier table
+  logic                                  tier_power_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // cold fetch
+  logic                                  cold_tier_pf_lookup_valid;
+  kz_frame_idx_t                         cold_tier_pf_lookup_idx;
+  logic                                  tier_cold_pf_lookup_ready;
+  logic                                  tier_cold_pf_lookup_rsp_valid;
+  kz_tier_entry_t                        tier_cold_pf_lookup_rsp;
+  logic                                  decomp_stage_req_valid;
+  kz_stage_req_t                         decomp_stage_req;
+  logic              [   STAGE_BUFS-1:0] decomp_stage_hold;
+  logic                                  decomp_stage_rd_valid;
+  kz_stage_rd_t                          decomp_stage_rd;
+  /* verilator lint_off UNUSEDSIGNAL */  // the decompressor has no staging ports yet
+  logic                                  stage_decomp_req_ready;
+  logic                                  stage_decomp_rsp_valid;
+  logic                                  stage_decomp_rsp_error;
+  logic                                  stage_decomp_rsp_buf;
+  logic              [       WORD_W-1:0] stage_decomp_rdata;
+  logic                                  stage_decomp_rdata_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  cold_power_idle;
+  logic                                  read_path_idle;
+  kz_count_t                             cold_regs_count;
+  kz_irq_t                               cold_regs_irq;
   logic                                  power_migrate_hold;
   logic                                  migrate_power_idle;
   logic                                  migrate_power_bursts_idle;
@@ -262,21 +286,20 @@ module kz_top
   logic                                  build_clk;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
-                          | power_regs_count | migrate_regs_count;
-  assign units_regs_irq = ingest_regs_irq | read_regs_irq | power_regs_irq | migrate_regs_irq;
+                          | power_regs_count | migrate_regs_count | cold_regs_count;
+  assign units_regs_irq = ingest_regs_irq | read_regs_irq | power_regs_irq | migrate_regs_irq
+                        | cold_regs_irq;
+  assign read_path_idle = read_power_idle && cold_power_idle;
 
   // ==========================================================================
   // BOUNDARY OF UNITS NOT IN THIS RELEASE
   // ==========================================================================
-  // Cold fetch: the master's read channels stay idle.
-  assign m_axi_arid_o = '0;
-  assign m_axi_araddr_o = '0;
-  assign m_axi_arlen_o = '0;
-  assign m_axi_arsize_o = '0;
-  assign m_axi_arburst_o = '0;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_rready_o = 1'b1;
-
+  // Staging ports of the decompressor: no stage request is sent yet.
+  assign decomp_stage_req_valid = 1'b0;
+  assign decomp_stage_req       = '0;
+  assign decomp_stage_hold      = '0;
+  assign decomp_stage_rd_valid  = 1'b0;
+  assign decomp_stage_rd        = '0;
 
   // ==========================================================================
   // CLOCK GATES
@@ -485,6 +508,11 @@ module kz_top
       .lookup_rsp_valid_o      (tier_read_lookup_rsp_valid),
       .lookup_rsp_o            (tier_read_lookup_rsp),
       .pins_i                  (read_pins),
+      .pf_lookup_valid_i       (cold_tier_pf_lookup_valid),
+      .pf_lookup_idx_i         (cold_tier_pf_lookup_idx),
+      .pf_lookup_ready_o       (tier_cold_pf_lookup_ready),
+      .pf_lookup_rsp_valid_o   (tier_cold_pf_lookup_rsp_valid),
+      .pf_lookup_rsp_o         (tier_cold_pf_lookup_rsp),
       .dir_valid_i             (regs_tier_dir_valid),
       .dir_idx_i               (regs_tier_dir_idx),
       .dir_rsp_valid_o         (tier_regs_dir_rsp_valid),
@@ -509,7 +537,8 @@ module kz_top
       .migrate_free_valid_i    (migrate_tier_free_valid),
       .migrate_free_idx_i      (migrate_tier_free_idx),
       .migrate_free_ready_o    (tier_migrate_free_ready),
-      .evt_o                   (tier_evt)
+      .evt_o                   (tier_evt),
+      .power_idle_o            (tier_power_idle)
   );
 
   kz_migrate u_migrate (
@@ -648,6 +677,45 @@ module kz_top
       .tier_evt_i       (tier_evt)
   );
 
+  kz_cold_fetch u_cold_fetch (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .cfg_i                (regs_cfg),
+      .tier_evt_i           (tier_evt),
+      .stage_req_valid_i    (decomp_stage_req_valid),
+      .stage_req_i          (decomp_stage_req),
+      .stage_req_ready_o    (stage_decomp_req_ready),
+      .stage_rsp_valid_o    (stage_decomp_rsp_valid),
+      .stage_rsp_error_o    (stage_decomp_rsp_error),
+      .stage_rsp_buf_o      (stage_decomp_rsp_buf),
+      .stage_hold_i         (decomp_stage_hold),
+      .stage_rd_valid_i     (decomp_stage_rd_valid),
+      .stage_rd_i           (decomp_stage_rd),
+      .stage_rdata_valid_o  (stage_decomp_rdata_valid),
+      .stage_rdata_o        (stage_decomp_rdata),
+      .pf_lookup_valid_o    (cold_tier_pf_lookup_valid),
+      .pf_lookup_idx_o      (cold_tier_pf_lookup_idx),
+      .pf_lookup_ready_i    (tier_cold_pf_lookup_ready),
+      .pf_lookup_rsp_valid_i(tier_cold_pf_lookup_rsp_valid),
+      .pf_lookup_rsp_i      (tier_cold_pf_lookup_rsp),
+      .m_axi_arid_o         (m_axi_arid_o),
+      .m_axi_araddr_o       (m_axi_araddr_o),
+      .m_axi_arlen_o        (m_axi_arlen_o),
+      .m_axi_arsize_o       (m_axi_arsize_o),
+      .m_axi_arburst_o      (m_axi_arburst_o),
+      .m_axi_arvalid_o      (m_axi_arvalid_o),
+      .m_axi_arready_i      (m_axi_arready_i),
+      .m_axi_rid_i          (m_axi_rid_i),
+      .m_axi_rdata_i        (m_axi_rdata_i),
+      .m_axi_rresp_i        (m_axi_rresp_i),
+      .m_axi_rlast_i        (m_axi_rlast_i),
+      .m_axi_rvalid_i       (m_axi_rvalid_i),
+      .m_axi_rready_o       (m_axi_rready_o),
+      .power_idle_o         (cold_power_idle),
+      .count_o              (cold_regs_count),
+      .irq_o                (cold_regs_irq)
+  );
+
   kz_power u_power (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -668,7 +736,7 @@ module kz_top
       .build_idle_i      (build_power_idle),
       .migrate_idle_i    (migrate_power_idle),
       .bursts_idle_i     (migrate_power_bursts_idle),
-      .read_idle_i       (read_power_idle),
+      .read_idle_i       (read_path_idle),
       .announce_valid_i  (ingest_announce.valid),
       .ts_beat_valid_i   (ingest_ts_valid),
       .cam_beat_valid_i  (ts_cam_valid),

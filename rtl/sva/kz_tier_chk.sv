@@ -16,6 +16,10 @@ module kz_tier_chk
     input kz_lookup_t           lookup_i,
     input logic                 lookup_ready_o,
     input logic                 lookup_rsp_valid_o,
+    input logic                 pf_lookup_valid_i,
+    input kz_frame_idx_t        pf_lookup_idx_i,
+    input logic                 pf_lookup_ready_o,
+    input logic                 pf_lookup_rsp_valid_o,
     input kz_pin_t        [1:0] pins_i,
     input logic                 dir_rsp_valid_o,
     input logic                 migrate_head_valid_o,
@@ -86,7 +90,7 @@ module kz_tier_chk
   a_no_grant_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !init_done_o |-> !(commit_ready_o || check_ready_o || lookup_ready_o || migrate_upd_ready_o
-                       || commit_read_grant || dir_grant))
+                       || commit_read_grant || pf_lookup_ready_o || dir_grant))
   else $error("kz_tier: port granted during the init sweep");
 
   // ==========================================================================
@@ -155,6 +159,7 @@ module kz_tier_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!commit_ready_o || commit_valid_i) && (!check_ready_o || check_valid_i)
     && (!lookup_ready_o || lookup_valid_i) && (!migrate_upd_ready_o || migrate_upd_valid_i)
+    && (!pf_lookup_ready_o || pf_lookup_valid_i)
     && (!migrate_read_ready_o || migrate_read_valid_i)
     && (!migrate_evict_ready_o || migrate_evict_valid_i)
     && (!migrate_free_ready_o || migrate_free_valid_i))
@@ -176,6 +181,7 @@ module kz_tier_chk
         evict_write_q,
         check_ready_o,
         lookup_ready_o,
+        pf_lookup_ready_o,
         dir_grant
       }
   ))
@@ -194,6 +200,17 @@ module kz_tier_chk
       lookup_ready_o
   ))
   else $error("kz_tier: lookup response not one cycle after the grant");
+
+  a_pf_lookup_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pf_lookup_valid_i && !pf_lookup_ready_o |=> pf_lookup_valid_i && $stable(pf_lookup_idx_i))
+  else $error("kz_tier: prefetch lookup changed before grant");
+
+  a_pf_lookup_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_lookup_rsp_valid_o == $past(
+      pf_lookup_ready_o
+  ))
+  else $error("kz_tier: prefetch lookup response not one cycle after the grant");
 
   a_read_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) migrate_read_rsp_valid_o == $past(
@@ -320,6 +337,10 @@ bind kz_tier kz_tier_chk u_tier_chk (
     .lookup_i                (lookup_i),
     .lookup_ready_o          (lookup_ready_o),
     .lookup_rsp_valid_o      (lookup_rsp_valid_o),
+    .pf_lookup_valid_i       (pf_lookup_valid_i),
+    .pf_lookup_idx_i         (pf_lookup_idx_i),
+    .pf_lookup_ready_o       (pf_lookup_ready_o),
+    .pf_lookup_rsp_valid_o   (pf_lookup_rsp_valid_o),
     .pins_i                  (pins_i),
     .dir_rsp_valid_o         (dir_rsp_valid_o),
     .migrate_head_valid_o    (migrate_head_valid_o),
