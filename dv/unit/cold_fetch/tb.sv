@@ -392,7 +392,10 @@ module tb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      // The cold memory and its interconnect are reset with the block.
       arready <= 1'b0;
+      burst_queue.delete();
+      issue_left = 0;
     end else begin
       if (arvalid && arready) begin
         burst_t      burst;
@@ -558,6 +561,7 @@ module tb;
   int unsigned crc_irqs;
   int unsigned fast_answers;
   int unsigned late_releases;
+  int unsigned resets_done;
   int unsigned stale_repeats;
   logic        held_buf;
   bit          holding;
@@ -915,6 +919,38 @@ module tb;
     settle();
   endtask
 
+  // Reset in the middle of fetches, then a request in the first cycle after
+  // the reset. Tags are gone after the reset, so every frame fetches again.
+  task automatic test_reset(input int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      frame_c frame;
+      frame = pick_cold($urandom_range(0, STREAMS_USED - 1));
+      if (frame == null) continue;
+      fork
+        begin : traffic
+          serve(frame, 0);
+        end
+        begin
+          repeat ($urandom_range(3, 300)) @(posedge clk);
+        end
+      join_any
+      disable traffic;
+      rst_n <= 1'b0;
+      req_valid <= 1'b0;
+      hold <= '0;
+      rd_valid <= 1'b0;
+      holding = 0;
+      held_frame = null;
+      foreach (pin_count[i]) pin_count[i] = 0;
+      repeat ($urandom_range(1, 3)) @(posedge clk);
+      read_queue.delete();
+      rst_n <= 1'b1;
+      frame = pick_cold($urandom_range(0, STREAMS_USED - 1));
+      if (frame != null) serve(frame, 0);
+      resets_done++;
+    end
+  endtask
+
   task automatic test_idle();
     int unsigned waited;
     waited = 0;
@@ -949,6 +985,7 @@ module tb;
     crc_irqs = 0;
     fast_answers = 0;
     late_releases = 0;
+    resets_done = 0;
     stale_repeats = 0;
     words_checked = 0;
     issue_left = 0;
@@ -983,6 +1020,9 @@ module tb;
     test_random(600);
     event_percent = 0;
     test_stale_prefetch(80);
+    resp_error_permille = 15;
+    flip_permille = 15;
+    test_reset(20);
     test_idle();
 
     expect_true(answers_error == crc_counts && crc_irqs == crc_counts,
@@ -996,8 +1036,8 @@ module tb;
              bursts_seen, tainted_fetches, events_sent);
     $display("tb: %0d good answers (%0d fast), %0d error answers, %0d staged words checked",
              answers_ok, fast_answers, answers_error, words_checked);
-    $display("tb: %0d holds dropped after the next request, %0d frames replaced in their blocks",
-             late_releases, stale_repeats);
+    $display("tb: %0d holds dropped after the next request, %0d frames replaced in their blocks, %0d resets",
+             late_releases, stale_repeats, resets_done);
     $display("tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("tb: PASS");
     else $error("tb: FAIL");
