@@ -131,7 +131,9 @@ module kz_cold_fetch
 
     assign set = tag_set && (engine_job_q.buf_sel == 1'(buf_index));
     assign clear = (engine_start && (engine_job.buf_sel == 1'(buf_index)))
-                || (tag_q[buf_index].valid && evt_drops(tier_evt_i, tag_q[buf_index].idx));
+                || (tag_q[buf_index].valid && evt_drops(
+        tier_evt_i, tag_q[buf_index].idx
+    ));
 
     always_comb begin
       tag_d = '0;
@@ -196,7 +198,9 @@ module kz_cold_fetch
     logic take_hit;
 
     assign pf_claim[buf_index] = pf_start && (pf_buf_q == 1'(buf_index));
-    assign take_hit = tag_holds(tag_q[buf_index], stage_req_i.idx, stage_req_i.seq, stage_req_i.entry.loc);
+    assign take_hit = tag_holds(
+        tag_q[buf_index], stage_req_i.idx, stage_req_i.seq, stage_req_i.entry.loc
+    );
     assign wait_hit[buf_index] = tag_holds(tag_q[buf_index], req_q.idx, req_q.seq, req_q.entry.loc);
     assign req_hit[buf_index] = ((req_state_q == CF_REQ_IDLE) ? take_hit : wait_hit[buf_index])
                              && !pf_claim[buf_index];
@@ -325,29 +329,29 @@ module kz_cold_fetch
   // ==========================================================================
   // PREFETCH
   // ==========================================================================
-  kz_cf_pf_state_e                   pf_state_q;
-  kz_cf_pf_state_e                   pf_state_d;
-  kz_frame_idx_t                     pf_idx_q;
-  logic            [      SEQ_W-1:0] pf_seq_q;
-  kz_tier_entry_t                    pf_entry_q;
-  logic                              pf_cancel_q;
-  logic                              pf_evt_q;
-  logic            [      SEQ_W-1:0] next_seq;
-  kz_frame_idx_t                     next_idx;
-  logic                              next_staged;
-  logic                              pf_trigger;
-  logic                              pf_evt_now;
-  logic                              pf_fits;
-  logic                              pf_pending;
-  logic            [STAGE_BUFS-1:0]  pf_hit;
+  kz_cf_pf_state_e                  pf_state_q;
+  kz_cf_pf_state_e                  pf_state_d;
+  kz_frame_idx_t                    pf_idx_q;
+  logic            [     SEQ_W-1:0] pf_seq_q;
+  kz_tier_entry_t                   pf_entry_q;
+  logic                             pf_cancel_q;
+  logic                             pf_evt_q;
+  logic            [     SEQ_W-1:0] next_seq;
+  kz_frame_idx_t                    next_idx;
+  logic                             next_staged;
+  logic                             pf_trigger;
+  logic                             pf_evt_now;
+  logic                             pf_fits;
+  logic                             pf_pending;
+  logic            [STAGE_BUFS-1:0] pf_hit;
 
-  assign next_seq    = req_q.seq + 1'b1;
-  assign next_idx    = frame_idx(req_q.idx[FRAME_IDX_W-1-:STREAM_W], next_seq);
+  assign next_seq = req_q.seq + 1'b1;
+  assign next_idx = frame_idx(req_q.idx[FRAME_IDX_W-1-:STREAM_W], next_seq);
   assign next_staged = (tag_q[!rsp_buf_q].valid && (tag_q[!rsp_buf_q].idx == next_idx)
                      && (tag_q[!rsp_buf_q].seq == next_seq));
-  assign pf_trigger  = answer_ok && (pf_state_q == CF_PF_IDLE) && !next_staged;
-  assign pf_evt_now  = evt_drops(tier_evt_i, pf_idx_q);
-  assign pf_pending  = (pf_state_q == CF_PF_LOOKUP) || (pf_state_q == CF_PF_RSP);
+  assign pf_trigger = answer_ok && (pf_state_q == CF_PF_IDLE) && !next_staged;
+  assign pf_evt_now = evt_drops(tier_evt_i, pf_idx_q);
+  assign pf_pending = (pf_state_q == CF_PF_LOOKUP) || (pf_state_q == CF_PF_RSP);
 
   for (genvar buf_index = 0; buf_index < STAGE_BUFS; buf_index++) begin : g_pf_hit
     assign pf_hit[buf_index] = tag_holds(tag_q[buf_index], pf_idx_q, pf_seq_q, pf_lookup_rsp_i.loc);
@@ -363,7 +367,7 @@ module kz_cold_fetch
   always_comb begin
     pf_state_d = pf_state_q;
     unique case (pf_state_q)
-      CF_PF_IDLE:   if (pf_trigger) pf_state_d = CF_PF_LOOKUP;
+      CF_PF_IDLE: if (pf_trigger) pf_state_d = CF_PF_LOOKUP;
       CF_PF_LOOKUP: if (pf_lookup_ready_i) pf_state_d = CF_PF_RSP;
       CF_PF_RSP: begin
         if (pf_lookup_rsp_valid_i) pf_state_d = pf_fits ? CF_PF_WAIT : CF_PF_IDLE;
@@ -426,7 +430,7 @@ module kz_cold_fetch
   end
 
   assign pf_lookup_valid_o = pf_state_q == CF_PF_LOOKUP;
-  assign pf_lookup_idx_o   = pf_idx_q;
+  assign pf_lookup_idx_o = pf_idx_q;
 
   // ==========================================================================
   // ENGINE START

@@ -159,7 +159,7 @@ module kz_cold_fetch_axi
   // Beats are registered before anything looks at them, and RREADY stays high
   // because every beat has a buffer word waiting for it.
   logic                    r_valid_q;
-  logic [    WORD_W-1:0]   r_data_q;
+  logic [      WORD_W-1:0] r_data_q;
   logic                    r_error_q;
   logic                    r_last_q;
   logic [STAGE_WORD_W-1:0] word_q;
@@ -189,8 +189,8 @@ module kz_cold_fetch_axi
 
   assign bursts_idle_o = (open_q == '0) && !ar_valid_q && !r_valid_q;
 
-  assign beat      = run && r_valid_q && (rx_left_q != '0);
-  assign burst_end = beat && (word_q[BURST_BEAT_W-1:0] == '1);
+  assign beat          = run && r_valid_q && (rx_left_q != '0);
+  assign burst_end     = beat && (word_q[BURST_BEAT_W-1:0] == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,8 +226,8 @@ module kz_cold_fetch_axi
   logic           pages_ok_q;
   logic    [31:0] crc_want_q;
 
-  assign hdr_view     = kz_hdr_t'({HDR_WORDS{r_data_q}});
-  assign hdr_first    = beat && (word_q == STAGE_WORD_W'(0));
+  assign hdr_view = kz_hdr_t'({HDR_WORDS{r_data_q}});
+  assign hdr_first = beat && (word_q == STAGE_WORD_W'(0));
   assign hdr_len_word = beat && (word_q == STAGE_WORD_W'(2));
 
   assign hdr_first_ok = (hdr_view.magic == HDR_MAGIC) && (hdr_view.stream == job_q.idx[FRAME_IDX_W-1-:STREAM_W])
@@ -268,18 +268,18 @@ module kz_cold_fetch_axi
   // Whole payload words go through the 64-bit network as they arrive. The
   // bytes of a last partial word are run through the 8-bit network two a
   // cycle afterwards, so that no cycle chains more than two byte steps.
-  logic                                  payload_q;
-  logic [PAYLOAD_LEN_W-1:0]              left_q;
-  logic [                 31:0]          crc_q;
-  logic [                 31:0]          crc_word;
-  logic [                 31:0]          crc_one;
-  logic [                 31:0]          crc_two;
-  logic [       TAIL_BYTES_MAX-1:0][7:0] tail_data_q;
-  logic                                  payload_word;
-  logic                                  payload_full;
-  logic                                  tail_load;
-  logic                                  tail_step;
-  logic                                  tail_pair;
+  logic                           payload_q;
+  logic [ PAYLOAD_LEN_W-1:0]      left_q;
+  logic [              31:0]      crc_q;
+  logic [              31:0]      crc_word;
+  logic [              31:0]      crc_one;
+  logic [              31:0]      crc_two;
+  logic [TAIL_BYTES_MAX-1:0][7:0] tail_data_q;
+  logic                           payload_word;
+  logic                           payload_full;
+  logic                           tail_load;
+  logic                           tail_step;
+  logic                           tail_pair;
 
   assign payload_word = beat && payload_q;
   assign payload_full = payload_word && (left_q[PAYLOAD_LEN_W-1:3] != '0);

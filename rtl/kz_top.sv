@@ -296,10 +296,10 @@ module kz_top
   // ==========================================================================
   // Staging ports of the decompressor: no stage request is sent yet.
   assign decomp_stage_req_valid = 1'b0;
-  assign decomp_stage_req       = '0;
-  assign decomp_stage_hold      = '0;
-  assign decomp_stage_rd_valid  = 1'b0;
-  assign decomp_stage_rd        = '0;
+  assign decomp_stage_req = '0;
+  assign decomp_stage_hold = '0;
+  assign decomp_stage_rd_valid = 1'b0;
+  assign decomp_stage_rd = '0;
 
   // ==========================================================================
   // CLOCK GATES

@@ -3,44 +3,44 @@ module kz_cold_fetch_chk
   import kz_pkg::*;
   import kz_cold_fetch_pkg::*;
 (
-    input logic                                           clk_i,
+    input logic                                                clk_i,
     // The reset is sampled by disable iff here and is asynchronous in the design.
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                           rst_ni,
+    input logic                                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                                           stage_req_valid_i,
-    input kz_stage_req_t                                  stage_req_i,
-    input logic                                           stage_req_ready_o,
-    input logic                                           stage_rsp_valid_o,
-    input logic                                           stage_rsp_error_o,
-    input logic                                           stage_rsp_buf_o,
-    input logic          [  STAGE_BUFS-1:0]               stage_hold_i,
-    input logic                                           stage_rd_valid_i,
-    input logic                                           stage_rd_buf,
-    input logic                                           pf_lookup_valid_o,
-    input kz_frame_idx_t                                  pf_lookup_idx_o,
-    input logic                                           pf_lookup_ready_i,
-    input logic          [      M_ID_W-1:0]               m_axi_arid_o,
-    input logic          [    M_ADDR_W-1:0]               m_axi_araddr_o,
-    input logic          [             7:0]               m_axi_arlen_o,
-    input logic          [             2:0]               m_axi_arsize_o,
-    input logic          [             1:0]               m_axi_arburst_o,
-    input logic                                           m_axi_arvalid_o,
-    input logic                                           m_axi_arready_i,
-    input logic                                           m_axi_rvalid_i,
-    input logic                                           m_axi_rlast_i,
-    input logic                                           m_axi_rready_o,
-    input logic                                           power_idle_o,
-    input kz_count_t                                      count_o,
-    input kz_irq_t                                        irq_o,
-    input logic                                           engine_start,
-    input logic                                           engine_busy,
-    input logic                                           engine_buf,
-    input logic                                           wr_valid,
-    input logic                                           wr_buf,
-    input kz_stage_tag_t [  STAGE_BUFS-1:0]               tag_q,
-    input logic          [  STAGE_BUFS-1:0][GUARD_CYCLES-1:0] guard_q,
-    input logic          [BURST_COUNT_W-1:0]              open_q
+    input logic                                                stage_req_valid_i,
+    input kz_stage_req_t                                       stage_req_i,
+    input logic                                                stage_req_ready_o,
+    input logic                                                stage_rsp_valid_o,
+    input logic                                                stage_rsp_error_o,
+    input logic                                                stage_rsp_buf_o,
+    input logic          [   STAGE_BUFS-1:0]                   stage_hold_i,
+    input logic                                                stage_rd_valid_i,
+    input logic                                                stage_rd_buf,
+    input logic                                                pf_lookup_valid_o,
+    input kz_frame_idx_t                                       pf_lookup_idx_o,
+    input logic                                                pf_lookup_ready_i,
+    input logic          [       M_ID_W-1:0]                   m_axi_arid_o,
+    input logic          [     M_ADDR_W-1:0]                   m_axi_araddr_o,
+    input logic          [              7:0]                   m_axi_arlen_o,
+    input logic          [              2:0]                   m_axi_arsize_o,
+    input logic          [              1:0]                   m_axi_arburst_o,
+    input logic                                                m_axi_arvalid_o,
+    input logic                                                m_axi_arready_i,
+    input logic                                                m_axi_rvalid_i,
+    input logic                                                m_axi_rlast_i,
+    input logic                                                m_axi_rready_o,
+    input logic                                                power_idle_o,
+    input kz_count_t                                           count_o,
+    input kz_irq_t                                             irq_o,
+    input logic                                                engine_start,
+    input logic                                                engine_busy,
+    input logic                                                engine_buf,
+    input logic                                                wr_valid,
+    input logic                                                wr_buf,
+    input kz_stage_tag_t [   STAGE_BUFS-1:0]                   tag_q,
+    input logic          [   STAGE_BUFS-1:0][GUARD_CYCLES-1:0] guard_q,
+    input logic          [BURST_COUNT_W-1:0]                   open_q
 );
 
   // ==========================================================================
@@ -48,7 +48,9 @@ module kz_cold_fetch_chk
   // ==========================================================================
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_req_valid_i && !stage_req_ready_o |=> stage_req_valid_i && $stable(stage_req_i))
+    stage_req_valid_i && !stage_req_ready_o |=> stage_req_valid_i && $stable(
+      stage_req_i
+  ))
   else $error("kz_cold_fetch: stage request changed before it was taken");
 
   // Requests taken and not yet answered
@@ -106,9 +108,10 @@ module kz_cold_fetch_chk
   // ==========================================================================
   for (genvar buf_index = 0; buf_index < STAGE_BUFS; buf_index++) begin : g_buf
     a_hold_after_answer :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $rose(stage_hold_i[buf_index]) |-> (guard_q[buf_index] != '0)
-        || (stage_rsp_valid_o && !stage_rsp_error_o && (stage_rsp_buf_o == 1'(buf_index))))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        stage_hold_i[buf_index]
+    ) |-> (guard_q[buf_index] != '0) ||
+        (stage_rsp_valid_o && !stage_rsp_error_o && (stage_rsp_buf_o == 1'(buf_index))))
     else $error("kz_cold_fetch: hold of buffer %0d raised without an answer", buf_index);
   end
 
@@ -144,7 +147,9 @@ module kz_cold_fetch_chk
   // ==========================================================================
   a_lookup_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pf_lookup_valid_o && !pf_lookup_ready_i |=> pf_lookup_valid_o && $stable(pf_lookup_idx_o))
+    pf_lookup_valid_o && !pf_lookup_ready_i |=> pf_lookup_valid_o && $stable(
+      pf_lookup_idx_o
+  ))
   else $error("kz_cold_fetch: prefetch lookup changed before it was granted");
 
   // ==========================================================================

@@ -203,7 +203,9 @@ module kz_tier_chk
 
   a_pf_lookup_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pf_lookup_valid_i && !pf_lookup_ready_o |=> pf_lookup_valid_i && $stable(pf_lookup_idx_i))
+    pf_lookup_valid_i && !pf_lookup_ready_o |=> pf_lookup_valid_i && $stable(
+      pf_lookup_idx_i
+  ))
   else $error("kz_tier: prefetch lookup changed before grant");
 
   a_pf_lookup_rsp :

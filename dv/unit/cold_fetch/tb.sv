@@ -31,40 +31,40 @@ module tb;
   // ==========================================================================
   // DEVICE UNDER TEST
   // ==========================================================================
-  kz_cfg_t                      cfg;
-  kz_tier_evt_t                 evt;
-  logic                         req_valid;
-  kz_stage_req_t                req;
-  logic                         req_ready;
-  logic                         rsp_valid;
-  logic                         rsp_error;
-  logic                         rsp_buf;
-  logic          [         1:0] hold;
-  logic                         rd_valid;
-  kz_stage_rd_t                 rd;
-  logic                         rdata_valid;
-  logic          [  WORD_W-1:0] rdata;
-  logic                         lookup_valid;
-  kz_frame_idx_t                lookup_idx;
-  logic                         lookup_ready;
-  logic                         lookup_rsp_valid;
-  kz_tier_entry_t               lookup_rsp;
-  logic          [  M_ID_W-1:0] arid;
-  logic          [M_ADDR_W-1:0] araddr;
-  logic          [         7:0] arlen;
-  logic          [         2:0] arsize;
-  logic          [         1:0] arburst;
-  logic                         arvalid;
-  logic                         arready;
-  logic          [  M_ID_W-1:0] rid;
-  logic          [M_DATA_W-1:0] rdata_m;
-  logic          [         1:0] rresp;
-  logic                         rlast;
-  logic                         rvalid;
-  logic                         rready;
-  logic                         idle;
-  kz_count_t                    count;
-  kz_irq_t                      irq;
+  kz_cfg_t                       cfg;
+  kz_tier_evt_t                  evt;
+  logic                          req_valid;
+  kz_stage_req_t                 req;
+  logic                          req_ready;
+  logic                          rsp_valid;
+  logic                          rsp_error;
+  logic                          rsp_buf;
+  logic           [         1:0] hold;
+  logic                          rd_valid;
+  kz_stage_rd_t                  rd;
+  logic                          rdata_valid;
+  logic           [  WORD_W-1:0] rdata;
+  logic                          lookup_valid;
+  kz_frame_idx_t                 lookup_idx;
+  logic                          lookup_ready;
+  logic                          lookup_rsp_valid;
+  kz_tier_entry_t                lookup_rsp;
+  logic           [  M_ID_W-1:0] arid;
+  logic           [M_ADDR_W-1:0] araddr;
+  logic           [         7:0] arlen;
+  logic           [         2:0] arsize;
+  logic           [         1:0] arburst;
+  logic                          arvalid;
+  logic                          arready;
+  logic           [  M_ID_W-1:0] rid;
+  logic           [M_DATA_W-1:0] rdata_m;
+  logic           [         1:0] rresp;
+  logic                          rlast;
+  logic                          rvalid;
+  logic                          rready;
+  logic                          idle;
+  kz_count_t                     count;
+  kz_irq_t                       irq;
 
   kz_cold_fetch u_dut (
       .clk_i                (clk),
@@ -134,16 +134,16 @@ module tb;
   } fault_e;
 
   class frame_c;
-    int unsigned      id;
-    kz_frame_idx_t    idx;
-    logic [SEQ_W-1:0] seq;
-    kz_tier_entry_t   entry;
-    fault_e           fault;
-    int unsigned      payload_len;
-    byte unsigned     image[];
-    int unsigned      fetches;       // fetches whose bursts all returned
-    bit               last_tainted;  // outcome of the latest of them
-    int unsigned      fetch_starts;  // first bursts seen
+    int unsigned                id;
+    kz_frame_idx_t              idx;
+    logic           [SEQ_W-1:0] seq;
+    kz_tier_entry_t             entry;
+    fault_e                     fault;
+    int unsigned                payload_len;
+    byte unsigned               image                                          [];
+    int unsigned                fetches;  // fetches whose bursts all returned
+    bit                         last_tainted;  // outcome of the latest of them
+    int unsigned                fetch_starts;  // first bursts seen
 
     function int unsigned image_words();
       return (image.size() + WORD_BYTES - 1) / WORD_BYTES;
@@ -174,27 +174,31 @@ module tb;
   function automatic frame_c make_frame(input kz_frame_idx_t idx, input logic [SEQ_W-1:0] seq,
                                         input int unsigned block, input fault_e fault,
                                         input int unsigned pages_wanted = 0);
-    frame_c       frame;
-    byte unsigned payload[];
-    int unsigned  crc;
-    int unsigned  pages;
-    int unsigned  bytes;
-    logic [15:0]  raw_len;
+    frame_c              frame;
+    byte unsigned        payload [];
+    int unsigned         crc;
+    int unsigned         pages;
+    int unsigned         bytes;
+    logic         [15:0] raw_len;
 
     frame = new();
     frame.id = next_id++;
     frame.idx = idx;
     frame.seq = seq;
     frame.fault = fault;
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: frame.payload_len = $urandom_range(0, 20);
       1: frame.payload_len = $urandom_range(0, 600);
       2: frame.payload_len = $urandom_range(0, 4500);
       default: frame.payload_len = $urandom_range(4000, PAYLOAD_MAX);
     endcase
     if (pages_wanted != 0) begin
-      frame.payload_len = $urandom_range(pages_wanted == 1 ? 0 : (pages_wanted - 1) * PAGE_BYTES - HDR_BYTES + 1,
-                                         pages_wanted * PAGE_BYTES - HDR_BYTES);
+      frame.payload_len = $urandom_range(
+          pages_wanted == 1 ? 0 : (pages_wanted - 1) * PAGE_BYTES - HDR_BYTES + 1,
+          pages_wanted * PAGE_BYTES - HDR_BYTES
+      );
     end
     payload = new[frame.payload_len];
     foreach (payload[i]) payload[i] = byte'($urandom);
@@ -233,12 +237,15 @@ module tb;
       FAULT_STREAM: frame.image[2] ^= 8'(1 << $urandom_range(0, 5));
       FAULT_SEQ: frame.image[4+$urandom_range(0, 1)] ^= 8'(1 << $urandom_range(0, 5));
       FAULT_RAW_LEN: frame.image[6+$urandom_range(0, 1)] ^= 8'(1 << $urandom_range(0, 7));
-      FAULT_PAGES: frame.entry.pages = FRAME_PAGES_W'((pages > 1 && $urandom_range(0, 1)) ? pages - 1 : pages + 1);
+      FAULT_PAGES:
+      frame.entry.pages =
+          FRAME_PAGES_W'((pages > 1 && $urandom_range(0, 1)) ? pages - 1 : pages + 1);
       FAULT_PAYLOAD: begin
         if (frame.payload_len == 0) begin
           frame.image[20] ^= 8'h01;
         end else begin
-          frame.image[HDR_BYTES+$urandom_range(0, frame.payload_len-1)] ^= 8'(1 << $urandom_range(0, 7));
+          frame.image[HDR_BYTES+$urandom_range(0, frame.payload_len-1)] ^=
+              8'(1 << $urandom_range(0, 7));
         end
       end
       FAULT_CRC: frame.image[20+$urandom_range(0, 3)] ^= 8'(1 << $urandom_range(0, 7));
@@ -257,7 +264,8 @@ module tb;
       logic [63:0] value;
       value = {$urandom, $urandom};
       for (int unsigned lane = 0; lane < WORD_BYTES; lane++) begin
-        if (word * WORD_BYTES + lane < frame.image.size()) value[8*lane+:8] = frame.image[word*WORD_BYTES+lane];
+        if (word * WORD_BYTES + lane < frame.image.size())
+          value[8*lane+:8] = frame.image[word*WORD_BYTES+lane];
       end
       memory[block_word(block)+word] = value;
     end
@@ -279,9 +287,9 @@ module tb;
   // ==========================================================================
   // TIER TABLE MODEL
   // ==========================================================================
-  kz_tier_entry_t table_entry[FRAMES];
-  frame_c         table_frame[FRAMES];
-  int unsigned    pin_count[FRAMES];  // open request or held buffer of the frame
+  kz_tier_entry_t table_entry    [FRAMES];
+  frame_c         table_frame    [FRAMES];
+  int unsigned    pin_count      [FRAMES];  // open request or held buffer of the frame
   int unsigned    lookup_percent;
   int unsigned    event_percent;
   int unsigned    events_sent;
@@ -294,7 +302,7 @@ module tb;
     frame_c         frame;
     kz_tier_evt_e   kind;
     bit             has_event;
-    bit             place;  // write the frame into its blocks now
+    bit             place;      // write the frame into its blocks now
   } table_change_t;
 
   table_change_t change_queue[$];
@@ -353,7 +361,7 @@ module tb;
     int          flip_bit;
   } burst_t;
 
-  burst_t      burst_queue[$];
+  burst_t      burst_queue         [$];
   fetch_c      issue_fetch;
   int unsigned issue_left;
   int unsigned issue_next_block;
@@ -416,8 +424,8 @@ module tb;
           issue_next_block = block;
           fetches_seen++;
         end
-        expect_true(block == issue_next_block,
-                    $sformatf("read burst at block %0d, expected %0d", block, issue_next_block));
+        expect_true(block == issue_next_block, $sformatf(
+                    "read burst at block %0d, expected %0d", block, issue_next_block));
         burst.word_addr = araddr >> 3;
         burst.fetch = issue_fetch;
         burst.last_of_fetch = issue_left == 1;
@@ -450,11 +458,11 @@ module tb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rvalid    <= 1'b0;
-      rdata_m   <= '0;
-      rresp     <= '0;
-      rlast     <= 1'b0;
-      rid       <= '0;
+      rvalid  <= 1'b0;
+      rdata_m <= '0;
+      rresp   <= '0;
+      rlast   <= 1'b0;
+      rid     <= '0;
       r_beat    = 0;
       r_started = 0;
     end else begin
@@ -486,8 +494,8 @@ module tb;
         if (r_wait != 0) begin
           r_wait--;
         end else if ($urandom_range(0, 99) >= r_gap_percent) begin
-          burst_t      head;
-          logic [63:0] value;
+          burst_t        head;
+          logic   [63:0] value;
           head  = burst_queue[0];
           value = memory_word(head.word_addr + r_beat);
           if (int'(r_beat) == head.flip_beat) value[head.flip_bit] = !value[head.flip_bit];
@@ -510,7 +518,7 @@ module tb;
   } expect_word_t;
 
   expect_word_t read_queue[$];
-  int unsigned  words_checked;
+  int unsigned words_checked;
 
   always @(posedge clk) begin
     if (rst_n && rdata_valid) begin
@@ -520,9 +528,13 @@ module tb;
       end else begin
         want = read_queue.pop_front();
         words_checked++;
-        expect_true((rdata & want.mask) == (want.value & want.mask),
-                    $sformatf("staged word %0d is %016h, expected %016h (mask %016h)", want.word,
-                              rdata, want.value, want.mask));
+        expect_true((rdata & want.mask) == (want.value & want.mask), $sformatf(
+                    "staged word %0d is %016h, expected %016h (mask %016h)",
+                    want.word,
+                    rdata,
+                    want.value,
+                    want.mask
+                    ));
       end
     end
   end
@@ -579,8 +591,8 @@ module tb;
     longint unsigned start;
     pin_count[frame.idx]++;
     req_valid <= 1'b1;
-    req.idx <= frame.idx;
-    req.seq <= frame.seq;
+    req.idx   <= frame.idx;
+    req.seq   <= frame.seq;
     req.entry <= frame.entry;
     @(posedge clk);
     while (!req_ready) @(posedge clk);
@@ -588,24 +600,32 @@ module tb;
     start = cycle;
     while (!rsp_valid) begin
       @(posedge clk);
-      if (cycle - start > REQUEST_LIMIT) $fatal(1, "tb: no answer for frame %0d after %0d cycles", frame.id, REQUEST_LIMIT);
+      if (cycle - start > REQUEST_LIMIT)
+        $fatal(1, "tb: no answer for frame %0d after %0d cycles", frame.id, REQUEST_LIMIT);
     end
     latency = int'(cycle - start);
     ok = !rsp_error;
     buf_sel = rsp_buf;
     if (ok) begin
       answers_ok++;
-      expect_true(frame.fault == FAULT_NONE,
-                  $sformatf("frame %0d with fault %s answered good", frame.id, frame.fault.name()));
-      expect_true(frame.fetches != 0 && !frame.last_tainted,
-                  $sformatf("frame %0d answered good after %0d fetches, the last one tainted %0d",
-                            frame.id, frame.fetches, frame.last_tainted));
+      expect_true(frame.fault == FAULT_NONE, $sformatf(
+                  "frame %0d with fault %s answered good", frame.id, frame.fault.name()));
+      expect_true(frame.fetches != 0 && !frame.last_tainted, $sformatf(
+                  "frame %0d answered good after %0d fetches, the last one tainted %0d",
+                  frame.id,
+                  frame.fetches,
+                  frame.last_tainted
+                  ));
     end else begin
       answers_error++;
-      expect_true(last_completed != null && last_completed.frame == frame
+      expect_true(
+          last_completed != null && last_completed.frame == frame
                   && (frame.fault != FAULT_NONE || last_completed.tainted),
-                  $sformatf("frame %0d (fault %s) answered error without a failed fetch of it",
-                            frame.id, frame.fault.name()));
+          $sformatf(
+          "frame %0d (fault %s) answered error without a failed fetch of it",
+          frame.id,
+          frame.fault.name()
+          ));
     end
     pin_count[frame.idx]--;
   endtask
@@ -650,9 +670,13 @@ module tb;
     if (table_frame[frame.idx] != frame) return;
     stage_request(frame, ok, buf_sel, latency);
     if (holding && held_frame == frame) begin
-      expect_true(ok && buf_sel == held_buf && frame.fetch_starts == starts,
-                  $sformatf("repeat of held frame %0d: answer %0d buffer %0d, %0d new fetches",
-                            frame.id, ok, buf_sel, frame.fetch_starts - starts));
+      expect_true(ok && buf_sel == held_buf && frame.fetch_starts == starts, $sformatf(
+                  "repeat of held frame %0d: answer %0d buffer %0d, %0d new fetches",
+                  frame.id,
+                  ok,
+                  buf_sel,
+                  frame.fetch_starts - starts
+                  ));
       release_hold();
     end
     if (!ok) return;
@@ -683,14 +707,15 @@ module tb;
 
   // Commits a new frame into the entry after the stream's newest one. The old
   // occupant retires and the new frame is COLD at once in fresh blocks.
-  function automatic frame_c advance_stream(input int unsigned stream, input int unsigned bad_percent);
-    logic [SEQ_W-1:0] seq;
-    kz_frame_idx_t    idx;
-    frame_c           frame;
-    table_change_t    change;
-    int unsigned      block;
-    seq = stream_seq[stream] + 1'b1;
-    idx = frame_idx(STREAM_W'(stream), seq);
+  function automatic frame_c advance_stream(input int unsigned stream,
+                                            input int unsigned bad_percent);
+    logic          [SEQ_W-1:0] seq;
+    kz_frame_idx_t             idx;
+    frame_c                    frame;
+    table_change_t             change;
+    int unsigned               block;
+    seq   = stream_seq[stream] + 1'b1;
+    idx   = frame_idx(STREAM_W'(stream), seq);
     block = alloc_blocks(21);
     frame = make_frame(idx, seq, block, draw_fault(bad_percent));
     place_frame(frame);
@@ -710,10 +735,11 @@ module tb;
     for (int unsigned slot = 0; slot < 16; slot++) begin
       kz_frame_idx_t idx;
       idx = kz_frame_idx_t'(stream * 16 + slot);
-      if (table_entry[idx].state == TIER_COLD && table_frame[idx] != null) candidates.push_back(table_frame[idx]);
+      if (table_entry[idx].state == TIER_COLD && table_frame[idx] != null)
+        candidates.push_back(table_frame[idx]);
     end
     if (candidates.size() == 0) return null;
-    return candidates[$urandom_range(0, candidates.size() - 1)];
+    return candidates[$urandom_range(0, candidates.size()-1)];
   endfunction
 
   function automatic frame_c next_of(input frame_c frame);
@@ -742,8 +768,15 @@ module tb;
     fault_e        fault;
     fault = draw_fault(10);
     if (same && fault == FAULT_PAGES) fault = FAULT_NONE;
-    frame = make_frame(idx, table_entry[idx].seq, same ? int'(table_entry[idx].loc) : alloc_blocks(21),
-                       fault, same ? int'(table_entry[idx].pages) : 0);
+    frame = make_frame(
+        idx,
+        table_entry[idx].seq,
+        same ? int'(table_entry[idx].loc) : alloc_blocks(
+            21
+        ),
+        fault,
+        same ? int'(table_entry[idx].pages) : 0
+    );
     if (!same) place_frame(frame);
     change.idx = idx;
     change.entry = frame.entry;
@@ -768,7 +801,9 @@ module tb;
         stream = $urandom_range(0, STREAMS_USED - 1);
         idx = kz_frame_idx_t'(stream * 16 + $urandom_range(0, 15));
         if (pin_count[idx] == 0 && table_entry[idx].state == TIER_COLD && change_queue.size() == 0) begin
-          case ($urandom_range(0, 2))
+          case ($urandom_range(
+              0, 2
+          ))
             0: begin
               change.idx = idx;
               change.entry = '0;
@@ -832,21 +867,24 @@ module tb;
       serve(frame, 0);
       served++;
       if (served > 1) begin
-        expect_true(frame.fetch_starts == starts,
-                    $sformatf("prefetch: frame %0d fetched on demand", frame.id));
+        expect_true(frame.fetch_starts == starts, $sformatf(
+                    "prefetch: frame %0d fetched on demand", frame.id));
       end
       repeat (1500) @(posedge clk);
       frame = next_of(frame);
     end
     expect_true(served >= 3, $sformatf("prefetch: only %0d good frames in sequence", served));
-    expect_true(fast_answers - fast_before >= served - 1,
-                $sformatf("prefetch: %0d of %0d answers fast", fast_answers - fast_before, served));
+    expect_true(fast_answers - fast_before >= served - 1, $sformatf(
+                "prefetch: %0d of %0d answers fast", fast_answers - fast_before, served));
 
     // A request right behind the answer waits for the prefetch, which is the
     // only fetch of that frame.
     frame = pick_cold(1);
-    while (frame != null && (frame.fault != FAULT_NONE || next_of(frame) == null
-                             || next_of(frame).fault != FAULT_NONE)) begin
+    while (frame != null && (frame.fault != FAULT_NONE || next_of(
+        frame
+    ) == null || next_of(
+        frame
+    ).fault != FAULT_NONE)) begin
       frame = next_of(frame);
     end
     if (frame != null) begin
@@ -855,9 +893,12 @@ module tb;
       stage_request(frame, ok, buf_sel, latency);
       starts = next.fetch_starts;
       stage_request(next, ok, buf_sel, latency);
-      expect_true(ok && next.fetch_starts - starts <= 1,
-                  $sformatf("prefetch: frame %0d answer %0d after %0d fetches", next.id, ok,
-                            next.fetch_starts - starts));
+      expect_true(ok && next.fetch_starts - starts <= 1, $sformatf(
+                  "prefetch: frame %0d answer %0d after %0d fetches",
+                  next.id,
+                  ok,
+                  next.fetch_starts - starts
+                  ));
     end else begin
       expect_true(0, "prefetch: no pair of good frames in stream 1");
     end
@@ -912,7 +953,14 @@ module tb;
         continue;
       end
       serve(frame, $urandom_range(0, 2) == 0);
-      repeat ($urandom_range(0, 3) == 0 ? $urandom_range(0, 600) : $urandom_range(0, 5)) @(posedge clk);
+      repeat ($urandom_range(
+          0, 3
+      ) == 0 ? $urandom_range(
+          0, 600
+      ) : $urandom_range(
+          0, 5
+      ))
+      @(posedge clk);
     end
     release_hold();
     events_on = 0;
@@ -1025,19 +1073,28 @@ module tb;
     test_reset(20);
     test_idle();
 
-    expect_true(answers_error == crc_counts && crc_irqs == crc_counts,
-                $sformatf("%0d error answers, CRC_ERRORS counted %0d, interrupt %0d", answers_error,
-                          crc_counts, crc_irqs));
+    expect_true(answers_error == crc_counts && crc_irqs == crc_counts, $sformatf(
+                "%0d error answers, CRC_ERRORS counted %0d, interrupt %0d",
+                answers_error,
+                crc_counts,
+                crc_irqs
+                ));
     expect_true(answers_ok > 100 && answers_error > 10 && tainted_fetches > 5 && events_sent > 20,
-                $sformatf("thin run: %0d good and %0d error answers, %0d tainted fetches, %0d events",
-                          answers_ok, answers_error, tainted_fetches, events_sent));
+                $sformatf(
+                "thin run: %0d good and %0d error answers, %0d tainted fetches, %0d events",
+                answers_ok,
+                answers_error,
+                tainted_fetches,
+                events_sent
+                ));
 
     $display("tb: %0d fetches, %0d bursts, %0d tainted fetches, %0d events", fetches_seen,
              bursts_seen, tainted_fetches, events_sent);
     $display("tb: %0d good answers (%0d fast), %0d error answers, %0d staged words checked",
              answers_ok, fast_answers, answers_error, words_checked);
-    $display("tb: %0d holds dropped after the next request, %0d frames replaced in their blocks, %0d resets",
-             late_releases, stale_repeats, resets_done);
+    $display(
+        "tb: %0d holds dropped after the next request, %0d frames replaced in their blocks, %0d resets",
+        late_releases, stale_repeats, resets_done);
     $display("tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("tb: PASS");
     else $error("tb: FAIL");
