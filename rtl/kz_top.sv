@@ -238,12 +238,12 @@ module kz_top
   logic              [   STAGE_BUFS-1:0] decomp_stage_hold;
   logic                                  decomp_stage_rd_valid;
   kz_stage_rd_t                          decomp_stage_rd;
-  /* verilator lint_off UNUSEDSIGNAL */  // the decompressor has no staging ports yet
   logic                                  stage_decomp_req_ready;
   logic                                  stage_decomp_rsp_valid;
   logic                                  stage_decomp_rsp_error;
   logic                                  stage_decomp_rsp_buf;
   logic              [       WORD_W-1:0] stage_decomp_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // the decompressor counts the read latency itself
   logic                                  stage_decomp_rdata_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                  cold_power_idle;
@@ -290,16 +290,6 @@ module kz_top
   assign units_regs_irq = ingest_regs_irq | read_regs_irq | power_regs_irq | migrate_regs_irq
                         | cold_regs_irq;
   assign read_path_idle = read_power_idle && cold_power_idle;
-
-  // ==========================================================================
-  // BOUNDARY OF UNITS NOT IN THIS RELEASE
-  // ==========================================================================
-  // Staging ports of the decompressor: no stage request is sent yet.
-  assign decomp_stage_req_valid = 1'b0;
-  assign decomp_stage_req = '0;
-  assign decomp_stage_hold = '0;
-  assign decomp_stage_rd_valid = 1'b0;
-  assign decomp_stage_rd = '0;
 
   // ==========================================================================
   // CLOCK GATES
@@ -674,6 +664,16 @@ module kz_top
       .hot_rdata_i      (hot_decomp_rdata),
       .hot_link_page_o  (decomp_hot_link_page),
       .hot_link_next_i  (hot_decomp_link_next),
+      .stage_req_valid_o(decomp_stage_req_valid),
+      .stage_req_o      (decomp_stage_req),
+      .stage_req_ready_i(stage_decomp_req_ready),
+      .stage_rsp_valid_i(stage_decomp_rsp_valid),
+      .stage_rsp_error_i(stage_decomp_rsp_error),
+      .stage_rsp_buf_i  (stage_decomp_rsp_buf),
+      .stage_hold_o     (decomp_stage_hold),
+      .stage_rd_valid_o (decomp_stage_rd_valid),
+      .stage_rd_o       (decomp_stage_rd),
+      .stage_rdata_i    (stage_decomp_rdata),
       .tier_evt_i       (tier_evt)
   );
 
