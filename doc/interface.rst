@@ -431,8 +431,8 @@ sequence pins the frame from the cycle it is granted until the burst's last
 beat. A lookup that misses pins nothing. Two pins exist, for the
 burst being served and the next one. A commit into a pinned entry waits
 until the pin is released; migration's free and the cold ring's eviction
-wait the same way. A lookup that finds a COLD frame pins it too, although
-its beats answer SLVERR in this release.
+wait the same way. A lookup that finds a COLD frame pins it too, so its
+blocks are not reused while its fetch and decode run.
 
 Migration and the cold ring
 ---------------------------
@@ -518,6 +518,43 @@ Software must write them only while no entry is COLD or MIGRATING, because
 the blocks of such entries are counted from the base in force when they are
 read.
 
+Cold fetch
+----------
+
+A read of a COLD frame is served from one of two staging buffers of 8 KiB.
+The frame is first fetched whole into a buffer and checked, and only then
+decoded like a hot frame. The entry's location gives the first cold block b
+and its page field the block count P.
+
+A fetch reads the blocks b to b + P - 1 in order, one INCR burst per block
+with ``ARID`` 0, ``ARSIZE`` 3 and ``ARLEN`` 31, so the whole block is read
+also where the frame ends inside it, and the bytes past the frame are
+ignored. Up to four read bursts are outstanding, and ``RREADY`` may stay
+high. A fetch passes when all of these hold:
+
+- every beat answered OKAY,
+- the header's magic is 0x5A4B, its stream is the stream of the frame
+  index, and its sequence and raw length are the entry's,
+- the header's payload length needs exactly P blocks, that is
+  ceil((24 + payload length) / 256) = P,
+- the CRC-32 of the payload equals header bytes 20-23.
+
+A fetch made for a read burst that fails any check answers every beat of
+that burst SLVERR. ``CRC_ERRORS`` counts it and interrupt ``CRC_ERROR`` is
+raised, once per failed fetch. Nothing of a failed fetch is kept, so the
+next burst of the same frame fetches it again.
+
+Each buffer carries a tag of frame index, sequence and first cold block.
+The tag is set when a fetch passes and cleared when a fetch starts to
+refill the buffer, and by a retirement or eviction of that frame index. A
+burst whose frame matches a tag fetches nothing. When a read of stream s
+and sequence q gets its buffer, the stream's next frame (s, q + 1) is
+looked up without a pin and, when its entry is COLD and not staged, is
+fetched into the other buffer if no read still uses that buffer. A failed
+prefetch counts nothing and leaves no tag, and a retirement or eviction of
+that frame during the prefetch discards it. Prefetch changes when data
+arrive, never what a read answers.
+
 Host reads
 ----------
 
@@ -545,8 +582,7 @@ Every other beat is SLVERR with zero data:
   is not the raw length, the payload length needs another page count than
   the entry holds, an LZSS or TS+LZSS frame has window code 3, or a TS or
   TS+LZSS frame has a raw length that is not a multiple of 8,
-- every beat of a COLD frame in this release, and later of a COLD frame
-  whose fetch fails the header check, the CRC check or an AXI4 read error.
+- every beat of a burst of a COLD frame whose fetch fails (see Cold fetch).
 
 A payload that breaks its format makes the first byte that cannot be
 decoded, and every later byte of the request, an error byte, so the beats
@@ -763,6 +799,8 @@ The block is quiescent in a cycle when all of these hold:
 - migration has no frame in progress, no free or eviction pending and no trigger that the hold does
   not block, and every burst it issued on the master port has had its write response,
 - the read port has no read burst accepted and not completed and no write burst in progress,
+- no cold fetch or prefetch is pending or running, and every read burst it issued on the master port
+  has had its last beat,
 - no port valid is high,
 - no frame is open, unless ``Q_POLICY`` is 2.
 
