@@ -2,6 +2,7 @@
   localparam int unsigned COLD_BLOCK_BYTES = 256;
   localparam int unsigned COLD_BEAT_BYTES = 8;
   localparam int unsigned COLD_MAX_IN_FLIGHT = 8;
+  localparam int unsigned COLD_MAX_READS = 4;
 
   typedef enum int unsigned {
     ATTEMPT_ACTIVE,
@@ -30,6 +31,8 @@
     bit compared;  // image compared with the model frame
     longint unsigned first_cycle;  // AW of its first burst
     longint unsigned end_cycle;
+    int unsigned fetch_next;  // block of the fetch in progress that the next AR must read
+    int unsigned fetches;  // AR bursts of its first block
 
     function string name();
       return $sformatf("frame %0d/%0d (blocks %0d+%0d)", stream, seq, start_block, pages);
@@ -67,15 +70,30 @@
     bit [7:0] strb[$];
   endclass
 
+  // A read burst on the master port, kept after its last beat for the tests
   class kz_cold_read;
     bit [3:0] id;
     bit [31:0] addr;
     bit [7:0] len;
     bit [2:0] size;
+    bit [1:0] burst;
     int unsigned beat;
     bit [1:0] resp;
+    int error_beat = -1;  // the only beat that answers resp, or -1 for every beat
     bit corrupt;
+    int unsigned corrupt_beat;
+    bit [63:0] corrupt_mask;
     longint unsigned due;
+    longint unsigned ar_cycle;
+    longint unsigned last_cycle;  // RLAST taken
+    int unsigned number;  // read bursts since reset
+    int unsigned block;
+    bit in_ring;
+    kz_cold_attempt attempt;  // the migrated frame whose block it reads
+
+    function bit failed();
+      return resp != RESP_OKAY || corrupt;
+    endfunction
   endclass
 
   // Error and corruption injection. A rule matches a write burst by address range, by its number
@@ -91,6 +109,9 @@
     bit on_read;
     bit [1:0] resp;  // SLVERR or DECERR; OKAY with corrupt set flips read data
     bit corrupt;
+    int beat = -1;  // read error on this beat alone, or -1 for every beat
+    int unsigned corrupt_beat;
+    bit [63:0] corrupt_mask = 64'h1;
     bit [31:0] low_addr;
     bit [31:0] high_addr;
     int unsigned number;
@@ -110,13 +131,19 @@
       endcase
     endfunction
 
-    function bit matches_read(kz_cold_read read, int unsigned read_number);
+    function bit matches_read(kz_cold_read read);
       if (!enabled || !on_read || (times != 0 && hits >= times)) return 0;
       case (kind)
         INJECT_ADDRESS: return read.addr >= low_addr && read.addr <= high_addr;
-        INJECT_COUNT: return read_number == number;
+        INJECT_COUNT: return read.number == number;
         default: return 0;
       endcase
+    endfunction
+
+    // A rule that hits every read burst of a block from now on
+    function bit holds_block(bit [31:0] address);
+      return enabled && on_read && kind == INJECT_ADDRESS && times == 0 &&
+          address >= low_addr && address <= high_addr;
     endfunction
   endclass
 
@@ -459,6 +486,14 @@
       end
     endfunction
 
+    // The migrated frame that holds a block: a listed one first, else the latest that wrote it
+    function kz_cold_attempt owner(int unsigned block);
+      kz_cold_attempt latest = null;
+      foreach (alloc_list[i]) if (alloc_list[i].covers(block)) return alloc_list[i];
+      foreach (completed[i]) if (completed[i].covers(block)) latest = completed[i];
+      return latest;
+    endfunction
+
     // Faults that remain at the end: a failed page never retried, a frame never finished
     function void settle_all();
       foreach (attempts[i]) settle_fault(attempts[i]);
@@ -499,11 +534,14 @@
     int unsigned aw_delay_max;  // AWREADY held low for up to this many cycles per burst
     int unsigned w_delay_max;  // WREADY low before the first beat of a burst
     int unsigned ar_delay_max;
-    int unsigned ready_percent = 100;  // AWREADY, WREADY and ARREADY on a free cycle
+    int unsigned ready_percent = 100;  // AWREADY and WREADY on a free cycle
+    int unsigned ar_ready_percent = 100;
     int unsigned valid_percent = 100;  // BVALID and RVALID once due
-    int unsigned slverr_per_mille;
+    int unsigned slverr_per_mille;  // write responses
     int unsigned decerr_per_mille;
-    int unsigned corrupt_per_mille;  // read data
+    int unsigned read_slverr_per_mille;  // every beat of a read burst
+    int unsigned read_decerr_per_mille;
+    int unsigned corrupt_per_mille;  // one bit of a read burst
     kz_cold_rule rules[$];
 
     // channel state
@@ -537,6 +575,9 @@
     int unsigned read_number;
     int unsigned in_flight;
     int unsigned max_in_flight;
+    int unsigned max_reads_outstanding;
+    int unsigned read_faults;  // read bursts given an error or a flipped bit
+    kz_cold_read read_log[$];
     int unsigned valid_in_reset;  // cycles with a master valid high while the block is in reset
     int unsigned responses[4];
     longint unsigned first_active_cycle;
@@ -605,6 +646,22 @@
       return rule;
     endfunction
 
+    // Every read of a block fails from now on: an error response on one beat or on all of them
+    function kz_cold_rule fail_block_reads(int unsigned block, bit [1:0] resp, int beat = -1);
+      kz_cold_rule rule = fail_read(block_address(block), block_address(block), resp, 0);
+      rule.beat = beat;
+      return rule;
+    endfunction
+
+    // Every read of a block returns the bits of `mask` flipped in beat `beat`
+    function kz_cold_rule corrupt_block_reads(int unsigned block, int unsigned beat,
+                                              bit [63:0] mask = 64'h1);
+      kz_cold_rule rule = corrupt_read(block_address(block), block_address(block), 0);
+      rule.corrupt_beat = beat;
+      rule.corrupt_mask = mask;
+      return rule;
+    endfunction
+
     function kz_cold_rule fail_read(bit [31:0] low, bit [31:0] high, bit [1:0] resp,
                                     int unsigned times = 1);
       kz_cold_rule rule = fail_address(low, high, resp, times);
@@ -632,6 +689,8 @@
       writes = 0;
       reads = 0;
       max_in_flight = 0;
+      max_reads_outstanding = 0;
+      read_faults = 0;
       foreach (responses[i]) responses[i] = 0;
     endfunction
 
@@ -644,6 +703,7 @@
       w_done.delete();
       b_pending.delete();
       r_pending.delete();
+      read_log.delete();
       bvalid_q = 0;
       rvalid_q = 0;
       awready_q = 0;
@@ -866,63 +926,200 @@
       end
     endfunction
 
-    // Cold fetch is not built, but the read channels answer all the same
+    // READ CHANNELS
+    // The last beat is taken before a new AR is judged, so a burst that ends in the cycle of an
+    // AR handshake no longer counts as outstanding.
     function void step_read();
-      if (vif.cb.arvalid === 1'b1 && arready_q) begin
-        kz_cold_read read = new();
-        read.id   = vif.cb.arid;
-        read.addr = vif.cb.araddr;
-        read.len  = vif.cb.arlen;
-        read.size = vif.cb.arsize;
-        read.resp = RESP_OKAY;
-        foreach (rules[i])
-        if (rules[i].matches_read(read, read_number)) begin
-          rules[i].hits++;
-          read.resp = rules[i].resp;
-          read.corrupt = rules[i].corrupt;
-          break;
-        end
-        if (read.resp == RESP_OKAY && !read.corrupt) begin
-          read.resp = draw_resp();
-          read.corrupt = $urandom_range(999) < corrupt_per_mille;
-        end
-        read.due = tb_cycle + draw_latency(read_latency, read_latency_max);
-        r_pending.push_back(read);
-        read_number++;
-        reads++;
-        ar_wait = ar_delay_max == 0 ? 0 : $urandom_range(ar_delay_max);
-      end
-      if (ar_wait != 0) begin
-        ar_wait = ar_wait - 1;
-        arready_q = 0;
-      end else begin
-        arready_q = draw_ready(ready_percent);
-      end
-      vif.cb.arready <= arready_q;
-
       if (rvalid_q && vif.cb.rready === 1'b1) begin
         kz_cold_read read = r_pending[0];
         read.beat++;
         rvalid_q = 0;
-        if (read.beat == int'(read.len) + 1) void'(r_pending.pop_front());
+        if (read.beat == int'(read.len) + 1) begin
+          read.last_cycle = tb_cycle;
+          void'(r_pending.pop_front());
+        end
       end
+
+      if (vif.cb.arvalid === 1'b1 && arready_q) accept_read();
+      if (ar_wait != 0) begin
+        ar_wait  = ar_wait - 1;
+        arready_q = 0;
+      end else begin
+        arready_q = draw_ready(ar_ready_percent);
+      end
+      vif.cb.arready <= arready_q;
+
       if (!rvalid_q && r_pending.size() != 0 && r_pending[0].due <= tb_cycle &&
           draw_ready(valid_percent)) begin
         kz_cold_read read = r_pending[0];
-        bit [31:0] base = (read.addr & ~32'h7) + 8 * read.beat;
+        bit [31:0] base = read.addr + 8 * read.beat;
+        bit [1:0] resp = read.resp;
         bit [63:0] word;
+        if (read.error_beat >= 0 && read.error_beat != int'(read.beat)) resp = RESP_OKAY;
         for (int lane = 0; lane < 8; lane++)
         word[8*lane+:8] = memory.exists(base + lane) ? memory[base+lane] : 8'h00;
-        if (read.corrupt && read.beat == 0) word[0] = ~word[0];
+        if (read.corrupt && read.beat == read.corrupt_beat) word ^= read.corrupt_mask;
+        // data of an error beat is noise, which the block must not use
+        if (resp != RESP_OKAY) word = {$urandom(), $urandom()};
         vif.cb.rvalid <= 1'b1;
         vif.cb.rid <= read.id;
-        vif.cb.rdata <= read.resp == RESP_OKAY ? word : 64'h0;
-        vif.cb.rresp <= read.resp;
+        vif.cb.rdata <= word;
+        vif.cb.rresp <= resp;
         vif.cb.rlast <= read.beat == int'(read.len);
         rvalid_q = 1;
       end else if (!rvalid_q) begin
         vif.cb.rvalid <= 1'b0;
       end
+    endfunction
+
+    function void accept_read();
+      kz_cold_read read = new();
+      bit [31:0] ring_end = tracker.ring_base + COLD_BLOCK_BYTES * tracker.ring_blocks;
+      read.id = vif.cb.arid;
+      read.addr = vif.cb.araddr;
+      read.len = vif.cb.arlen;
+      read.size = vif.cb.arsize;
+      read.burst = vif.cb.arburst;
+      read.ar_cycle = tb_cycle;
+      read.number = read_number++;
+      read.resp = RESP_OKAY;
+
+      // burst legality
+      if ($isunknown({vif.cb.arid, vif.cb.araddr, vif.cb.arlen, vif.cb.arsize, vif.cb.arburst}))
+        tb_fail("master AR with unknown bits");
+      if (read.id != 0) tb_fail($sformatf("ARID %0d, expected 0", read.id));
+      if (read.burst != BURST_INCR) tb_fail($sformatf("ARBURST %0d, expected INCR", read.burst));
+      if (read.size != 3) tb_fail($sformatf("ARSIZE %0d, expected 3", read.size));
+      if (read.len != 31) tb_fail($sformatf("ARLEN %0d, expected 31 for a whole block", read.len));
+      if (read.addr[7:0] != 0)
+        tb_fail($sformatf("ARADDR 0x%08h is not on a 256-byte block", read.addr));
+      if (int'(read.addr[11:0]) + 8 * (int'(read.len) + 1) > 4096)
+        tb_fail($sformatf("burst at 0x%08h, ARLEN %0d crosses 4 KiB", read.addr, read.len));
+      if (r_pending.size() >= COLD_MAX_READS)
+        tb_fail($sformatf(
+                "AR at 0x%08h with %0d read bursts outstanding, at most %0d",
+                read.addr,
+                r_pending.size(),
+                COLD_MAX_READS
+                ));
+      read.in_ring = read.addr >= tracker.ring_base && read.addr < ring_end;
+      if (!read.in_ring)
+        tb_fail($sformatf(
+                "ARADDR 0x%08h outside the ring 0x%08h to 0x%08h",
+                read.addr,
+                tracker.ring_base,
+                ring_end
+                ));
+      else begin
+        read.block = (read.addr - tracker.ring_base) / COLD_BLOCK_BYTES;
+        follow_fetch(read);
+      end
+
+      // injection: rules first, then the random rates
+      foreach (rules[i])
+      if (rules[i].matches_read(read)) begin
+        rules[i].hits++;
+        read.resp = rules[i].resp;
+        read.error_beat = rules[i].beat;
+        read.corrupt = rules[i].corrupt;
+        read.corrupt_beat = rules[i].corrupt_beat;
+        read.corrupt_mask = rules[i].corrupt_mask;
+        break;
+      end
+      if (!read.failed()) begin
+        int unsigned draw = $urandom_range(999);
+        if (draw < read_slverr_per_mille) read.resp = RESP_SLVERR;
+        else if (draw < read_slverr_per_mille + read_decerr_per_mille) read.resp = RESP_DECERR;
+        else if (draw < read_slverr_per_mille + read_decerr_per_mille + corrupt_per_mille) begin
+          read.corrupt = 1;
+          read.corrupt_beat = $urandom_range(31);
+          read.corrupt_mask = 64'h1 << $urandom_range(63);
+        end
+      end
+      if (read.failed()) read_faults++;
+
+      read.due = tb_cycle + draw_latency(read_latency, read_latency_max);
+      r_pending.push_back(read);
+      read_log.push_back(read);
+      if (r_pending.size() > max_reads_outstanding) max_reads_outstanding = r_pending.size();
+      reads++;
+      ar_wait = ar_delay_max == 0 ? 0 : $urandom_range(ar_delay_max);
+    endfunction
+
+    // A fetch reads every block of one migrated frame in block order. A frame that left the
+    // table may have its prefetch cut short.
+    function void follow_fetch(kz_cold_read read);
+      kz_cold_attempt attempt = tracker.owner(read.block);
+      int unsigned offset;
+      read.attempt = attempt;
+      if (attempt == null) begin
+        tb_fail($sformatf(
+                "AR to block %0d (0x%08h), which holds no migrated frame", read.block, read.addr));
+        return;
+      end
+      offset = read.block - attempt.start_block;
+      if (offset != attempt.fetch_next && !attempt.evicted && !attempt.retired)
+        tb_fail($sformatf(
+                "%s: AR to its block %0d while block %0d of its fetch is due",
+                attempt.name(),
+                read.block,
+                attempt.start_block + attempt.fetch_next
+                ));
+      if (offset == 0) attempt.fetches++;
+      attempt.fetch_next = offset + 1 == attempt.pages ? 0 : offset + 1;
+    endfunction
+
+    // PREDICTION OF A FETCH
+    // Why a fetch of the frame in blocks block .. block + pages - 1 would fail now, or "" when it
+    // passes every check: a read rule that fails each burst of one of its blocks, then the
+    // header against the entry and the CRC of the stored image.
+    function string fetch_fault(int unsigned block, int unsigned pages, bit [5:0] stream,
+                                bit [13:0] seq, int unsigned raw_len);
+      byte unsigned image[$];
+      byte unsigned payload[$];
+      int unsigned payload_len;
+      bit [31:0] crc;
+      read_image(block, COLD_BLOCK_BYTES * pages, image);
+      for (int unsigned i = 0; i < pages; i++)
+      foreach (rules[r]) begin
+        kz_cold_rule rule = rules[r];
+        if (!rule.holds_block(block_address(block + i))) continue;
+        if (rule.resp != RESP_OKAY) return $sformatf("read error on block %0d", block + i);
+        if (rule.corrupt)
+          for (int lane = 0; lane < 8; lane++)
+          image[COLD_BLOCK_BYTES*i+8*rule.corrupt_beat+lane] ^= rule.corrupt_mask[8*lane+:8];
+        break;
+      end
+      if ({image[1], image[0]} != MODEL_MAGIC) return "magic";
+      if (image[2][5:0] != stream) return "stream";
+      if ({image[5][5:0], image[4]} != seq || image[5][7:6] != 0) return "sequence";
+      if (32'({image[7], image[6]}) != raw_len) return "raw length";
+      payload_len = 32'({image[17], image[16]});
+      if (ceil_div(MODEL_HEADER_BYTES + payload_len, COLD_BLOCK_BYTES) != pages)
+        return "payload length against the block count";
+      for (int unsigned i = 0; i < payload_len; i++)
+      payload.push_back(image[MODEL_HEADER_BYTES+i]);
+      crc = kz_crc::zlib(payload);
+      if (crc != {image[23], image[22], image[21], image[20]}) return "CRC";
+      return "";
+    endfunction
+
+    // AR bursts to the first block of a frame from a cycle on
+    function int unsigned fetches_since(kz_cold_attempt attempt, longint unsigned from);
+      int unsigned count = 0;
+      for (int i = read_log.size() - 1; i >= 0 && read_log[i].ar_cycle >= from; i--)
+      if (read_log[i].attempt == attempt && read_log[i].block == attempt.start_block) count++;
+      return count;
+    endfunction
+
+    function int unsigned reads_since(longint unsigned from);
+      int unsigned count = 0;
+      for (int i = read_log.size() - 1; i >= 0 && read_log[i].ar_cycle >= from; i--) count++;
+      return count;
+    endfunction
+
+    function bit read_idle();
+      return r_pending.size() == 0 && !ar_hold && vif.cb.arvalid !== 1'b1;
     endfunction
 
     // The first `bytes` bytes from block `block` as they are stored now
