@@ -899,6 +899,7 @@ package kz_tb_pkg;
     int unsigned frames_checked;
     int unsigned records_in_frames;
     int unsigned read_error_bursts;
+    int unsigned crc_error_bursts;  // read bursts answered by a failed cold fetch
     bit cfg_error_seen;
     int unsigned cold_frames;  // found COLD at read-back
     int unsigned gone_frames;  // found neither in its entry nor readable
@@ -929,6 +930,7 @@ package kz_tb_pkg;
       frames_checked = 0;
       records_in_frames = 0;
       read_error_bursts = 0;
+      crc_error_bursts = 0;
       cfg_error_seen = 0;
       cold_frames = 0;
       gone_frames = 0;
@@ -976,6 +978,11 @@ package kz_tb_pkg;
       return state == MODEL_HOT || state == MODEL_MIGRATING || state == MODEL_FAULTED;
     endfunction
 
+    // States in which a read of the entry's sequence is served
+    static function bit readable(bit [2:0] state);
+      return hot_pages(state) || state == MODEL_COLD;
+    endfunction
+
     // A frame that migration took before it was read: its bytes were checked at its commit, so its
     // records are taken from the monitor's frame
     function void check_unread(int unsigned stream, bit [13:0] seq, kz_frame_seen written,
@@ -1016,8 +1023,8 @@ package kz_tb_pkg;
 
       if (!seen.unpack(entry))
         tb_fail($sformatf("%s: entry 0x%016h has reserved bits set", where, entry));
-      tb_check(hot_pages(seen.state), $sformatf(
-               "%s: entry state %0d, expected HOT, MIGRATING or FAULTED", where, seen.state));
+      tb_check(readable(seen.state), $sformatf(
+               "%s: entry state %0d, expected HOT, MIGRATING, FAULTED or COLD", where, seen.state));
       tb_check(seen.seq == seq, $sformatf("%s: entry holds sequence %0d", where, seen.seq));
       tb_check(bytes.size() == seen.raw_len, $sformatf(
                "%s: %0d bytes read for a raw length of %0d", where, bytes.size(), seen.raw_len));
@@ -1615,10 +1622,10 @@ package kz_tb_pkg;
     endtask
 
     // Reads a frame's [0, raw_len) through the slave and fills any byte that the plan skipped
-    // With may_go_cold set, the frame may go COLD during the read, and may even be evicted or
-    // retired: from the first burst whose every beat is SLVERR although it starts inside the frame,
-    // every burst must be all SLVERR and the entry must no longer hold the frame's hot pages
-    // afterwards. last_read_cold then says so, and the bytes are partial.
+    // With may_go_cold set, the frame may go COLD during the read and then be evicted or retired:
+    // from the first burst whose every beat is SLVERR although it starts inside the frame, every
+    // burst must be all SLVERR and the entry must no longer hold the frame afterwards.
+    // last_read_cold then says so, and the bytes are partial.
     task read_frame(input int unsigned stream, input bit [13:0] seq, input int unsigned raw_len,
                     input kz_read_pattern_e pattern, output byte unsigned bytes[$],
                     input bit may_go_cold = 0);
@@ -1641,7 +1648,7 @@ package kz_tb_pkg;
       if (cold_from >= 0) begin
         bit [63:0] entry;
         dir_entry(stream, seq, entry);
-        if (!kz_scoreboard::hot_pages(entry[2:0]) || entry[16:3] != seq) begin
+        if (!kz_scoreboard::readable(entry[2:0]) || entry[16:3] != seq) begin
           last_read_cold = 1;
           foreach (bursts[i]) check_burst(bursts[i], i < cold_from, raw_len, bytes, have);
           last_read_have = have;
@@ -1675,14 +1682,22 @@ package kz_tb_pkg;
         byte unsigned bytes[$];
         kz_frame_seen written;
         dir_entry(stream, seq, entry);
-        if (kz_scoreboard::hot_pages(entry[2:0]) && entry[16:3] == seq) begin
+        if (kz_scoreboard::readable(entry[2:0]) && entry[16:3] == seq) begin
+          if (entry[2:0] == MODEL_COLD) begin
+            kz_cold_attempt attempt = cold.tracker.find(6'(stream), seq, ATTEMPT_DONE);
+            sb.cold_frames++;
+            if (attempt == null || attempt.start_block != entry[58:35])
+              tb_fail($sformatf("stream %0d frame %0d: COLD at block %0d, %s", stream, seq,
+                                entry[58:35], attempt == null ? "no migration of it finished" :
+                                $sformatf("written to block %0d", attempt.start_block)));
+          end
           read_frame(stream, seq, entry[29:17], pattern, bytes, 1);
           if (!last_read_cold) begin
             sb.check_frame(stream, seq, entry, bytes);
             continue;
           end
 
-          // migrated while it was read: the bytes that came back against the committed frame
+          // evicted or retired while it was read: the bytes that came back against the commit
           written = frames.find(stream, seq);
           if (written == null || written.model == null) begin
             tb_fail($sformatf("stream %0d frame %0d went COLD with no commit seen", stream, seq));
@@ -1694,23 +1709,14 @@ package kz_tb_pkg;
                                 stream, seq, i, bytes[i], written.model.data[i]));
               break;
             end
-          sb.check_unread(stream, seq, written, 1);
+          sb.check_unread(stream, seq, written, 0);
           continue;
         end
 
-        // COLD frames answer SLVERR in this release
+        // gone from the table: evicted, or retired by a later commit
         written = frames.find(stream, seq);
         if (written == null || written.model == null || tb_cycle - written.cycle < 100) break;
-        if (entry[2:0] == MODEL_COLD && entry[16:3] == seq) begin
-          kz_read_burst burst = kz_read_burst::make(read_address(stream, seq, 0), 0);
-          bit have[$];
-          host.read(burst);
-          host.wait_burst(burst);
-          check_burst(burst, 0, 0, bytes, have);
-          sb.check_unread(stream, seq, written, 1);
-        end else begin
-          sb.check_unread(stream, seq, written, 0);
-        end
+        sb.check_unread(stream, seq, written, 0);
       end
     endtask
 
@@ -1720,6 +1726,7 @@ package kz_tb_pkg;
       sb.expected_count[CNT_DROP_OVERFLOW] = sb.total_skipped();
       sb.expected_count[CNT_FRAMES_COMMITTED] = sb.frames_checked;
       sb.expected_count[CNT_READ_ERRORS] = sb.read_error_bursts;
+      sb.expected_count[CNT_CRC_ERRORS] = sb.crc_error_bursts;
       sb.expected_count[CNT_Q_ACCEPTS] = q.accepts;
       sb.expected_count[CNT_Q_DENIES] = q.denies;
       sb.expected_count[CNT_FRAMES_MIGRATED] = sb.census_migrated;
@@ -1747,6 +1754,7 @@ package kz_tb_pkg;
       expected_bits = 0;
       if (drops != 0) expected_bits[IRQ_DROP] = 1;
       if (sb.read_error_bursts != 0) expected_bits[IRQ_READ_ERROR] = 1;
+      if (sb.crc_error_bursts != 0) expected_bits[IRQ_CRC_ERROR] = 1;
       if (q.denies != 0) expected_bits[IRQ_Q_DENY] = 1;
       if (sb.cfg_error_seen) known_bits[IRQ_CFG_ERROR] = 0;
       // Used pages only grow without migration, so the final count decides HOT_HIGH
@@ -3661,6 +3669,7 @@ package kz_tb_pkg;
 `include "dv/tb/kz_tb_tests_tier.svh"
 `include "kz_tb_tests_modes.svh"
 `include "kz_tb_tests_power.svh"
+`include "kz_tb_tests_cold.svh"
 
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
@@ -3758,8 +3767,10 @@ package kz_tb_pkg;
       default: begin
         kz_test mode_test = create_mode_test(name, env);
         kz_test power_test = create_power_test(name, env);
+        kz_test cold_test = create_cold_test(name, env);
         if (mode_test != null) return mode_test;
         if (power_test != null) return power_test;
+        if (cold_test != null) return cold_test;
         if (name.len() >= 11 && name.substr(0, 10) == "random_init") begin
           random_init = new(name, env);
           return random_init;

@@ -11,9 +11,9 @@
   endfunction
 
   // TIER SCOREBOARD
-  // Follows every logical frame to its owner: the hot tier through host reads, the cold ring
-  // through the memory image, or nothing once the ring evicted it or a commit retired it. The
-  // record log and the counts are those of the environment's scoreboard.
+  // Follows every logical frame to its owner: the hot tier or the cold ring through host reads
+  // and the memory image, or nothing once the ring evicted it or a commit retired it. The record
+  // log and the counts are those of the environment's scoreboard.
   class kz_tier_board;
     kz_env env;
     kz_cold_memory cold;
@@ -23,12 +23,14 @@
     bit blocked_stream[STREAMS];  // records may be dropped as blocked
     int unsigned hot_pages;  // pages of entries still hot at the end
     int unsigned hot_reads;
+    int unsigned cold_reads;  // frames read whole while COLD
     int unsigned cold_images;
     int unsigned dropped_blocked;
 
     // counts at the last IRQ_STATUS clear
     int unsigned irq_base[COUNTERS];
     int unsigned irq_base_read_errors;
+    int unsigned irq_base_crc_errors;
     int unsigned irq_base_faults;
     int unsigned irq_base_evictions;
 
@@ -47,10 +49,12 @@
       end
       hot_pages = 0;
       hot_reads = 0;
+      cold_reads = 0;
       cold_images = 0;
       dropped_blocked = 0;
       foreach (irq_base[i]) irq_base[i] = 0;
       irq_base_read_errors = 0;
+      irq_base_crc_errors = 0;
       irq_base_faults = 0;
       irq_base_evictions = 0;
     endfunction
@@ -214,8 +218,9 @@
       end
     endfunction
 
-    // Raw bytes of a frame read whole through the slave. A frame that went COLD during the read
-    // answers SLVERR from then on: ok is 0, and the error bursts are counted.
+    // Raw bytes of a frame read whole through the slave, from whichever tier holds it. A frame
+    // that the ring evicted or a commit retired during the read answers SLVERR from then on: ok
+    // is 0, and the error bursts are counted.
     task read_live(input int unsigned stream, input bit [13:0] seq, input int unsigned raw_len,
                    output byte unsigned bytes[$], output bit ok,
                    input kz_read_pattern_e pattern = READ_SEQUENTIAL);
@@ -230,7 +235,7 @@
       env.plan_reads(stream, seq, raw_len, pattern, bursts);
       env.issue_and_wait(bursts);
       env.dir_entry(stream, seq, entry);
-      ok = entry_holds(entry, seq) && entry[2:0] != MODEL_COLD;
+      ok = entry_holds(entry, seq);
       foreach (bursts[i]) begin
         bit all_error = 1;
         foreach (bursts[i].resp[beat]) all_error &= bursts[i].resp[beat] == RESP_SLVERR;
@@ -248,7 +253,7 @@
       if (!have[offset]) bursts.push_back(kz_read_burst::make(read_address(stream, seq, offset), 0, 0));
       env.issue_and_wait(bursts);
       env.dir_entry(stream, seq, entry);
-      ok = entry_holds(entry, seq) && entry[2:0] != MODEL_COLD;
+      ok = entry_holds(entry, seq);
       foreach (bursts[i]) begin
         if (!ok && bursts[i].resp[0] == RESP_SLVERR) begin
           env.sb.read_error_bursts++;
@@ -263,7 +268,8 @@
         break;
       end
       while (bytes.size() > raw_len) void'(bytes.pop_back());
-      hot_reads++;
+      if (entry[2:0] == MODEL_COLD) cold_reads++;
+      else hot_reads++;
     endtask
 
     // Checks the stream's next frame wherever it is. Returns 0 when the frame is not committed
@@ -283,10 +289,15 @@
         env.dir_entry(stream, seq, entry);
         attempt = tracker.find(6'(stream), seq, ATTEMPT_DONE);
 
-        // in the hot tier
-        if (entry_holds(entry, seq) && entry[2:0] != MODEL_COLD) begin
+        // in the table, hot or cold
+        if (entry_holds(entry, seq)) begin
           if (entry[2:0] > MODEL_COLD) begin
             tb_fail($sformatf("%s: entry state %0d", where, entry[2:0]));
+            return;
+          end
+          if (entry[2:0] == MODEL_COLD && attempt == null) begin
+            tb_fail($sformatf("%s: entry COLD (0x%016h) with no completed migration", where,
+                              entry));
             return;
           end
           if (!final_pass && entry[2:0] == MODEL_MIGRATING && $urandom_range(1) == 1) return;
@@ -295,7 +306,14 @@
           frame = build_frame(stream, seq, bytes);
           checked = 1;
           if (frame == null) return;
-          check_entry(frame, entry, null);
+          if (entry[2:0] != MODEL_COLD) begin
+            check_entry(frame, entry, null);
+            return;
+          end
+          compare_image(frame, attempt);
+          check_entry(frame, entry, attempt);
+          if (attempt.evicted) tb_fail($sformatf("%s: entry COLD after the ring evicted it", where));
+          else check_ring(attempt);
           return;
         end
 
@@ -315,12 +333,7 @@
           checked = 1;
           if (frame == null) return;
           compare_image(frame, attempt);
-          if (entry_holds(entry, seq)) begin
-            check_entry(frame, entry, attempt);
-            if (!attempt.evicted) check_ring(attempt);
-            else tb_fail($sformatf("%s: entry COLD after the ring evicted it", where));
-          end else if (final_pass && entry[2:0] == MODEL_EMPTY && !attempt.evicted &&
-                       !attempt.retired) begin
+          if (final_pass && entry[2:0] == MODEL_EMPTY && !attempt.evicted && !attempt.retired) begin
             // before the end, the ring may have evicted it ahead of the next frame's first write
             tb_fail($sformatf("%s: entry EMPTY with no eviction or retirement of %s", where,
                               attempt.name()));
@@ -328,10 +341,6 @@
           return;
         end
 
-        if (entry_holds(entry, seq)) begin
-          tb_fail($sformatf("%s: entry COLD (0x%016h) with no completed migration", where, entry));
-          return;
-        end
         if (!final_pass) return;
         env.cycles(200);
       end
@@ -356,13 +365,13 @@
       end
     endtask
 
-    // A frame checked before, read again while it is still hot
+    // A frame checked before, read again from the tier that holds it now
     task read_again(kz_frame frame);
       bit [63:0] entry;
       byte unsigned bytes[$];
       bit ok;
       env.dir_entry(frame.stream, frame.seq, entry);
-      if (!entry_holds(entry, frame.seq) || entry[2:0] == MODEL_COLD) return;
+      if (!entry_holds(entry, frame.seq)) return;
       read_live(frame.stream, frame.seq, frame.raw_len, bytes, ok, READ_RANDOM);
       if (!ok) return;
       foreach (bytes[i])
@@ -460,6 +469,7 @@
       sb.expected_count[CNT_MIG_FAULTS] = tracker.faulted;
       sb.expected_count[CNT_EVICTIONS] = tracker.evictions;
       sb.expected_count[CNT_READ_ERRORS] = sb.read_error_bursts;
+      sb.expected_count[CNT_CRC_ERRORS] = sb.crc_error_bursts;
       sb.expected_count[CNT_Q_ACCEPTS] = env.q.accepts;
       sb.expected_count[CNT_Q_DENIES] = env.q.denies;
     endfunction
@@ -496,6 +506,7 @@
       bits[IRQ_MIG_FAULT] = tracker.faulted != irq_base_faults;
       bits[IRQ_EVICTION] = tracker.evictions != irq_base_evictions;
       bits[IRQ_READ_ERROR] = sb.read_error_bursts != irq_base_read_errors;
+      bits[IRQ_CRC_ERROR] = sb.crc_error_bursts != irq_base_crc_errors;
       bits[IRQ_Q_DENY] = env.q.denies != irq_base[CNT_Q_DENIES];
       return bits;
     endfunction
@@ -526,10 +537,12 @@
       irq_base_faults = tracker.faulted;
       irq_base_evictions = tracker.evictions;
       irq_base_read_errors = env.sb.read_error_bursts;
+      irq_base_crc_errors = env.sb.crc_error_bursts;
     endtask
 
     // Owner of every frame checked so far: still in its entry, in the ring, or gone from the
-    // table after it went COLD. Images of frames read while hot are compared here.
+    // table after it went COLD. Images of frames read while hot are compared here, and every
+    // COLD frame is read back through the slave.
     task check_owners(bit migrated);
       foreach (frames[name]) begin
         kz_frame frame = frames[name];
@@ -545,6 +558,7 @@
               if (attempt != null && attempt.evicted)
                 tb_fail($sformatf("%s: entry COLD after the ring evicted it", where));
               else if (attempt != null) check_ring(attempt);
+              read_again(frame);
             end
             MODEL_FAULTED: ;
             MODEL_HOT:
@@ -634,10 +648,9 @@
       tb_check_equal(usage[24:16], 0, "HOT_USAGE reserved pages with no frame open");
       check_irq("at the end");
       tb_check(cold.idle(), "write bursts left on the master port at the end");
-      tb_check(cold.reads == 0, $sformatf(
-               "%0d read bursts on the master port, which has no cold fetch", cold.reads));
+      tb_check(cold.read_idle(), "read bursts left on the master port at the end");
       tb_note($sformatf(
-              "cold ring: %0d frames migrated, %0d faulted, %0d re-issues, %0d evictions, %0d wraps, %0d images compared, %0d frames read hot, most bursts in flight %0d",
+              "cold ring: %0d frames migrated, %0d faulted, %0d re-issues, %0d evictions, %0d wraps, %0d images compared, %0d frames read hot, %0d read cold, most bursts in flight %0d",
               tracker.migrated,
               tracker.faulted,
               tracker.reissues,
@@ -645,8 +658,11 @@
               tracker.wraps,
               cold_images,
               hot_reads,
+              cold_reads,
               cold.max_in_flight
               ));
+      tb_note($sformatf("cold fetch: %0d read bursts, %0d with an injected fault, most outstanding %0d",
+                        cold.reads, cold.read_faults, cold.max_reads_outstanding));
     endtask
   endclass
 
@@ -1157,17 +1173,18 @@
   endclass
 
   // migrate_read_slverr: host reads of frames whose migration gets SLVERR are served from the
-  // hot pages with OKAY beats
+  // hot pages with OKAY beats, and from the cold ring once the frame is COLD
   class kz_test_migrate_read_slverr extends kz_tier_test;
     function new(string name, kz_env env);
       super.new(name, env);
     endfunction
 
-    // Whole-frame bursts until the frame leaves the hot tier; each burst is all OKAY with the
-    // frame's bytes, or all SLVERR once the frame may be COLD
+    // Whole-frame bursts through the migration and one more once the entry is COLD, each one
+    // OKAY with the frame's bytes
     task read_until_cold(int unsigned stream, bit [13:0] seq, byte unsigned content[$],
                          output int unsigned okay_bursts, output int unsigned during_retry);
       bit have[$];
+      bit cold_seen = 0;
       okay_bursts = 0;
       during_retry = 0;
       for (int i = 0; i < 4096; i++) have.push_back(1);
@@ -1177,27 +1194,19 @@
         kz_cold_attempt attempt = env.cold.tracker.find(6'(stream), seq, ATTEMPT_DONE);
         kz_cold_attempt trying = env.cold.tracker.find(6'(stream), seq, ATTEMPT_ACTIVE);
         bit retrying = trying != null && trying.failures != 0;
+        bit [63:0] entry;
         env.host.read(burst);
         env.host.wait_burst(burst);
-        if (burst.resp[0] == RESP_OKAY) begin
-          env.check_burst(burst, 1, 4096, content, have, 1);
-          okay_bursts++;
-          if (retrying) during_retry++;
-        end else begin
-          foreach (burst.resp[beat])
-          if (burst.resp[beat] != RESP_SLVERR) begin
-            tb_fail($sformatf("%s mixes OKAY and SLVERR beats", burst.to_string()));
-            break;
-          end
-          attempt = env.cold.tracker.find(6'(stream), seq, ATTEMPT_DONE);
-          if (attempt == null)
-            tb_fail($sformatf("%s answered SLVERR before the frame's writes were answered OKAY",
-                              burst.to_string()));
-          env.sb.read_error_bursts++;
-          return;
+        env.check_burst(burst, 1, 4096, content, have, 1);
+        okay_bursts++;
+        if (retrying) during_retry++;
+        if (cold_seen) return;
+        if (attempt != null) begin
+          env.dir_entry(stream, seq, entry);
+          cold_seen = entry_holds(entry, seq) && entry[2:0] == MODEL_COLD;
         end
         if (okay_bursts > 2000) begin
-          tb_fail("frame still readable after 2,000 bursts of reads during its migration");
+          tb_fail("frame not COLD after 2,000 bursts of reads during its migration");
           return;
         end
       end
@@ -1227,7 +1236,7 @@
       void'(env.cold.fail_frame(6'(stream), 0, RESP_SLVERR, 3));
       migrate_all();
       read_until_cold(stream, 0, content, okay_bursts, during_retry);
-      tb_note($sformatf("%0d OKAY bursts while migrating, %0d after a write failed",
+      tb_note($sformatf("%0d OKAY bursts while migrating and once COLD, %0d after a write failed",
                         okay_bursts, during_retry));
       tb_check(during_retry != 0, "no read served after a write of the frame failed");
       board.wait_idle();
@@ -1259,7 +1268,8 @@
   endclass
 
   // migrate_read_resume: sequential bursts race the swap and the free while later frames take
-  // the freed pages; no byte may come from a reused page
+  // the freed pages; no byte may come from a reused page, and the bursts after the swap are
+  // served from the cold ring
   class kz_test_migrate_read_resume extends kz_tier_test;
     function new(string name, kz_env env);
       super.new(name, env);
@@ -1274,6 +1284,7 @@
       bit [63:0] entry;
       int unsigned offset = 0;
       int unsigned okay = 0;
+      int unsigned after_swap = 0;
       longint unsigned start;
 
       enable_streams('{stream, filler});
@@ -1323,21 +1334,18 @@
       migrate_all();
       while (offset < 1920) begin
         kz_read_burst burst = kz_read_burst::make(read_address(stream, seq, offset), 8'(31));
-        bit all_error = 1;
+        bit swapped = env.cold.tracker.find(6'(stream), seq, ATTEMPT_DONE) != null;
         env.host.read(burst);
         env.host.wait_burst(burst);
-        foreach (burst.resp[beat]) all_error &= burst.resp[beat] == RESP_SLVERR;
-        if (all_error) begin
-          env.sb.read_error_bursts++;
-          break;
-        end
         env.check_burst(burst, 1, 1920, content, have, 1);
         okay++;
+        after_swap += swapped;
         offset += 128;
         void'(good(filler, 200));
       end
       env.host.rready_percent = 100;
-      tb_note($sformatf("%0d sequential bursts OKAY before frame %0d went COLD", okay, seq));
+      tb_note($sformatf("%0d sequential bursts of frame %0d, %0d of them issued after it went COLD",
+                        okay, seq, after_swap));
       board.final_check();
     endtask
   endclass
@@ -1431,6 +1439,20 @@
       super.new(name, env);
     endfunction
 
+    // A burst of a COLD frame against the image that migration wrote
+    task check_cold_burst(kz_read_burst burst, int unsigned stream, bit [13:0] seq);
+      kz_cold_attempt attempt = env.cold.tracker.find(6'(stream), seq, ATTEMPT_DONE);
+      kz_frame decoded;
+      byte unsigned content[$];
+      bit have[$];
+      if (attempt == null || kz_frame::decode(attempt.image, decoded) != "") begin
+        tb_fail($sformatf("stream %0d frame %0d: no good cold image to check a read", stream, seq));
+        return;
+      end
+      content = decoded.data;
+      env.check_burst(burst, 1, content.size(), content, have, 1);
+    endtask
+
     // One frame of `pages`, committed, migrated and checked in place
     task step(int unsigned stream, int unsigned pages, output bit [13:0] seq);
       bit [63:0] entry;
@@ -1483,7 +1505,7 @@
                "pinned frame 3 entry 0x%016h, expected COLD", entry));
       env.host.rready_hold = 0;
       env.host.wait_burst(held);
-      env.sb.read_error_bursts++;
+      check_cold_burst(held, stream, 3);
       board.wait_idle();
       wait_state(stream, seq, MODEL_COLD, 20000, entry);
       board.check_counter(CNT_EVICTIONS, "after the pin was released");
