@@ -361,7 +361,7 @@ module kz_decomp_fetch
   logic [          2*WORD_W-1:0] pair_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BUF_COUNT_W+BYTE_W-1:0] held;
-  logic [              BYTE_W:0] byte_next;
+  logic [            BYTE_W-1:0] byte_next;
   logic                          src_step;
   logic [                   1:0] left_few_q;  // payload bytes still to come, at most 3
   logic [            TAKE_W-1:0] taken_q;
@@ -383,8 +383,18 @@ module kz_decomp_fetch
     end
   end
 
-  assign byte_next = {1'b0, byte_q} + (BYTE_W + 1)'(take_i);
-  assign buf_pop   = byte_next[BYTE_W];
+  // The head word empties when the take carries out of the byte count. The
+  // carry of every take is formed from the register, so the take only picks.
+  logic [3:0] pop_after;  // head word empty after a take of 0 to 3 bytes
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      pop_after[k] = ({1'b0, byte_q} + (BYTE_W + 1)'(k)) >= (BYTE_W + 1)'(WORD_BYTES);
+    end
+  end
+
+  assign byte_next = byte_q + BYTE_W'(take_i);
+  assign buf_pop   = pop_after[take_i];
   assign src_step  = take_i != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -393,7 +403,7 @@ module kz_decomp_fetch
     end else if (flush_i) begin
       byte_q <= flush_pos_i[BYTE_W-1:0];
     end else if (src_step) begin
-      byte_q <= byte_next[BYTE_W-1:0];
+      byte_q <= byte_next;
     end
   end
 

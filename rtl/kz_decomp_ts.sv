@@ -243,6 +243,28 @@ module kz_decomp_ts
 
   assign step_en = init_i || time_go || value_go || (take != 2'd0);
 
+  // Code shift
+  // A code is one of nine widths, known from the top bits alone, so the
+  // shift is a pick of fixed shifts that is formed alongside the placement.
+  logic [ACC_W-1:0] shifted;
+  logic [      4:0] time_pick;  // 1, 9, 12, 16 or 36 bits
+  logic [      3:0] value_pick;  // 2, 10, 18 or 34 bits
+
+  assign time_pick = !acc_q[63] ? 5'b00001 : !acc_q[62] ? 5'b00010 : !acc_q[61] ? 5'b00100 :
+                     !acc_q[60] ? 5'b01000 : 5'b10000;
+  assign value_pick = 4'b0001 << acc_q[63:62];
+
+  assign shifted = ({ACC_W{!time_go && !value_go}} & placed)
+                 | ({ACC_W{time_go && time_pick[0]}} & (placed << 1))
+                 | ({ACC_W{time_go && time_pick[1]}} & (placed << 9))
+                 | ({ACC_W{time_go && time_pick[2]}} & (placed << 12))
+                 | ({ACC_W{time_go && time_pick[3]}} & (placed << 16))
+                 | ({ACC_W{time_go && time_pick[4]}} & (placed << 36))
+                 | ({ACC_W{value_go && value_pick[0]}} & (placed << 2))
+                 | ({ACC_W{value_go && value_pick[1]}} & (placed << 10))
+                 | ({ACC_W{value_go && value_pick[2]}} & (placed << 18))
+                 | ({ACC_W{value_go && value_pick[3]}} & (placed << 34));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q   <= '0;
@@ -251,7 +273,7 @@ module kz_decomp_ts
       acc_q   <= '0;
       count_q <= '0;
     end else if (step_en) begin
-      acc_q   <= placed << used;
+      acc_q   <= shifted;
       count_q <= count_q + COUNT_W'({take, 3'b000}) - used;
     end
   end

@@ -12,12 +12,19 @@ module kz_decomp_ts_chk
     input logic         [ 6:0] count_q,
     input logic                out_valid_o,
     input kz_dec_elem_t        out_elem_o,
-    input logic                out_ready_i
+    input logic                out_ready_i,
+    input logic         [63:0] placed,
+    input logic         [63:0] shifted,
+    input logic         [ 6:0] used
 );
 
   a_take_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_take_o <= in_avail_i)
   else $error("kz_decomp_ts: %0d bytes taken with %0d at hand", in_take_o, in_avail_i);
+
+  a_shift_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shifted == (placed << used))
+  else $error("kz_decomp_ts: code shift by %0d picked another width", used);
 
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= 7'd64)
@@ -52,5 +59,8 @@ bind kz_decomp_ts kz_decomp_ts_chk u_ts_chk (
     .count_q    (count_q),
     .out_valid_o(out_valid_o),
     .out_elem_o (out_elem_o),
-    .out_ready_i(out_ready_i)
+    .out_ready_i(out_ready_i),
+    .placed     (placed),
+    .shifted    (shifted),
+    .used       (used)
 );
