@@ -168,11 +168,13 @@ module kz_decomp
 
   // Only a request that continues the decode starts in the cycle the last
   // job ends. Every other one waits for a cycle without a job, so the flush
-  // comes from registers and not from the end of the output path. No job
-  // starts in a cycle with a tier event, which then reaches the tag through
-  // its register and keeps the event's frame compare off the flush.
-  assign job_idle_start = pend_valid_q && !job_valid_q && !tier_evt_i.valid;
-  assign job_chain_start = pend_valid_q && job_end && pend_continues && !tier_evt_i.valid;
+  // comes from registers and not from the end of the output path. An event
+  // reaches the tag through its register only. An event in the start cycle
+  // itself cannot harm a resume, because the request's pin holds back every
+  // event that changes the frame's pages or cold copy, and a swap leaves the
+  // hot pages readable.
+  assign job_idle_start = pend_valid_q && !job_valid_q;
+  assign job_chain_start = pend_valid_q && job_end && pend_continues;
   assign job_start = job_idle_start || job_chain_start;
 
   assign pend_loc = kz_hot_loc_t'(pend_q.entry.loc);
@@ -244,10 +246,15 @@ module kz_decomp
   logic          stage_buf_q;
   logic          stage_hold_q;
   logic          stage_ask;
+  logic          stage_req_load;
   logic          stage_answer;
   logic          stage_hold_en;
 
   assign stage_ask = job_restart && pend_cold;
+
+  // The request follows the pending one while no job runs, so its load is
+  // decided by registers alone and holds the request of the asking cycle.
+  assign stage_req_load = pend_valid_q && !job_valid_q && !stage_req_valid_q;
   assign stage_answer = stage_rsp_valid_i && stage_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,7 +268,7 @@ module kz_decomp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_req_q <= '0;
-    end else if (stage_ask) begin
+    end else if (stage_req_load) begin
       stage_req_q.idx   <= pend_q.idx;
       stage_req_q.seq   <= pend_q.seq;
       stage_req_q.entry <= pend_q.entry;
@@ -384,7 +391,7 @@ module kz_decomp
       hdr_anchor_q      <= '0;
     end else if (hdr_done) begin
       hdr_payload_len_q <= hdr_high.payload_len;
-      hdr_anchor_q      <= hdr_first_ts_q - hdr_start_delta_q;
+      hdr_anchor_q      <= add_select(hdr_first_ts_q, ~hdr_start_delta_q, 1'b1);
     end
   end
 

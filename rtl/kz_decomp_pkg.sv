@@ -31,4 +31,28 @@ package kz_decomp_pkg;
     logic [7:0]        data;
   } kz_dec_elem_t;
 
+  // ==========================================================================
+  // ADDERS
+  // ==========================================================================
+  // A 32-bit add in bytes, each byte's sums with and without a carry formed
+  // at once and picked by the carry of the byte below, so the carry passes
+  // four multiplexers instead of 32 bits.
+  localparam int unsigned ADD_BLOCK = 8;
+
+  function automatic logic [31:0] add_select(input logic [31:0] a, input logic [31:0] b,
+                                             input logic carry_in);
+    logic [31:0] sum;
+    logic carry;
+    logic [ADD_BLOCK:0] plain;
+    logic [ADD_BLOCK:0] carried;
+    carry = carry_in;
+    for (int k = 0; k < 32 / ADD_BLOCK; k++) begin
+      plain = {1'b0, a[ADD_BLOCK*k+:ADD_BLOCK]} + {1'b0, b[ADD_BLOCK*k+:ADD_BLOCK]};
+      carried = {1'b0, a[ADD_BLOCK*k+:ADD_BLOCK]} + {1'b0, b[ADD_BLOCK*k+:ADD_BLOCK]} + 1'b1;
+      sum[ADD_BLOCK*k+:ADD_BLOCK] = carry ? carried[ADD_BLOCK-1:0] : plain[ADD_BLOCK-1:0];
+      carry = carry ? carried[ADD_BLOCK] : plain[ADD_BLOCK];
+    end
+    return sum;
+  endfunction
+
 endpackage

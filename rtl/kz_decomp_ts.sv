@@ -310,18 +310,11 @@ module kz_decomp_ts
   // STREAM STATE
   // ==========================================================================
   logic        reanchor;
-  logic [16:0] gap_low;
-  logic [15:0] gap_high_borrow;
-  logic [15:0] gap_high;
   logic [31:0] gap;
 
-  // The re-anchor delta t - prev_t is built from two halves. Both upper sums
-  // are formed at once and the lower half's borrow picks one, which keeps
-  // the step within the clock.
-  assign gap_low = {1'b1, t_q[15:0]} - {1'b0, prev_t_q[15:0]};
-  assign gap_high = t_q[31:16] - prev_t_q[31:16];
-  assign gap_high_borrow = t_q[31:16] + ~prev_t_q[31:16];
-  assign gap = {gap_low[16] ? gap_high : gap_high_borrow, gap_low[15:0]};
+  // The 32-bit sums of the state use the byte carry-select adder to stay
+  // within the clock.
+  assign gap = add_select(t_q, ~prev_t_q, 1'b1);
 
   assign reanchor = (class_q == CLASS_9) || (class_q == CLASS_12) || (class_q == CLASS_32)
                  || (delta_q == '0);
@@ -338,22 +331,16 @@ module kz_decomp_ts
 
   // Record time
   // The three terms of ref + delta + r are first reduced to a sum and a carry
-  // word, and the last add is made in halves like the gap.
+  // word.
   logic [31:0] time_sum;
   logic [31:0] time_carry;
-  logic [16:0] time_low;
-  logic [15:0] time_high;
-  logic [15:0] time_high_carry;
   logic [31:0] time_next;
 
   assign time_sum = ref_q ^ delta_q ^ r_q;
   assign time_carry = {
     (ref_q[30:0] & delta_q[30:0]) | (ref_q[30:0] & r_q[30:0]) | (delta_q[30:0] & r_q[30:0]), 1'b0
   };
-  assign time_low = {1'b0, time_sum[15:0]} + {1'b0, time_carry[15:0]};
-  assign time_high = time_sum[31:16] + time_carry[31:16];
-  assign time_high_carry = time_sum[31:16] + time_carry[31:16] + 1'b1;
-  assign time_next = {time_low[16] ? time_high_carry : time_high, time_low[15:0]};
+  assign time_next = add_select(time_sum, time_carry, 1'b0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,29 +352,12 @@ module kz_decomp_ts
     end
   end
 
-  // Value sum
-  // The running value is added in two halves, with both upper sums formed at
-  // once, for the same reason as the gap.
-  logic [16:0] value_low;
-  logic [15:0] value_high;
-  logic [15:0] value_high_carry;
+  // Value sum and reference step
   logic [31:0] value_next;
-
-  assign value_low = {1'b0, prev_v_q[15:0]} + {1'b0, difference_q[15:0]};
-  assign value_high = prev_v_q[31:16] + difference_q[31:16];
-  assign value_high_carry = prev_v_q[31:16] + difference_q[31:16] + 1'b1;
-  assign value_next = {value_low[16] ? value_high_carry : value_high, value_low[15:0]};
-
-  // Reference step, in halves like the gap
-  logic [16:0] step_low;
-  logic [15:0] step_high;
-  logic [15:0] step_high_carry;
   logic [31:0] step_next;
 
-  assign step_low = {1'b0, ref_q[15:0]} + {1'b0, delta_q[15:0]};
-  assign step_high = ref_q[31:16] + delta_q[31:16];
-  assign step_high_carry = ref_q[31:16] + delta_q[31:16] + 1'b1;
-  assign step_next = {step_low[16] ? step_high_carry : step_high, step_low[15:0]};
+  assign value_next = add_select(prev_v_q, difference_q, 1'b0);
+  assign step_next  = add_select(ref_q, delta_q, 1'b0);
 
   // The sum step moves the stream state by the record it ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
