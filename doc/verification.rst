@@ -28,7 +28,8 @@ agents see with the model.
    APB driver             register accesses, commands, directory reads, unmapped and illegal writes
    AXI4 host reader       bursts of every type, size and alignment, four outstanding, refused writes
    AXI4 cold memory       latency and stalls per channel, SLVERR, DECERR and read corruption at a set
-                          rate, by address, by burst count or by frame, every write burst checked
+                          rate, by address, by burst count or by frame, every write and read burst
+                          checked, the outcome of a fetch predicted from the stored image
    Q-Channel driver       ``qreqn_i`` asynchronous to ``clk_i``, handshake and answer delay
    =====================  ===========================================================================
 
@@ -204,25 +205,40 @@ The test below is planned. It joins the list when its measurement exists.
                            failing twice
    migrate_fault           a frame that always gets SLVERR, then ``REQUEUE``   FAULTED, read back hot, only its stream       exists
                            on it and on other entries                          blocked, ``DROP_BLOCKED``, interrupts
-   migrate_read_slverr     host reads of frames whose migration gets SLVERR    bytes from the hot pages, OKAY beats          exists
-   migrate_read_resume     a burst held across the swap, sequential bursts     no byte from a reused page                    exists
-                           while the frame migrates and its pages are reused
+   migrate_read_slverr     host reads of frames whose migration gets SLVERR,   bytes from the hot pages and then the cold    exists
+                           until the frame is COLD                             ring, OKAY beats
+   migrate_read_resume     a burst held across the swap, sequential bursts     no byte from a reused page, bursts after the  exists
+                           while the frame migrates and its pages are reused   swap served from the cold ring
    fault_after_open        the record of frame 16 waiting while frame 0        record dropped as blocked, no copy lost       exists
                            migrates and faults
    slow_stream             one slow and many fast streams on a large ring      no eviction while the ring has free blocks    exists
    eviction                ring wrap at ``COLD_BLOCKS`` 20, skipped blocks,    placement, overlap rule, pinned frame waits,  exists
-                           a pin, a failed attempt, retired copies             ``EVICTIONS``
+                           a pin held by a read of a COLD frame, a failed      the pinned read's bytes, ``EVICTIONS``
+                           attempt, retired copies
    fault_one_stream        one frame always failing while others migrate       only its stream blocked, others roll over     exists
    reset_migration         reset with write bursts in flight and a read held,  no master request in reset, ring restarts at  exists
                            memory reset with the block                         block 0, fresh run exact
-   tiering_random          long random traffic on 24 streams in every mode     all three invariants, every eviction          exists
-                           and window, with write errors, faults, requeues,
-                           reads and a ring of 40 to 200 blocks,
+   tiering_random          long random traffic on 24 streams in every mode     all three invariants, every eviction, every   exists
+                           and window, with write errors, faults, requeues,    frame read back from the cold ring at the
+                           hot and cold reads and a ring of 40 to 200 blocks,  end
                            ``MIGRATE_ALL`` at the end
-   cold_read               reads of COLD frames in every mode and window       bytes, staging reuse                          planned
-   cold_errors             bad payload, bad header, SLVERR, DECERR on reads    SLVERR beats, ``CRC_ERRORS``, tag cleared     planned
-   cold_stale_tag          sequence repeat, eviction, retirement when staged   no stale staging copy served                  planned
-   cold_prefetch           sequential cold reads, LZSS coded to over 42%       prefetch, cold decode rate                    planned
+   cold_read               COLD frames of every mode and window read in        bytes, beat answers past the raw length, a    exists
+                           stream order and at random, beat sizes 0 to 2,      staged frame read again without a fetch,
+                           unaligned starts, reads racing other migrations     every AR burst legal
+   cold_errors             SLVERR and DECERR on every beat or on one, flipped  all beats SLVERR, one fetch per burst,         exists
+                           payload, magic, CRC and last bits, headers of       exact ``CRC_ERRORS`` and ``READ_ERRORS``,
+                           another sequence, raw length, stream or page        ``CRC_ERROR`` interrupt, the frame good once
+                           count, faults past the frame's image                the fault is gone, faults past it unseen
+   cold_stale_tag          a staged frame retired by sequence + 16, which      old sequence SLVERR with no fetch, new one    exists
+                           then goes COLD in the same block, a staged frame    fetched and exact, evicted entry EMPTY and
+                           evicted, repeated reads of a corrupted frame        SLVERR, a fetch on every read after a failure
+   cold_prefetch           sequential cold reads of RAW and LZSS streams, a    next frame fetched before its first burst, a  exists
+                           corrupted next frame, back-to-back frames           failed prefetch counts nothing, same answers
+   rate_cold               sequential 1 KiB bursts over COLD RAW and LZSS      cold decode rate against 0.95 bytes per       exists
+                           frames of random data, read latency 30 to 50        cycle, bytes
+   q_cold_fetch            ``qreqn_i`` falling with a demand fetch open, with  accept only after the fetch's last read beat,  exists
+                           a prefetch running, and with a fetch longer than    no master read while stopped, deny on the
+                           ``Q_TIMEOUT``                                       time-out, every read exact
    ======================  ==================================================  ============================================  =======
 
 Every tiering test ends by closing all frames and, except where it checks
@@ -299,6 +315,7 @@ The corner cases of the requirements each have a test of their own.
    a delta-of-delta escape at timestamp wrap             ``ts_wrap``
    a host read of a frame whose migration gets SLVERR    ``migrate_read_slverr``
    ``qreqn_i`` falling with bursts in flight             ``q_bursts``
+   ``qreqn_i`` falling while a cold fetch is open        ``q_cold_fetch``
    ====================================================  ========================
 
 Reset of the block alone in mid-traffic is tested in ``reset_traffic`` and
@@ -322,7 +339,7 @@ first cycle after the sweep.
    DR-7   ``pressure``, ``pressure_modes``
    DR-8   ``q_full_hot``
    DR-9   ``overflow_drop``
-   DR-10  ``cold_prefetch``
+   DR-10  ``cold_prefetch``, ``rate_cold``
    DR-11  ``malformed``, ``mode_change``, ``mode_size``
    DR-12  ``malformed``
    DR-13  ``pressure``, ``urgent_migration``, regs unit test

@@ -32,6 +32,7 @@
     longint unsigned first_cycle;  // AW of its first burst
     longint unsigned end_cycle;
     int unsigned fetch_next;  // block of the fetch in progress that the next AR must read
+    bit fetch_error;  // an AR of the fetch in progress was given an error response
     int unsigned fetches;  // AR bursts of its first block
 
     function string name();
@@ -1037,6 +1038,7 @@
         end
       end
       if (read.failed()) read_faults++;
+      if (read.attempt != null && read.resp != RESP_OKAY) read.attempt.fetch_error = 1;
 
       read.due = tb_cycle + draw_latency(read_latency, read_latency_max);
       r_pending.push_back(read);
@@ -1047,7 +1049,7 @@
     endfunction
 
     // A fetch reads every block of one migrated frame in block order. A frame that left the
-    // table may have its prefetch cut short.
+    // table may have its prefetch cut short, and a fetch that met an error response may stop.
     function void follow_fetch(kz_cold_read read);
       kz_cold_attempt attempt = tracker.owner(read.block);
       int unsigned offset;
@@ -1058,14 +1060,18 @@
         return;
       end
       offset = read.block - attempt.start_block;
-      if (offset != attempt.fetch_next && !attempt.evicted && !attempt.retired)
+      if (offset != attempt.fetch_next && !attempt.evicted && !attempt.retired &&
+          !(offset == 0 && attempt.fetch_error))
         tb_fail($sformatf(
                 "%s: AR to its block %0d while block %0d of its fetch is due",
                 attempt.name(),
                 read.block,
                 attempt.start_block + attempt.fetch_next
                 ));
-      if (offset == 0) attempt.fetches++;
+      if (offset == 0) begin
+        attempt.fetches++;
+        attempt.fetch_error = 0;
+      end
       attempt.fetch_next = offset + 1 == attempt.pages ? 0 : offset + 1;
     endfunction
 

@@ -538,11 +538,12 @@
       read_whole(victim, victim_seqs[0], READ_SEQUENTIAL, "", fetches);
       read_whole(victim, victim_seqs[0], READ_SEQUENTIAL, "", fetches);
       tb_check_equal(fetches, 0, "fetches for the frame to be evicted, read again while staged");
-      while (!attempt.evicted) begin
+      for (int step = 0; step < 40 && !attempt.evicted; step++) begin
         bit [13:0] filler_seqs[$];
         cold_frames(filler, '{$urandom_range(1, 6)}, filler_seqs);
         board.check_counter(CNT_EVICTIONS, "while the ring runs over the staged frame");
       end
+      tb_check(attempt.evicted, "the ring never ran over the staged frame");
       expect_entry(victim, victim_seqs[0], MODEL_EMPTY, "after its eviction");
       env.dir_entry(victim, victim_seqs[0], entry);
       tb_check(entry[2:0] == MODEL_EMPTY, $sformatf("evicted frame entry 0x%016h, expected EMPTY",
@@ -592,9 +593,11 @@
       string fault;
       bit [31:0] value;
 
+      kz_mode_stream random_lzss = new(22, MODEL_LZSS, 2, 1, rng.next());
+      kz_mode_stream text_lzss = new(23, MODEL_LZSS, 0, 0, rng.next());
       sources.push_back(mode_stream(21, MODEL_RAW, 2));
-      sources.push_back(mode_stream(22, MODEL_LZSS, 2));
-      sources.push_back(mode_stream(23, MODEL_LZSS, 0));
+      sources.push_back(random_lzss);
+      sources.push_back(text_lzss);
       streams = numbers(sources);
       configure(sources);
       set_ring(32'h0C00_0000, 2048);
@@ -667,7 +670,8 @@
   endclass
 
   // rate_cold: sequential 1 KiB bursts over COLD frames of RAW and LZSS streams, with the cold
-  // memory's latency of a busy interconnect
+  // memory's latency of a busy interconnect. Random bytes code LZSS frames to more than their
+  // raw size, the case that one staging buffer could not keep up with.
   class kz_test_rate_cold extends kz_cold_test;
     function new(string name, kz_env env);
       super.new(name, env);
@@ -687,8 +691,9 @@
 
       foreach (modes[m]) begin
         int unsigned stream = 40 + m;
-        kz_mode_stream source = mode_stream(stream, modes[m], 2);
+        kz_mode_stream source = new(stream, modes[m], 2, 1, rng.next());
         int unsigned bytes = 0;
+        int unsigned coded = 0;
         env.set_mode(stream, 1, modes[m], 2);
         // whole 4 KiB frames: the record that would pass 4096 bytes is cut to fit
         while (bytes < frames * 4096) begin
@@ -709,7 +714,13 @@
         end
         env.close_all();
         migrate_everything();
-        for (int f = 0; f < int'(frames); f++) expect_entry(stream, f, MODEL_COLD, "before reads");
+        for (int f = 0; f < int'(frames); f++) begin
+          kz_frame_seen written = env.frames.find(stream, f);
+          expect_entry(stream, f, MODEL_COLD, "before reads");
+          if (written != null && written.model != null) coded += written.model.payload.size();
+        end
+        tb_note($sformatf("%s frames coded to %0.1f%% of their raw bytes", modes[m].name(),
+                          100.0 * real'(coded) / real'(frames * 4096)));
         wait_reads_idle();
 
         begin
@@ -813,6 +824,7 @@
       watch.start();
       enable_streams('{stream, other, third});
       set_policy(2);
+      set_q_timeout(0);
       set_ring(32'h0E00_0000, 256);
       set_watermarks(189, 190);
       env.set_frame_limit(4096);
