@@ -344,8 +344,10 @@
       else rule.enabled = 0;
       wait_reads_idle();
       board.clear_irq();
-      fault = predicted_fault(stream, seq);
-      tb_check(fault == "", $sformatf("model after %s predicts a fault on %s", what, fault));
+      begin
+        string left = predicted_fault(stream, seq);
+        tb_check(left == "", $sformatf("model after %s predicts a fault on %s", what, left));
+      end
       read_whole(stream, seq, READ_RANDOM, "", fetches);
       tb_check_equal(fetches, 1, $sformatf("fetches of the read after %s", what));
       board.check_counter(CNT_CRC_ERRORS, $sformatf("after the good read that followed %s", what));
