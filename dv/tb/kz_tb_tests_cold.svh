@@ -180,6 +180,7 @@
   // staged frame read again without a fetch, and reads that race the migration of other frames
   class kz_test_cold_read extends kz_cold_test;
     bit racing;
+    bit reader_done;
 
     function new(string name, kz_env env);
       super.new(name, env);
@@ -215,6 +216,7 @@
         read_whole(stream, seq, $urandom_range(1) ? READ_RANDOM : READ_SEQUENTIAL, "", fetches);
         env.cycles($urandom_range(0, 300));
       end
+      reader_done = 1;
     endtask
 
     virtual task body();
@@ -250,6 +252,7 @@
       env.cold.valid_percent = 85;
 
       fill_streams(sources, frames);
+      tb_note($sformatf("%0d frames COLD, reading them in stream order", env.cold.tracker.migrated));
 
       // every frame once in stream order, through the tier scoreboard
       foreach (streams[i]) board.check_stream_frames(streams[i], 0);
@@ -262,9 +265,11 @@
       for (int s = 0; s < streams.size(); s++)
         for (int f = 0; f < int'(frames); f++) order.push_back('{streams[s], 14'(f)});
       order.shuffle();
+      tb_note("reading in random order");
       foreach (order[i]) read_whole(order[i].stream, order[i].seq, READ_RANDOM, "", fetches);
 
       // sizes 0 to 2 around the end and at unaligned starts
+      tb_note("short bursts around the raw length");
       foreach (streams[i]) edge_bursts(streams[i], 14'($urandom_range(frames - 1)));
 
       // a staged frame is read again without a fetch
@@ -278,6 +283,7 @@
       tb_check_equal(fetches, 0, "fetches for a second read of an LZSS frame just staged");
 
       // reads race the migration of other frames
+      tb_note("reads racing migration");
       filler = mode_stream(50, MODEL_LZSS, 2);
       configure('{filler});
       set_watermarks(20, 40);
@@ -291,7 +297,7 @@
       end
       env.settle();
       racing = 0;
-      wait fork;
+      wait (reader_done);
       board.final_check();
       tb_note($sformatf("cold fetch: most read bursts outstanding %0d", env.cold.max_reads_outstanding));
     endtask
@@ -546,7 +552,6 @@
         board.check_counter(CNT_EVICTIONS, "while the ring runs over the staged frame");
       end
       tb_check(attempt.evicted, "the ring never ran over the staged frame");
-      expect_entry(victim, victim_seqs[0], MODEL_EMPTY, "after its eviction");
       env.dir_entry(victim, victim_seqs[0], entry);
       tb_check(entry[2:0] == MODEL_EMPTY, $sformatf("evicted frame entry 0x%016h, expected EMPTY",
                                                     entry));
