@@ -105,7 +105,7 @@ the unit's ports at random against a small model of the unit.
    cam            match choice against a brute-force search, window sets, swap    exists
    migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   exists
    power          Q-Channel policies, deny causes, time-outs, reset in handshake  exists
-   cold_fetch     staging buffers, tags, CRC and header checks, prefetch          planned
+   cold_fetch     staging buffers, tags, CRC and header checks, prefetch          exists
    =============  ==============================================================  ========
 
 Running the tests

@@ -299,7 +299,6 @@
       racing = 0;
       wait (reader_done);
       board.final_check();
-      tb_note($sformatf("cold fetch: most read bursts outstanding %0d", env.cold.max_reads_outstanding));
     endtask
   endclass
 
