@@ -228,7 +228,9 @@ The test below is planned. It joins the list when its measurement exists.
    cold_errors             SLVERR and DECERR on every beat or on one, flipped  all beats SLVERR, one fetch per burst,         exists
                            payload, magic, CRC and last bits, headers of       exact ``CRC_ERRORS`` and ``READ_ERRORS``,
                            another sequence, raw length, stream or page        ``CRC_ERROR`` interrupt, the frame good once
-                           count, faults past the frame's image                the fault is gone, faults past it unseen
+                           count, faults past the frame's image, then random   the fault is gone, faults past it unseen,
+                           read faults on single bursts                        each random burst judged by the latest fetch
+                                                                               of its frame before its first beat
    cold_stale_tag          a staged frame retired by sequence + 16, which      old sequence SLVERR with no fetch, new one    exists
                            then goes COLD in the same block, a staged frame    fetched and exact, evicted entry EMPTY and
                            evicted, repeated reads of a corrupted frame        SLVERR, a fetch on every read after a failure

@@ -1032,8 +1032,11 @@
         if (draw < read_slverr_per_mille) read.resp = RESP_SLVERR;
         else if (draw < read_slverr_per_mille + read_decerr_per_mille) read.resp = RESP_DECERR;
         else if (draw < read_slverr_per_mille + read_decerr_per_mille + corrupt_per_mille) begin
+          // The fetch checks leave header bytes 2 to 3, 8 to 15 and 18 to 19 out, so random
+          // flips in a frame's first block stay in the payload.
+          bit first = read.attempt != null && read.block == read.attempt.start_block;
           read.corrupt = 1;
-          read.corrupt_beat = $urandom_range(31);
+          read.corrupt_beat = $urandom_range(first ? 3 : 0, 31);
           read.corrupt_mask = 64'h1 << $urandom_range(63);
         end
       end
@@ -1108,6 +1111,39 @@
       crc = kz_crc::zlib(payload);
       if (crc != {image[23], image[22], image[21], image[20]}) return "CRC";
       return "";
+    endfunction
+
+    // A read burst that breaks a fetch of its frame: an error response, or a flipped bit inside
+    // the frame's image
+    function bit spoils_fetch(kz_cold_read read);
+      int unsigned offset;
+      if (read.attempt == null) return 0;
+      if (read.resp != RESP_OKAY) return 1;
+      if (!read.corrupt) return 0;
+      offset = COLD_BLOCK_BYTES * (read.block - read.attempt.start_block) + 8 * read.corrupt_beat;
+      for (int lane = 0; lane < 8; lane++)
+      if (read.corrupt_mask[8*lane+:8] != 0 && offset + lane < read.attempt.frame_bytes) return 1;
+      return 0;
+    endfunction
+
+    // Outcome of the latest fetch of a frame that started before a cycle: -1 when there was
+    // none, 1 when one of its bursts broke it, else 0
+    function int last_fetch_fault(kz_cold_attempt attempt, longint unsigned until_cycle);
+      int start = -1;
+      int fault = 0;
+      for (int i = read_log.size() - 1; i >= 0; i--)
+      if (read_log[i].attempt == attempt && read_log[i].block == attempt.start_block &&
+          read_log[i].ar_cycle < until_cycle) begin
+        start = i;
+        break;
+      end
+      if (start < 0) return -1;
+      for (int i = start, seen = 0; i < read_log.size() && seen < int'(attempt.pages); i++)
+      if (read_log[i].attempt == attempt) begin
+        fault |= spoils_fetch(read_log[i]);
+        seen++;
+      end
+      return fault;
     endfunction
 
     // AR bursts to the first block of a frame from a cycle on

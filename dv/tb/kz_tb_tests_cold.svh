@@ -477,7 +477,57 @@
       end
       board.check_counter(CNT_CRC_ERRORS, "after a single read error");
       board.check_irq("after a single read error");
+
+      // random faults: one burst at a time, each judged by the latest fetch of its frame before
+      // its first beat
+      random_faults('{stream, other, lzss});
       board.final_check();
+    endtask
+
+    task random_faults(int unsigned streams[$]);
+      int unsigned failed = 0, served = 0;
+      wait_reads_idle();
+      env.cold.read_slverr_per_mille = 30;
+      env.cold.read_decerr_per_mille = 20;
+      env.cold.corrupt_per_mille = 60;
+      env.cold.valid_percent = 80;
+      for (int n = 0; n < 150; n++) begin
+        int unsigned stream = streams[$urandom_range(streams.size() - 1)];
+        bit [31:0] status;
+        bit [13:0] seq;
+        kz_cold_attempt attempt;
+        kz_bytes_t content;
+        kz_read_burst burst;
+        int unsigned offset, beats;
+        int fault;
+        env.stream_status(stream, status);
+        seq = 14'($urandom_range(status[21:8] - 1));
+        attempt = cold_copy(stream, seq);
+        content = content_of(stream, seq);
+        offset = 4 * $urandom_range(0, content.size() / 4 - 1);
+        beats = $urandom_range(1, (content.size() - offset) / 4);
+        if (beats > 256) beats = 256;
+        burst = kz_read_burst::make(read_address(stream, seq, offset), 8'(beats - 1));
+        env.host.read(burst);
+        env.host.wait_burst(burst);
+        fault = env.cold.last_fetch_fault(attempt, burst.first_data_cycle);
+        if (fault < 0) begin
+          tb_fail($sformatf("%s answered with no fetch of its frame", burst.to_string()));
+          continue;
+        end
+        check_bursts(stream, seq, '{burst}, fault ? "a random read fault" : "");
+        if (fault) failed++;
+        else served++;
+        if ($urandom_range(3) == 0) env.cycles($urandom_range(1, 2000));
+      end
+      env.cold.read_slverr_per_mille = 0;
+      env.cold.read_decerr_per_mille = 0;
+      env.cold.corrupt_per_mille = 0;
+      wait_reads_idle();
+      board.check_counter(CNT_CRC_ERRORS, "after random read faults");
+      board.check_counter(CNT_READ_ERRORS, "after random read faults");
+      tb_note($sformatf("random read faults: %0d bursts failed their fetch, %0d served, %0d faulty read bursts",
+                        failed, served, env.cold.read_faults));
     endtask
   endclass
 
