@@ -32,6 +32,7 @@
     longint unsigned first_cycle;  // AW of its first burst
     longint unsigned end_cycle;
     int unsigned fetch_next;  // block of the fetch in progress that the next AR must read
+    bit fetch_error;  // an AR of the fetch in progress was given an error response
     int unsigned fetches;  // AR bursts of its first block
 
     function string name();
@@ -1031,12 +1032,16 @@
         if (draw < read_slverr_per_mille) read.resp = RESP_SLVERR;
         else if (draw < read_slverr_per_mille + read_decerr_per_mille) read.resp = RESP_DECERR;
         else if (draw < read_slverr_per_mille + read_decerr_per_mille + corrupt_per_mille) begin
+          // The fetch checks leave header bytes 2 to 3, 8 to 15 and 18 to 19 out, so random
+          // flips in a frame's first block stay in the payload.
+          bit first = read.attempt != null && read.block == read.attempt.start_block;
           read.corrupt = 1;
-          read.corrupt_beat = $urandom_range(31);
+          read.corrupt_beat = $urandom_range(first ? 3 : 0, 31);
           read.corrupt_mask = 64'h1 << $urandom_range(63);
         end
       end
       if (read.failed()) read_faults++;
+      if (read.attempt != null && read.resp != RESP_OKAY) read.attempt.fetch_error = 1;
 
       read.due = tb_cycle + draw_latency(read_latency, read_latency_max);
       r_pending.push_back(read);
@@ -1047,7 +1052,7 @@
     endfunction
 
     // A fetch reads every block of one migrated frame in block order. A frame that left the
-    // table may have its prefetch cut short.
+    // table may have its prefetch cut short, and a fetch that met an error response may stop.
     function void follow_fetch(kz_cold_read read);
       kz_cold_attempt attempt = tracker.owner(read.block);
       int unsigned offset;
@@ -1058,14 +1063,18 @@
         return;
       end
       offset = read.block - attempt.start_block;
-      if (offset != attempt.fetch_next && !attempt.evicted && !attempt.retired)
+      if (offset != attempt.fetch_next && !attempt.evicted && !attempt.retired &&
+          !(offset == 0 && attempt.fetch_error))
         tb_fail($sformatf(
                 "%s: AR to its block %0d while block %0d of its fetch is due",
                 attempt.name(),
                 read.block,
                 attempt.start_block + attempt.fetch_next
                 ));
-      if (offset == 0) attempt.fetches++;
+      if (offset == 0) begin
+        attempt.fetches++;
+        attempt.fetch_error = 0;
+      end
       attempt.fetch_next = offset + 1 == attempt.pages ? 0 : offset + 1;
     endfunction
 
@@ -1102,6 +1111,39 @@
       crc = kz_crc::zlib(payload);
       if (crc != {image[23], image[22], image[21], image[20]}) return "CRC";
       return "";
+    endfunction
+
+    // A read burst that breaks a fetch of its frame: an error response, or a flipped bit inside
+    // the frame's image
+    function bit spoils_fetch(kz_cold_read read);
+      int unsigned offset;
+      if (read.attempt == null) return 0;
+      if (read.resp != RESP_OKAY) return 1;
+      if (!read.corrupt) return 0;
+      offset = COLD_BLOCK_BYTES * (read.block - read.attempt.start_block) + 8 * read.corrupt_beat;
+      for (int lane = 0; lane < 8; lane++)
+      if (read.corrupt_mask[8*lane+:8] != 0 && offset + lane < read.attempt.frame_bytes) return 1;
+      return 0;
+    endfunction
+
+    // Outcome of the latest fetch of a frame that started before a cycle: -1 when there was
+    // none, 1 when one of its bursts broke it, else 0
+    function int last_fetch_fault(kz_cold_attempt attempt, longint unsigned until_cycle);
+      int start = -1;
+      int fault = 0;
+      for (int i = read_log.size() - 1; i >= 0; i--)
+      if (read_log[i].attempt == attempt && read_log[i].block == attempt.start_block &&
+          read_log[i].ar_cycle < until_cycle) begin
+        start = i;
+        break;
+      end
+      if (start < 0) return -1;
+      for (int i = start, seen = 0; i < read_log.size() && seen < int'(attempt.pages); i++)
+      if (read_log[i].attempt == attempt) begin
+        fault |= spoils_fetch(read_log[i]);
+        seen++;
+      end
+      return fault;
     endfunction
 
     // AR bursts to the first block of a frame from a cycle on
