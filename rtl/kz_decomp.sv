@@ -159,8 +159,8 @@ module kz_decomp
   logic                              job_idle_start;
   logic                              job_chain_start;
   logic                              pend_continues;
+  logic                              pend_checked_q;  // the compares with the tag are made
   logic                              pend_cold;
-  logic                              loc_match;
   /* verilator lint_off UNUSEDSIGNAL */  // only the first page is compared
   kz_hot_loc_t                       tag_hot_loc;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -173,8 +173,8 @@ module kz_decomp
   // itself cannot harm a resume, because the request's pin holds back every
   // event that changes the frame's pages or cold copy, and a swap leaves the
   // hot pages readable.
-  assign job_idle_start = pend_valid_q && !job_valid_q;
-  assign job_chain_start = pend_valid_q && job_end && pend_continues;
+  assign job_idle_start = pend_checked_q && !job_valid_q;
+  assign job_chain_start = pend_checked_q && job_end && pend_continues;
   assign job_start = job_idle_start || job_chain_start;
 
   assign pend_loc = kz_hot_loc_t'(pend_q.entry.loc);
@@ -183,17 +183,48 @@ module kz_decomp
   assign pend_cold = pend_q.entry.state == TIER_COLD;
   assign tag_hot_loc = kz_hot_loc_t'(tag_loc_q);
 
+  // Request against tag
   // A hot frame is known by its first page and a staged one by its cold block.
-  assign loc_match = pend_cold ? (pend_q.entry.loc == tag_loc_q)
-                               : (pend_loc.first_page == tag_hot_loc.first_page);
-  assign tag_match = tag_valid_q && !pend_evt_q && (pend_q.idx == tag_idx_q)
-                  && (pend_q.seq == tag_seq_q) && (pend_cold == tag_cold_q) && loc_match;
+  // The tag's frame and end move only when a waiting request starts, so the
+  // compares are registered in the cycle after the request is taken, and the
+  // request may start from the cycle after that.
+  logic pend_same_q;  // the waiting request names the tagged frame
+  logic pend_at_end_q;  // and starts where the last job ended
+  logic pend_past_end_q;  // or at or past that byte
+  logic pend_loc_match;
+
+  assign pend_loc_match = pend_cold ? (pend_q.entry.loc == tag_loc_q)
+                                    : (pend_loc.first_page == tag_hot_loc.first_page);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_checked_q <= 1'b0;
+    end else if (req_fire || job_start) begin
+      pend_checked_q <= 1'b0;
+    end else if (pend_valid_q) begin
+      pend_checked_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_same_q     <= 1'b0;
+      pend_at_end_q   <= 1'b0;
+      pend_past_end_q <= 1'b0;
+    end else if (pend_valid_q && !pend_checked_q) begin
+      pend_same_q <= (pend_q.idx == tag_idx_q) && (pend_q.seq == tag_seq_q)
+                  && (pend_cold == tag_cold_q) && pend_loc_match;
+      pend_at_end_q <= pend_offset == tag_next_q;
+      pend_past_end_q <= pend_offset >= tag_next_q;
+    end
+  end
+
+  assign tag_match = tag_valid_q && !pend_evt_q && pend_same_q;
   assign tag_raw = hdr_mode_q == MODE_RAW;
 
-  assign pend_continues = tag_match
-                       && (tag_raw ? (pend_offset == tag_next_q) : (pend_offset >= tag_next_q));
-  assign job_seek = job_idle_start && tag_match && tag_raw && (pend_offset != tag_next_q);
-  assign job_rewind = job_idle_start && tag_match && !tag_raw && (pend_offset < tag_next_q);
+  assign pend_continues = tag_match && (tag_raw ? pend_at_end_q : pend_past_end_q);
+  assign job_seek = job_idle_start && tag_match && tag_raw && !pend_at_end_q;
+  assign job_rewind = job_idle_start && tag_match && !tag_raw && !pend_past_end_q;
   assign job_restart = job_idle_start && !tag_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,80 +269,45 @@ module kz_decomp
   // A restart of a staged frame asks the cold fetch unit for its buffer and
   // holds that buffer from the answer on, while the resume state may still
   // read it, until another restart or an event of the tagged frame.
-  logic          stage_req_valid_q;
-  kz_stage_req_t stage_req_q;
-  logic          stage_wait_q;
-  logic          stage_go_q;
-  logic          stage_fail_q;
-  logic          stage_buf_q;
-  logic          stage_hold_q;
+  logic          stage_go;
+  logic          stage_fail;
+  logic          stage_buf;
+  /* verilator lint_off UNUSEDSIGNAL */  // the wait shows in the checker only
+  logic          stage_wait;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          stage_busy;
+  kz_stage_req_t stage_pend;
   logic          stage_ask;
-  logic          stage_req_load;
-  logic          stage_answer;
-  logic          stage_hold_en;
+  logic          stage_load;
+  logic          stage_release;
 
+  assign stage_pend.idx = pend_q.idx;
+  assign stage_pend.seq = pend_q.seq;
+  assign stage_pend.entry = pend_q.entry;
   assign stage_ask = job_restart && pend_cold;
+  assign stage_load = pend_valid_q && !job_valid_q && !stage_req_valid_o;
+  assign stage_release = job_restart || evt_tag;
 
-  // The request follows the pending one while no job runs, so its load is
-  // decided by registers alone and holds the request of the asking cycle.
-  assign stage_req_load = pend_valid_q && !job_valid_q && !stage_req_valid_q;
-  assign stage_answer = stage_rsp_valid_i && stage_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_req_valid_q <= 1'b0;
-    end else if (stage_ask || stage_req_ready_i) begin
-      stage_req_valid_q <= stage_ask;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_req_q <= '0;
-    end else if (stage_req_load) begin
-      stage_req_q.idx   <= pend_q.idx;
-      stage_req_q.seq   <= pend_q.seq;
-      stage_req_q.entry <= pend_q.entry;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_wait_q <= 1'b0;
-    end else if (stage_ask || stage_answer) begin
-      stage_wait_q <= stage_ask;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_go_q   <= 1'b0;
-      stage_fail_q <= 1'b0;
-    end else if (stage_answer || stage_go_q || stage_fail_q) begin
-      stage_go_q   <= stage_answer && !stage_rsp_error_i;
-      stage_fail_q <= stage_answer && stage_rsp_error_i;
-    end
-  end
-
-  assign stage_hold_en = (stage_answer && !stage_rsp_error_i) || job_restart || evt_tag;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_hold_q <= 1'b0;
-      stage_buf_q  <= 1'b0;
-    end else if (stage_hold_en) begin
-      stage_hold_q <= stage_answer && !stage_rsp_error_i;
-      stage_buf_q  <= stage_answer ? stage_rsp_buf_i : stage_buf_q;
-    end
-  end
-
-  assign stage_req_valid_o = stage_req_valid_q;
-  assign stage_req_o = stage_req_q;
-
-  always_comb begin
-    stage_hold_o = '0;
-    stage_hold_o[stage_buf_q] = stage_hold_q;
-  end
+  kz_decomp_stage u_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ask_i      (stage_ask),
+      .load_i     (stage_load),
+      .pend_i     (stage_pend),
+      .release_i  (stage_release),
+      .go_o       (stage_go),
+      .fail_o     (stage_fail),
+      .buf_o      (stage_buf),
+      .wait_o     (stage_wait),
+      .busy_o     (stage_busy),
+      .req_valid_o(stage_req_valid_o),
+      .req_o      (stage_req_o),
+      .req_ready_i(stage_req_ready_i),
+      .rsp_valid_i(stage_rsp_valid_i),
+      .rsp_error_i(stage_rsp_error_i),
+      .rsp_buf_i  (stage_rsp_buf_i),
+      .hold_o     (stage_hold_o)
+  );
 
   // ==========================================================================
   // HEADER CHECK
@@ -407,7 +403,7 @@ module kz_decomp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_wait_q <= 1'b0;
-    end else if (job_restart || hdr_go_q || (hdr_done && !hdr_ok) || stage_fail_q) begin
+    end else if (job_restart || hdr_go_q || (hdr_done && !hdr_ok) || stage_fail) begin
       hdr_wait_q <= job_restart;
     end
   end
@@ -417,7 +413,7 @@ module kz_decomp
       job_error_q <= 1'b0;
     end else if (job_start) begin
       job_error_q <= 1'b0;
-    end else if ((hdr_done && !hdr_ok) || stage_fail_q) begin
+    end else if ((hdr_done && !hdr_ok) || stage_fail) begin
       job_error_q <= 1'b1;
     end
   end
@@ -483,11 +479,11 @@ module kz_decomp
   assign dec_init = hdr_go_q || job_rewind;
   // A staged frame's restart parks the fetch until the buffer is known, and
   // its decode then starts like a hot one's from the registered offset.
-  assign flush = job_restart || stage_go_q || job_seek || job_rewind || reseek;
-  assign flush_header = (job_restart && !pend_cold) || stage_go_q;
+  assign flush = job_restart || stage_go || job_seek || job_rewind || reseek;
+  assign flush_header = (job_restart && !pend_cold) || stage_go;
   assign flush_idle = job_restart && pend_cold;
-  assign flush_cold = stage_go_q || (!job_restart && tag_cold_q);
-  assign flush_skip = (job_restart || job_seek) ? pend_q.offset : (stage_go_q ? job_offset_q : '0);
+  assign flush_cold = stage_go || (!job_restart && tag_cold_q);
+  assign flush_skip = (job_restart || job_seek) ? pend_q.offset : (stage_go ? job_offset_q : '0);
   assign flush_pos = PAYLOAD_POS + POS_W'(flush_skip);
   assign flush_page = job_restart ? pend_loc.first_page : tag_hot_loc.first_page;
   // Payload bytes from the first fetched one on, set by every flush and again
@@ -555,7 +551,7 @@ module kz_decomp
       .flush_pos_i      (flush_pos),
       .first_page_i     (flush_page),
       .flush_cold_i     (flush_cold),
-      .flush_buf_i      (stage_buf_q),
+      .flush_buf_i      (stage_buf),
       .flush_idle_i     (flush_idle),
       .last_word_i      (last_word_q),
       .left_set_i       (left_set),
@@ -754,8 +750,7 @@ module kz_decomp
   // The stages may still work ahead while this is high. They only pause when
   // the clock stops, because no handshake of theirs is open then.
   assign power_idle_o = !pend_valid_q && !job_valid_q && !out_valid_q && (evt_seen_q == '0)
-                     && !stage_req_valid_q && !stage_wait_q && !stage_go_q && !stage_fail_q
-                     && fetch_quiet;
+                     && !stage_busy && fetch_quiet;
   assign out_data_o = out_data_q;
   assign out_error_o = out_error_q;
 

@@ -89,6 +89,7 @@ module kz_read_port
     logic [SIZE_W-1:0]    size;
     logic [OFFSET_W-1:0]  offset;
     logic [RAW_LEN_W-1:0] stop;    // first byte past the burst
+    logic [RAW_LEN_W-1:0] span;    // bytes from the offset to the stop
     kz_frame_idx_t        idx;
     logic [SEQ_W-1:0]     seq;
     kz_tier_entry_t       entry;
@@ -153,15 +154,17 @@ module kz_read_port
   logic [ OFFSET_W-1:0] head_aligned;
   logic [RAW_LEN_W-1:0] head_span;
   logic [RAW_LEN_W-1:0] head_stop;
+  logic [RAW_LEN_W-1:0] head_from_offset;
 
-  assign head_stream  = ar_head.addr[S_ADDR_W-1-:STREAM_W];
-  assign head_seq     = ar_head.addr[OFFSET_W+:SEQ_W];
-  assign head_offset  = ar_head.addr[OFFSET_W-1:0];
-  assign head_refused = (ar_head.burst != AXI_BURST_INCR) || (ar_head.size > 3'd2);
-  assign head_size    = ar_head.size[SIZE_W-1:0];
-  assign head_aligned = head_offset & ~((OFFSET_W'(1) << head_size) - 1'b1);
-  assign head_span    = (RAW_LEN_W'(ar_head.len) + 1'b1) << head_size;
-  assign head_stop    = RAW_LEN_W'(head_aligned) + head_span;
+  assign head_stream      = ar_head.addr[S_ADDR_W-1-:STREAM_W];
+  assign head_seq         = ar_head.addr[OFFSET_W+:SEQ_W];
+  assign head_offset      = ar_head.addr[OFFSET_W-1:0];
+  assign head_refused     = (ar_head.burst != AXI_BURST_INCR) || (ar_head.size > 3'd2);
+  assign head_size        = ar_head.size[SIZE_W-1:0];
+  assign head_aligned     = head_offset & ~((OFFSET_W'(1) << head_size) - 1'b1);
+  assign head_span        = (RAW_LEN_W'(ar_head.len) + 1'b1) << head_size;
+  assign head_stop        = RAW_LEN_W'(head_aligned) + head_span;
+  assign head_from_offset = head_span - RAW_LEN_W'(head_offset - head_aligned);
 
   // ==========================================================================
   // SLOTS
@@ -200,7 +203,8 @@ module kz_read_port
   logic                           rsp_hit;
   logic                           rsp_served;
   logic                           rsp_in_range;
-  logic           [RAW_LEN_W-1:0] rsp_end;
+  logic           [RAW_LEN_W-1:0] rsp_to_end;
+  logic           [RAW_LEN_W-1:0] rsp_count;
   /* verilator lint_off UNUSEDSIGNAL */  // some fields only
   slot_t                          rsp_slot;
   kz_tier_entry_t                 rsp_entry;
@@ -232,7 +236,12 @@ module kz_read_port
                      || (rsp_entry.state == TIER_MIGRATING) || (rsp_entry.state == TIER_FAULTED)
                      || (rsp_entry.state == TIER_COLD));
   assign rsp_in_range = RAW_LEN_W'(rsp_slot.offset) < rsp_entry.raw_len;
-  assign rsp_end = (rsp_slot.stop < rsp_entry.raw_len) ? rsp_slot.stop : rsp_entry.raw_len;
+
+  // Bytes wanted. The burst's own span was formed as it was taken, so only
+  // the difference to the raw length is left to this cycle, beside the
+  // compare that picks one of the two.
+  assign rsp_to_end = rsp_entry.raw_len - RAW_LEN_W'(rsp_slot.offset);
+  assign rsp_count = (rsp_slot.stop < rsp_entry.raw_len) ? rsp_slot.span : rsp_to_end;
 
   // Decode request, oldest planned slot first
   logic dec_slot;
@@ -486,6 +495,7 @@ module kz_read_port
         slot_d.size   = head_size;
         slot_d.offset = head_offset;
         slot_d.stop   = head_stop;
+        slot_d.span   = head_from_offset;
         slot_d.idx    = frame_idx(head_stream, head_seq);
         slot_d.seq    = head_seq;
         slot_d.entry  = '0;
@@ -496,7 +506,7 @@ module kz_read_port
         slot_d.entry = lookup_rsp_i;
       end else if (slot_checked) begin
         slot_d.limit = rsp_served ? rsp_entry.raw_len : '0;
-        slot_d.count = rsp_in_range ? rsp_end - RAW_LEN_W'(slot_q[s].offset) : '0;
+        slot_d.count = rsp_in_range ? rsp_count : '0;
         slot_d.state = (rsp_served && rsp_in_range) ? SLOT_PLANNED : SLOT_READY;
       end else if (slot_sent) begin
         slot_d.state = SLOT_READY;

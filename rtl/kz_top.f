@@ -45,6 +45,7 @@ rtl/kz_decomp_pkg.sv
 rtl/kz_decomp.sv
 rtl/kz_decomp_fetch.sv
 rtl/kz_decomp_lzss.sv
+rtl/kz_decomp_stage.sv
 rtl/kz_decomp_ts.sv
 rtl/kz_cold_fetch_pkg.sv
 rtl/kz_cold_fetch.sv

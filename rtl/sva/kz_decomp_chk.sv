@@ -3,47 +3,57 @@ module kz_decomp_chk
   import kz_pkg::*;
   import kz_decomp_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           req_valid_i,
-    input kz_dec_req_t                    req_i,
-    input logic                           req_ready_o,
-    input logic                           out_valid_o,
-    input logic          [           7:0] out_data_o,
-    input logic                           out_error_o,
-    input logic                           out_ready_i,
-    input logic                           job_valid_q,
-    input logic                           job_error_q,
-    input logic                           job_start,
-    input logic                           hdr_go_q,
-    input logic                           job_seek,
-    input logic                           job_rewind,
-    input logic                           tag_match,
-    input logic                           tag_raw,
-    input logic          [  OFFSET_W-1:0] pend_offset,
-    input logic          [ RAW_LEN_W-1:0] tag_next_q,
-    input logic          [ RAW_LEN_W-1:0] tag_raw_len_q,
-    input logic                           flush,
-    input logic                           load,
-    input logic                           load_error,
-    input logic                           elem_pop,
-    input logic                           fault_q,
-    input logic          [     POS_W-1:0] pos_q,
-    input logic                           dec_run_q,
-    input logic                           stage_req_valid_o,
-    input kz_stage_req_t                  stage_req_o,
-    input logic                           stage_req_ready_i,
-    input logic                           stage_rsp_valid_i,
-    input logic                           stage_wait_q,
-    input logic          [STAGE_BUFS-1:0] stage_hold_o,
-    input logic                           stage_rd_valid_o,
-    input logic                           stage_rd_buf,
-    input logic                           hot_rd_valid_o,
-    input logic                           tag_valid_q,
-    input logic                           tag_cold_q,
-    input logic                           hdr_wait_q,
-    input logic                           job_restart,
-    input logic                           pend_cold
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             req_valid_i,
+    input kz_dec_req_t                      req_i,
+    input logic                             req_ready_o,
+    input logic                             out_valid_o,
+    input logic          [             7:0] out_data_o,
+    input logic                             out_error_o,
+    input logic                             out_ready_i,
+    input logic                             job_valid_q,
+    input logic                             job_error_q,
+    input logic                             job_start,
+    input logic                             hdr_go_q,
+    input logic                             job_seek,
+    input logic                             job_rewind,
+    input logic                             tag_match,
+    input logic                             tag_raw,
+    input logic          [    OFFSET_W-1:0] pend_offset,
+    input logic          [   RAW_LEN_W-1:0] tag_next_q,
+    input logic          [   RAW_LEN_W-1:0] tag_raw_len_q,
+    input logic                             flush,
+    input logic                             load,
+    input logic                             load_error,
+    input logic                             elem_pop,
+    input logic                             fault_q,
+    input logic          [       POS_W-1:0] pos_q,
+    input logic                             dec_run_q,
+    input logic                             stage_req_valid_o,
+    input kz_stage_req_t                    stage_req_o,
+    input logic                             stage_req_ready_i,
+    input logic                             stage_rsp_valid_i,
+    input logic                             stage_wait,
+    input logic          [  STAGE_BUFS-1:0] stage_hold_o,
+    input logic                             stage_rd_valid_o,
+    input logic                             stage_rd_buf,
+    input logic                             hot_rd_valid_o,
+    input logic                             tag_valid_q,
+    input logic                             tag_cold_q,
+    input logic                             hdr_wait_q,
+    input logic                             job_restart,
+    input logic                             pend_cold,
+    input logic                             pend_checked_q,
+    /* verilator lint_off UNUSEDSIGNAL */  // frame fields only
+    input kz_dec_req_t                      pend_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input kz_frame_idx_t                    tag_idx_q,
+    input logic          [       SEQ_W-1:0] tag_seq_q,
+    input logic          [COLD_BLOCK_W-1:0] tag_loc_q,
+    input logic                             pend_same_q,
+    input logic                             pend_at_end_q,
+    input logic                             pend_past_end_q
 );
 
   // ==========================================================================
@@ -102,6 +112,21 @@ module kz_decomp_chk
     elem_pop |-> RAW_LEN_W'(pos_q) < tag_raw_len_q)
   else $error("kz_decomp: decoded byte %0d past the raw length %0d", pos_q, tag_raw_len_q);
 
+  // The compares made as a request is taken still hold while it waits.
+  logic pend_same_now;
+
+  assign pend_same_now = (pend_q.idx == tag_idx_q) && (pend_q.seq == tag_seq_q)
+                      && (pend_cold == tag_cold_q)
+                      && (pend_cold ? (pend_q.entry.loc == tag_loc_q)
+                                    : (pend_q.entry.loc[PAGE_W-1:0] == tag_loc_q[PAGE_W-1:0]));
+
+  a_pend_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pend_checked_q |-> pend_same_q == pend_same_now
+                  && pend_at_end_q == (RAW_LEN_W'(pend_offset) == tag_next_q)
+                  && pend_past_end_q == (RAW_LEN_W'(pend_offset) >= tag_next_q))
+  else $error("kz_decomp: compare of the waiting request with the tag went stale");
+
   // ==========================================================================
   // ERROR BYTES
   // ==========================================================================
@@ -137,11 +162,11 @@ module kz_decomp_chk
   else $error("kz_decomp: stage request for a frame that is not COLD");
 
   a_stage_one_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_req_valid_o |-> stage_wait_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_req_valid_o |-> stage_wait)
   else $error("kz_decomp: stage request without a wait for its answer");
 
   a_stage_answer_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_rsp_valid_i |-> stage_wait_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_rsp_valid_i |-> stage_wait)
   else $error("kz_decomp: stage answer without a request");
 
   a_stage_answer_after_request :
@@ -171,7 +196,7 @@ module kz_decomp_chk
   else $error("kz_decomp: resume state of a staged frame without its buffer held");
 
   a_stage_wait_no_bytes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_wait_q |-> hdr_wait_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_wait |-> hdr_wait_q)
   else $error("kz_decomp: decode runs while the buffer is not known");
 
   a_stage_ask_cold :
@@ -213,7 +238,7 @@ bind kz_decomp kz_decomp_chk u_decomp_chk (
     .stage_req_o      (stage_req_o),
     .stage_req_ready_i(stage_req_ready_i),
     .stage_rsp_valid_i(stage_rsp_valid_i),
-    .stage_wait_q     (stage_wait_q),
+    .stage_wait       (stage_wait),
     .stage_hold_o     (stage_hold_o),
     .stage_rd_valid_o (stage_rd_valid_o),
     .stage_rd_buf     (stage_rd_o.buf_sel),
@@ -222,5 +247,13 @@ bind kz_decomp kz_decomp_chk u_decomp_chk (
     .tag_cold_q       (tag_cold_q),
     .hdr_wait_q       (hdr_wait_q),
     .job_restart      (job_restart),
-    .pend_cold        (pend_cold)
+    .pend_cold        (pend_cold),
+    .pend_checked_q   (pend_checked_q),
+    .pend_q           (pend_q),
+    .tag_idx_q        (tag_idx_q),
+    .tag_seq_q        (tag_seq_q),
+    .tag_loc_q        (tag_loc_q),
+    .pend_same_q      (pend_same_q),
+    .pend_at_end_q    (pend_at_end_q),
+    .pend_past_end_q  (pend_past_end_q)
 );

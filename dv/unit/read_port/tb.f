@@ -4,6 +4,7 @@ rtl/kz_ram_1p.sv
 rtl/kz_tier.sv
 rtl/kz_read_port.sv
 rtl/kz_decomp_pkg.sv
+rtl/kz_decomp_stage.sv
 rtl/kz_decomp_fetch.sv
 rtl/kz_decomp_lzss.sv
 rtl/kz_decomp_ts.sv
