@@ -27,6 +27,7 @@ module kz_axis_slice #(
   logic              in_take;
   logic              out_load;
   logic              out_data_en;
+  logic              out_valid_en;
   logic              skid_valid_en;
   logic              skid_data_en;
 
@@ -43,11 +44,12 @@ module kz_axis_slice #(
   // A held skid beat is older than any input beat, so it moves first.
   assign out_data_d  = skid_valid_q ? skid_data_q : in_data_i;
   assign out_data_en = out_load && (skid_valid_q || in_take);
+  assign out_valid_en = out_load && (out_valid_q || skid_valid_q || in_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (out_load) begin
+    end else if (out_valid_en) begin
       out_valid_q <= skid_valid_q || in_take;
     end
   end
@@ -63,7 +65,7 @@ module kz_axis_slice #(
   // ==========================================================================
   // SKID ENTRY
   // ==========================================================================
-  assign skid_valid_en = out_load || in_take;
+  assign skid_valid_en = (skid_valid_q && out_load) || (in_take && !out_load);
   assign skid_data_en  = in_take && !out_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

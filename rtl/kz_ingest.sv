@@ -47,6 +47,7 @@ module kz_ingest
     input  logic power_flush_i,
     output logic power_idle_o,
     output logic power_open_o,
+    output logic power_wake_o,
 
     output kz_count_t count_o,
     output kz_irq_t   irq_o
@@ -109,6 +110,7 @@ module kz_ingest
   logic                                         out_class_close_done;
   logic                                         class_open;
   logic                                         class_idle;
+  logic                                         class_wake;
   logic                                         class_drop_mode;
   logic                                         class_drop_disabled;
   logic                                         class_drop_blocked;
@@ -130,6 +132,20 @@ module kz_ingest
   // the slice then waits there until the receiver opens again.
   assign port_open       = init_done_i && !port_block_i;
   assign slice_in_valid  = s_axis_tvalid_i && port_open;
+
+  // The receiver follows the port a cycle later, which keeps the port
+  // controls out of the chunk links. The slice is empty whenever the port
+  // closes, because a block needs a quiescent unit and the init sweep follows
+  // reset.
+  logic rx_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_open_q <= 1'b0;
+    end else if (rx_open_q != port_open) begin
+      rx_open_q <= port_open;
+    end
+  end
 
   assign s_axis_tready_o = slice_in_ready && port_open;
 
@@ -159,8 +175,7 @@ module kz_ingest
   kz_ingest_rx u_rx (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .init_done_i         (init_done_i),
-      .port_block_i        (port_block_i),
+      .port_open_i         (rx_open_q),
       .s_axis_tdata_i      (slice_out_data.data),
       .s_axis_tkeep_i      (slice_out_data.keep),
       .s_axis_tlast_i      (slice_out_data.last),
@@ -256,6 +271,7 @@ module kz_ingest
       .status_rsp_o          (status_rsp_o),
       .class_open_o          (class_open),
       .class_idle_o          (class_idle),
+      .class_wake_o          (class_wake),
       .class_drop_mode_o     (class_drop_mode),
       .class_drop_disabled_o (class_drop_disabled),
       .class_drop_blocked_o  (class_drop_blocked)
@@ -344,6 +360,10 @@ module kz_ingest
   assign power_open_o = class_open;
   assign power_idle_o = (buf_free_count == CHUNK_COUNT_W'(CHUNKS)) && rx_idle && class_idle
                       && out_idle && !slice_out_valid;
+
+  // The clock of the unit may stop while this is low and the ports are
+  // quiet. The age epoch keeps it running while a frame is open.
+  assign power_wake_o = !power_idle_o || class_wake || (count_o != '0) || (rx_open_q != port_open);
 
   logic unused_count;
   assign unused_count = ^buf_desc_count;

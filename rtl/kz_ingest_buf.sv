@@ -43,16 +43,20 @@ module kz_ingest_buf
   // ==========================================================================
   // DESCRIPTOR QUEUE
   // ==========================================================================
-  logic desc_in_ready;
-  logic head_pop;
-  logic overflow_drop;
+  logic              desc_in_ready;
+  logic              head_pop;
+  logic              overflow_drop;
+  kz_ingest_splice_t splice_in[SOURCES];
+  kz_ingest_splice_t splice   [SOURCES];
+  logic              returning;
 
   // Drop oldest frees the head record only for a beat that waits for room,
   // and never while the classifier holds the head. The lock covers every
   // cycle in which the classifier pops or drops the head, so the pop, which
-  // settles late, is left out.
+  // settles late, is left out. While a chain is on its way back to the free
+  // list the beat waits for it instead.
   assign overflow_drop = rx_buf_room_i && cfg_ovf_drop_i && buf_class_head_valid_o
-                       && !class_buf_lock_i;
+                       && !class_buf_lock_i && !returning;
   assign head_pop = class_buf_pop_i || class_buf_drop_i || overflow_drop;
 
   kz_fifo #(
@@ -73,6 +77,35 @@ module kz_ingest_buf
   assign buf_class_overflow_o = overflow_drop;
 
   // ==========================================================================
+  // RETURNED CHAINS
+  // ==========================================================================
+  // Chains given back by the receiver, the beat path and a head drop join the
+  // free list in the next cycle, from flops, because their valids settle too
+  // late for the link table.
+  always_comb begin
+    splice_in[DROP_SOURCE]       = '0;
+    splice_in[DROP_SOURCE].valid = class_buf_drop_i || overflow_drop;
+    splice_in[DROP_SOURCE].first = buf_class_head_o.first;
+    splice_in[DROP_SOURCE].last  = buf_class_head_o.last;
+    splice_in[DROP_SOURCE].count = REC_CHUNKS_W'(((buf_class_head_o.len - 1'b1) >> 5) + 1'b1);
+    splice_in[RX_SOURCE]         = rx_buf_splice_i;
+    splice_in[OUT_SOURCE]        = out_buf_splice_i;
+  end
+
+  for (genvar k = 0; k < SOURCES; k++) begin : g_return
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        splice[k] <= '0;
+      end else if (splice_in[k].valid || splice[k].valid) begin
+        splice[k] <= splice_in[k];
+      end
+    end
+  end
+
+  assign returning = splice[DROP_SOURCE].valid || splice[RX_SOURCE].valid
+                   || splice[OUT_SOURCE].valid;
+
+  // ==========================================================================
   // CHUNK LINKS AND FREE LIST
   // ==========================================================================
   kz_chunk_t                             link_q       [ CHUNKS];
@@ -84,13 +117,11 @@ module kz_ingest_buf
   logic              [CHUNK_COUNT_W-1:0] free_count_d;
   logic                                  free_en;
 
-  kz_ingest_splice_t                     splice       [SOURCES];
   logic              [      SOURCES-1:0] chain_write;
   kz_chunk_t                             chain_next   [SOURCES];
   logic                                  chains_valid;
   logic                                  tail_write;
   kz_chunk_t                             tail_next;
-  logic                                  list_empty;
 
   assign buf_rx_alloc_ready_o = free_count_q != '0;
   assign buf_rx_alloc_chunk_o = free_head_q;
@@ -98,24 +129,9 @@ module kz_ingest_buf
   assign buf_out_link_next_o  = link_q[out_buf_link_read_i];
   assign buf_free_count_o     = free_count_q;
 
-  // Splice sources, the latest first
-  always_comb begin
-    splice[DROP_SOURCE]       = '0;
-    splice[DROP_SOURCE].valid = class_buf_drop_i || overflow_drop;
-    splice[DROP_SOURCE].first = buf_class_head_o.first;
-    splice[DROP_SOURCE].last  = buf_class_head_o.last;
-    splice[DROP_SOURCE].count = REC_CHUNKS_W'(((buf_class_head_o.len - 1'b1) >> 5) + 1'b1);
-    splice[RX_SOURCE]         = rx_buf_splice_i;
-    splice[OUT_SOURCE]        = out_buf_splice_i;
-  end
-
   // Up to three chains join the tail in one cycle, each one linked behind the
   // one before it. A link is written in the chunk that gets the successor:
   // the list tail, or the last chunk of a chain that another one follows.
-  // These addresses do not depend on which chains are valid, so the valids,
-  // which settle late from the tier check answer and the port's TID, only
-  // enable the writes and choose the data. The latest source comes first,
-  // which makes its valid the last choice.
   always_comb begin
     chains_valid = 1'b0;
     tail_next    = '0;
@@ -129,11 +145,14 @@ module kz_ingest_buf
     end
   end
 
+  // The tail link is written whenever the list holds a chunk, also when the
+  // receiver takes that last chunk in the same cycle, so that the link table
+  // does not wait for the receiver. The receiver then owns the chunk and
+  // writes its link before the link is read.
   always_comb begin
-    list_empty  = free_count_q == CHUNK_COUNT_W'(rx_buf_alloc_valid_i);
-    tail_write  = chains_valid && !list_empty;
+    tail_write  = chains_valid && (free_count_q != '0);
     free_head_d = rx_buf_alloc_valid_i ? link_q[free_head_q] : free_head_q;
-    if (chains_valid && list_empty) begin
+    if (chains_valid && (free_count_q == CHUNK_COUNT_W'(rx_buf_alloc_valid_i))) begin
       free_head_d = tail_next;
     end
     free_tail_d = free_tail_q;
@@ -144,20 +163,15 @@ module kz_ingest_buf
     end
   end
 
-  // The receiver's change and then the head drop are counted last, because
-  // they settle latest.
+  // The allocation is counted last, because it settles latest
   always_comb begin
     free_count_d = free_count_q;
-    if (splice[OUT_SOURCE].valid) begin
-      free_count_d = free_count_d + CHUNK_COUNT_W'(splice[OUT_SOURCE].count);
+    for (int unsigned k = 0; k < SOURCES; k++) begin
+      if (splice[k].valid) begin
+        free_count_d = free_count_d + CHUNK_COUNT_W'(splice[k].count);
+      end
     end
     free_count_d = free_count_d - CHUNK_COUNT_W'(rx_buf_alloc_valid_i);
-    if (splice[RX_SOURCE].valid) begin
-      free_count_d = free_count_d + CHUNK_COUNT_W'(splice[RX_SOURCE].count);
-    end
-    if (splice[DROP_SOURCE].valid) begin
-      free_count_d = free_count_d + CHUNK_COUNT_W'(splice[DROP_SOURCE].count);
-    end
   end
 
   assign free_en = rx_buf_alloc_valid_i || splice[0].valid || splice[1].valid || splice[2].valid;

@@ -49,6 +49,7 @@ module kz_ingest_class
 
     output logic class_open_o,
     output logic class_idle_o,
+    output logic class_wake_o,
     output logic class_drop_mode_o,
     output logic class_drop_disabled_o,
     output logic class_drop_blocked_o
@@ -102,10 +103,11 @@ module kz_ingest_class
   // ==========================================================================
   logic            [ STREAMS-1:0] open_map;
   logic                           open_pend_any;
+  logic                           open_pend_late;
   logic            [STREAM_W-1:0] pend_stream;
   logic                           stream_open;
   logic            [   SEQ_W-1:0] next_seq;
-  kz_mode_e                       eval_mode;
+  kz_mode_e                       head_mode;
   logic            [   SEQ_W-1:0] close_seq;
   kz_mode_e                       close_mode;
   kz_window_e                     close_window;
@@ -161,6 +163,7 @@ module kz_ingest_class
   // RECORD IN HAND
   // ==========================================================================
   kz_ingest_desc_t                rec_q;
+  kz_mode_e                       rec_mode_q;
   logic                           rec_en;
   logic            [STREAM_W-1:0] stream;
   logic            [STREAM_W-1:0] target_q;
@@ -184,42 +187,87 @@ module kz_ingest_class
   // ==========================================================================
   // EVALUATION
   // ==========================================================================
-  logic           [      RAW_LEN_W:0] eval_raw;
-  logic                               eval_fits;
-  logic           [         WC_W-1:0] eval_wc;
-  logic           [FRAME_PAGES_W-1:0] eval_resv;
-  logic           [FRAME_PAGES_W-1:0] eval_need;
-  logic                               eval_mode_bad;
-  logic           [         WC_W-1:0] rec_worst_q;
-  logic                               rec_mode_bad_q;
-  kz_stream_cfg_t                     new_cfg;
-  logic           [         WC_W-1:0] open_wc;
-  logic           [FRAME_PAGES_W-1:0] open_resv;
-  logic                               open_mode_bad;
+  // Every sum and check of the record is worked out in ST_LOAD, from the
+  // context read data and the stream's settings, and registered. ST_EVAL then
+  // decides from flops, because its decision fans out to the buffer, the
+  // work queue and the context RAM. The frame settings and the limit are
+  // therefore sampled a cycle before the decision.
+  logic           [      RAW_LEN_W:0] load_raw;
+  logic           [         WC_W-1:0] load_worst;
+  logic           [         WC_W-1:0] load_wc;
+  logic           [           WC_W:0] load_wc_rounded;
+  logic           [FRAME_PAGES_W-1:0] load_resv;
+  kz_stream_cfg_t                     load_cfg;
+  logic           [         WC_W-1:0] load_open_wc;
 
-  // The record's size and checks in the mode of its stream's frame are
-  // registered with the context, so the stream lookup is not in the dispatch.
+  logic                               eval_fits;
+  logic                               eval_open_q;
+  logic                               eval_limit_ok_q;
+  logic           [    RAW_LEN_W-1:0] eval_raw_q;
+  logic           [         WC_W-1:0] eval_wc_q;
+  logic           [FRAME_PAGES_W-1:0] eval_resv_q;
+  logic           [FRAME_PAGES_W-1:0] eval_need_q;
+  logic                               eval_mode_bad_q;
+  logic                               new_enable_q;
+  kz_mode_e                           new_mode_q;
+  kz_window_e                         new_window_q;
+  logic           [         WC_W-1:0] open_wc_q;
+  logic           [FRAME_PAGES_W-1:0] open_resv_q;
+  logic                               open_mode_bad_q;
+
+  assign load_raw     = {1'b0, ctx_rdata.raw_len} + (RAW_LEN_W + 1)'(rec_q.len);
+  assign load_worst   = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
+  assign load_wc      = ctx_rdata.wc + load_worst;
+
+  // pages_of(load_wc) with the rounding added to the record's side, so that
+  // the late read data passes one adder
+  assign load_wc_rounded = {1'b0, ctx_rdata.wc} + ((WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1));
+  assign load_resv       = FRAME_PAGES_W'(load_wc_rounded >> $clog2(PAGE_BYTES));
+  assign load_cfg     = stream_cfg_i[stream];
+  assign load_open_wc = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(load_cfg.mode, rec_q.len));
+
+  // Record appended to its stream's open frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_worst_q    <= '0;
-      rec_mode_bad_q <= 1'b0;
+      eval_open_q     <= 1'b0;
+      eval_limit_ok_q <= 1'b0;
+      eval_raw_q      <= '0;
+      eval_wc_q       <= '0;
+      eval_resv_q     <= '0;
+      eval_need_q     <= '0;
+      eval_mode_bad_q <= 1'b0;
     end else if (ctx_en) begin
-      rec_worst_q    <= WC_W'(record_worst_bytes(eval_mode, rec_q.len));
-      rec_mode_bad_q <= !length_ok(eval_mode, rec_q.len);
+      eval_open_q     <= stream_open;
+      eval_limit_ok_q <= load_raw <= (RAW_LEN_W + 1)'(cfg_i.frame_limit);
+      eval_raw_q      <= load_raw[RAW_LEN_W-1:0];
+      eval_wc_q       <= load_wc;
+      eval_resv_q     <= load_resv;
+      eval_need_q     <= load_resv - ctx_rdata.resv;
+      eval_mode_bad_q <= !length_ok(rec_mode_q, rec_q.len);
     end
   end
 
-  assign eval_raw      = {1'b0, ctx_q.raw_len} + (RAW_LEN_W + 1)'(rec_q.len);
-  assign eval_fits     = stream_open && (eval_raw <= (RAW_LEN_W + 1)'(cfg_i.frame_limit));
-  assign eval_wc       = ctx_q.wc + rec_worst_q;
-  assign eval_resv     = pages_of(eval_wc);
-  assign eval_need     = eval_resv - ctx_q.resv;
-  assign eval_mode_bad = rec_mode_bad_q;
+  // Record opening a new frame with the stream's settings
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_enable_q    <= 1'b0;
+      new_mode_q      <= MODE_RAW;
+      new_window_q    <= WINDOW_128;
+      open_wc_q       <= '0;
+      open_resv_q     <= '0;
+      open_mode_bad_q <= 1'b0;
+    end else if (ctx_en) begin
+      new_enable_q    <= load_cfg.enable;
+      new_mode_q      <= load_cfg.mode;
+      new_window_q    <= load_cfg.window;
+      open_wc_q       <= load_open_wc;
+      open_resv_q     <= pages_of(load_open_wc);
+      open_mode_bad_q <= !length_ok(load_cfg.mode, rec_q.len);
+    end
+  end
 
-  assign new_cfg       = stream_cfg_i[stream];
-  assign open_wc       = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(new_cfg.mode, rec_q.len));
-  assign open_resv     = pages_of(open_wc);
-  assign open_mode_bad = !length_ok(new_cfg.mode, rec_q.len);
+  // The stream's frame cannot open or close between ST_LOAD and ST_EVAL
+  assign eval_fits = eval_open_q && eval_limit_ok_q;
 
   // ==========================================================================
   // SPACE AND PRESSURE
@@ -248,8 +296,25 @@ module kz_ingest_class
   logic          [       WAIT_W-1:0] retry_d;
   logic                              retry_en;
 
-  assign eval_space_ok = (eval_need == '0) || (hot_avail_pages_i >= PAGE_COUNT_W'(eval_need));
+  assign eval_space_ok = (eval_need_q == '0) || (hot_avail_pages_i >= PAGE_COUNT_W'(eval_need_q));
   assign space_ok      = (plan_need_q == '0) || (hot_avail_pages_i >= PAGE_COUNT_W'(plan_need_q));
+
+  // A waiting record is dispatched a cycle after the space shows, from a
+  // flop, which keeps the hot tier's count out of the frame open. Only this
+  // unit's reservations lower the available pages, so the space is still
+  // there.
+  logic space_ok_q;
+  logic space_ok_en;
+
+  assign space_ok_en = (state_q == ST_RESERVE) || space_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      space_ok_q <= 1'b0;
+    end else if (space_ok_en) begin
+      space_ok_q <= (state_q == ST_RESERVE) && (state_d == ST_RESERVE) && space_ok;
+    end
+  end
 
   // A waiting record never closes the frame it would enter, unless that is
   // the only open frame.
@@ -260,7 +325,7 @@ module kz_ingest_class
     end
   end
 
-  assign pressure_close = (state_q == ST_RESERVE) && !space_ok && !open_pend_any
+  assign pressure_close = (state_q == ST_RESERVE) && !space_ok && !open_pend_late
                         && out_class_ready_i
                         && !tier_hotq_nonempty_i && (pressure_cand != '0)
                         && (inflight_q == '0) && (pressure_hold_q == '0);
@@ -304,7 +369,7 @@ module kz_ingest_class
   logic           close_now;
   logic           eval_close;
 
-  assign eval_close = (state_q == ST_EVAL) && stream_open && !eval_fits;
+  assign eval_close = (state_q == ST_EVAL) && eval_open_q && !eval_limit_ok_q;
   assign close_now  = eval_close || (state_q == ST_CLOSE);
 
   always_comb begin
@@ -364,24 +429,24 @@ module kz_ingest_class
         plan_en = 1'b1;
         state_next = ST_SELECT;
         if (eval_fits) begin
-          if (eval_mode_bad) begin
+          if (eval_mode_bad_q) begin
             class_buf_drop_o  = 1'b1;
             class_drop_mode_o = 1'b1;
           end else if (eval_space_ok) begin
             commit      = 1'b1;
             commit_open = 1'b0;
-            commit_raw  = eval_raw[RAW_LEN_W-1:0];
-            commit_wc   = eval_wc;
-            commit_resv = eval_resv;
-            commit_need = eval_need;
+            commit_raw  = eval_raw_q;
+            commit_wc   = eval_wc_q;
+            commit_resv = eval_resv_q;
+            commit_need = eval_need_q;
             commit_ts   = ctx_q.first_ts;
           end else begin
             state_next = ST_RESERVE;
           end
-        end else if (!new_cfg.enable) begin
+        end else if (!new_enable_q) begin
           class_buf_drop_o      = 1'b1;
           class_drop_disabled_o = 1'b1;
-        end else if (open_mode_bad) begin
+        end else if (open_mode_bad_q) begin
           class_buf_drop_o  = 1'b1;
           class_drop_mode_o = 1'b1;
         end else begin
@@ -426,9 +491,9 @@ module kz_ingest_class
       end
 
       ST_RESERVE: begin
-        if (open_pend_any) begin
+        if (open_pend_late) begin
           state_next = ST_SELECT;
-        end else if (space_ok && out_class_ready_i) begin
+        end else if (space_ok_q && out_class_ready_i) begin
           commit = 1'b1;
           state_next = ST_SELECT;
         end else if (pressure_close) begin
@@ -535,7 +600,7 @@ module kz_ingest_class
   // dispatched. A dispatch in ST_EVAL only appends and is covered by the
   // state, so the lock and the frame open take only that of ST_RESERVE. This
   // keeps the evaluation out of the chunk links and the sequence numbers.
-  assign reserve_commit = (state_q == ST_RESERVE) && !open_pend_any && space_ok
+  assign reserve_commit = (state_q == ST_RESERVE) && !open_pend_late && space_ok_q
                         && out_class_ready_i;
   assign open_commit = reserve_commit && plan_open_q;
 
@@ -551,11 +616,15 @@ module kz_ingest_class
     end
   end
 
+  // The mode of the stream's open frame is taken with the record. No frame
+  // opens between this and the evaluation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_q <= '0;
+      rec_q      <= '0;
+      rec_mode_q <= MODE_RAW;
     end else if (rec_en) begin
-      rec_q <= buf_class_head_i;
+      rec_q      <= buf_class_head_i;
+      rec_mode_q <= head_mode;
     end
   end
 
@@ -617,17 +686,17 @@ module kz_ingest_class
     end else if (plan_en) begin
       plan_open_q <= !eval_fits;
       if (eval_fits) begin
-        plan_raw_q  <= eval_raw[RAW_LEN_W-1:0];
-        plan_wc_q   <= eval_wc;
-        plan_resv_q <= eval_resv;
-        plan_need_q <= eval_need;
+        plan_raw_q  <= eval_raw_q;
+        plan_wc_q   <= eval_wc_q;
+        plan_resv_q <= eval_resv_q;
+        plan_need_q <= eval_need_q;
       end else begin
         plan_raw_q    <= RAW_LEN_W'(rec_q.len);
-        plan_wc_q     <= open_wc;
-        plan_resv_q   <= open_resv;
-        plan_need_q   <= open_resv;
-        plan_mode_q   <= new_cfg.mode;
-        plan_window_q <= new_cfg.window;
+        plan_wc_q     <= open_wc_q;
+        plan_resv_q   <= open_resv_q;
+        plan_need_q   <= open_resv_q;
+        plan_mode_q   <= new_mode_q;
+        plan_window_q <= new_window_q;
       end
     end
   end
@@ -636,6 +705,7 @@ module kz_ingest_class
   // STREAM TABLE
   // ==========================================================================
   logic [STREAM_W-1:0] close_stream;
+  logic                streams_wake;
 
   assign close_stream = (state_q == ST_CLOSE) ? target_q : stream;
 
@@ -651,21 +721,24 @@ module kz_ingest_class
       .class_streams_unblock_i     (block_clear),
       .class_streams_stream_i      (stream),
       .class_streams_close_stream_i(close_stream),
+      .class_streams_head_stream_i (buf_class_head_i.stream),
       .class_streams_mode_i        (plan_mode_q),
       .class_streams_window_i      (plan_window_q),
       .streams_class_open_o        (stream_open),
       .streams_class_next_seq_o    (next_seq),
-      .streams_class_mode_o        (eval_mode),
+      .streams_class_head_mode_o   (head_mode),
       .streams_class_close_seq_o   (close_seq),
       .streams_class_close_mode_o  (close_mode),
       .streams_class_close_window_o(close_window),
       .streams_class_open_map_o    (open_map),
       .streams_class_pend_o        (open_pend_any),
+      .streams_class_pend_late_o   (open_pend_late),
       .streams_class_pend_stream_o (pend_stream),
       .status_req_valid_i          (status_req_valid_i),
       .status_req_stream_i         (status_req_stream_i),
       .status_rsp_valid_o          (status_rsp_valid_o),
-      .status_rsp_o                (status_rsp_o)
+      .status_rsp_o                (status_rsp_o),
+      .streams_class_wake_o        (streams_wake)
   );
 
   // ==========================================================================
@@ -766,6 +839,11 @@ module kz_ingest_class
   // ==========================================================================
   assign class_open_o = open_map != '0;
   assign class_idle_o = (state_q == ST_SELECT) && !open_pend_any;
+
+  // Flops that move with no request at the ports while the unit is idle
+  assign class_wake_o = !class_idle_o || streams_wake || (pressure_hold_q != '0) || urgent_q
+                      || resv_valid_q || drain_valid_q || check_answer_q || ts_read_q
+                      || ts_capture_q;
 
   logic unused_rsp;
   assign unused_rsp = ^{announce_ready, announce_count, close_ctx.spare, close_ctx.wc, rec_q.last, tier_check_rsp_i.spare, tier_check_rsp_i.loc, tier_check_rsp_i.pages,

@@ -269,7 +269,7 @@ module kz_ingest_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
-    end else if (beat_load || beat_ready_i) begin
+    end else if (beat_load || (beat_valid_q && beat_ready_i)) begin
       beat_valid_q <= beat_load;
     end
   end

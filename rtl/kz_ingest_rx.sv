@@ -5,8 +5,7 @@ module kz_ingest_rx
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic init_done_i,
-    input logic port_block_i,
+    input logic port_open_i,
 
     input  logic [AXIS_DATA_W-1:0] s_axis_tdata_i,
     input  logic [AXIS_KEEP_W-1:0] s_axis_tkeep_i,
@@ -116,9 +115,8 @@ module kz_ingest_rx
   // record has filled its last chunk. A TID change reuses the first chunk.
   assign need_chunk = !busy_q || (!bad_q && (beats_q[CHUNK_WORD_W-1:0] == '0));
 
-  assign s_axis_tready_o = init_done_i && !port_block_i && (buf_rx_alloc_ready_i || !need_chunk);
-  assign rx_buf_room_o   = s_axis_tvalid_i && init_done_i && !port_block_i
-                         && need_chunk && !buf_rx_alloc_ready_i;
+  assign s_axis_tready_o = port_open_i && (buf_rx_alloc_ready_i || !need_chunk);
+  assign rx_buf_room_o   = s_axis_tvalid_i && port_open_i && need_chunk && !buf_rx_alloc_ready_i;
 
   // ==========================================================================
   // BEAT ACTIONS

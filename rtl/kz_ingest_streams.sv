@@ -15,24 +15,28 @@ module kz_ingest_streams
     input logic                      class_streams_unblock_i,
     input logic       [STREAM_W-1:0] class_streams_stream_i,
     input logic       [STREAM_W-1:0] class_streams_close_stream_i,
+    input logic       [STREAM_W-1:0] class_streams_head_stream_i,
     input kz_mode_e                  class_streams_mode_i,
     input kz_window_e                class_streams_window_i,
 
     output logic                   streams_class_open_o,
     output logic       [SEQ_W-1:0] streams_class_next_seq_o,
-    output kz_mode_e               streams_class_mode_o,
+    output kz_mode_e               streams_class_head_mode_o,
     output logic       [SEQ_W-1:0] streams_class_close_seq_o,
     output kz_mode_e               streams_class_close_mode_o,
     output kz_window_e             streams_class_close_window_o,
 
     output logic [ STREAMS-1:0] streams_class_open_map_o,
     output logic                streams_class_pend_o,
+    output logic                streams_class_pend_late_o,
     output logic [STREAM_W-1:0] streams_class_pend_stream_o,
 
     input  logic                             status_req_valid_i,
     input  logic              [STREAM_W-1:0] status_req_stream_i,
     output logic                             status_rsp_valid_o,
-    output kz_stream_status_t                status_rsp_o
+    output kz_stream_status_t                status_rsp_o,
+
+    output logic streams_class_wake_o
 );
 
   // ==========================================================================
@@ -53,15 +57,13 @@ module kz_ingest_streams
   logic [STREAMS-1:0] close_set;
   logic [STREAMS-1:0] flush_set;
   logic [STREAMS-1:0] open_pend;
-  logic               any_open;
+  logic               open_any_q;
+  logic               pend_any_q;
 
   assign stream_bit = STREAMS'(1) << class_streams_stream_i;
   assign open_set   = class_streams_open_i ? stream_bit : '0;
   assign close_set  = class_streams_close_i ? (STREAMS'(1) << class_streams_close_stream_i) : '0;
-  assign any_open   = open_q != '0;
-  // The power flush is taken as a level, not marked in pend_q, so that it
-  // ends with the request: a frame still open at the answer stays open.
-  assign open_pend  = (pend_q | {STREAMS{power_flush_i}}) & open_q;
+  assign open_pend  = pend_q & open_q;
 
   // Flush commands mark the frames open at that moment
   always_comb begin
@@ -79,43 +81,81 @@ module kz_ingest_streams
   // The epoch counter runs only while a frame is open. At each epoch end the
   // frames already marked old are closed and every open frame is marked, so
   // a frame closes between one and two timeouts after it opened.
-  logic [31:0] epoch_left_q;  // cycles left in the epoch, this one included
-  logic [31:0] epoch_left_d;
-  logic        epoch_en;
-  logic        epoch_restart;
-  logic        epoch_end_q;
-  logic        epoch_end_d;
-  logic        epoch_end;
+  localparam int unsigned EPOCH_W = 32;
+  localparam int unsigned EPOCH_SEGMENT_W = 8;
+  localparam int unsigned EPOCH_SEGMENTS = EPOCH_W / EPOCH_SEGMENT_W;
 
-  // The epoch also restarts when the timeout was just enabled or lowered
-  // below the cycles left.
-  assign epoch_restart = !any_open || epoch_end || (epoch_left_q == '0)
-                       || (epoch_left_q > cfg_timeout_i);
+  logic [       EPOCH_W-1:0] epoch_left_q;  // cycles left in the epoch, this one included
+  logic [       EPOCH_W-1:0] epoch_left_d;
+  logic [       EPOCH_W-1:0] epoch_left_down;
+  logic                      epoch_load;
+  logic                      epoch_count;
+  logic [EPOCH_SEGMENTS-1:0] epoch_segment_en;
+  logic                      epoch_restart;
+  logic                      epoch_end_q;
+  logic                      epoch_end_d;
+  logic                      epoch_end;
+
+  // A new timeout takes effect a cycle after it is written
+  logic [EPOCH_W-1:0] timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q <= '0;
+    end else if (timeout_q != cfg_timeout_i) begin
+      timeout_q <= cfg_timeout_i;
+    end
+  end
+
+  // The epoch restarts when the first frame opens, at its end, and when the
+  // timeout was just enabled or lowered below the cycles left. With no frame
+  // open the counter holds, since only the restart at the next open counts.
+  assign epoch_restart = !open_any_q || epoch_end || (epoch_left_q == '0)
+                       || (epoch_left_q > timeout_q);
 
   // The counter runs down, so that the epoch end is known a cycle ahead from
   // compares with constants and comes from a register, not from a 32-bit
   // compare in front of every bitmap update. A flag raised while no frame is
   // open has no effect, since only open frames are marked.
   always_comb begin
-    epoch_en     = 1'b1;
-    epoch_left_d = epoch_left_q - 1'b1;
+    epoch_load   = 1'b0;
+    epoch_count  = 1'b0;
+    epoch_left_d = timeout_q;
     epoch_end_d  = epoch_left_q == 32'd2;
-    if (cfg_timeout_i == '0) begin
-      epoch_en     = epoch_left_q != '0;
+    if (!open_any_q && !class_streams_open_i) begin
+      epoch_end_d = 1'b0;
+    end else if (timeout_q == '0) begin
+      epoch_load   = epoch_left_q != '0;
       epoch_left_d = '0;
       epoch_end_d  = 1'b0;
     end else if (epoch_restart) begin
-      epoch_en     = epoch_left_q != cfg_timeout_i;
-      epoch_left_d = cfg_timeout_i;
-      epoch_end_d  = cfg_timeout_i == 32'd1;
+      epoch_load  = epoch_left_q != timeout_q;
+      epoch_end_d = timeout_q == 32'd1;
+    end else begin
+      epoch_count = 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_left_q <= '0;
-    end else if (epoch_en) begin
-      epoch_left_q <= epoch_left_d;
+  // Counted in bytes, each higher byte enabled only on a borrow into it, so
+  // that a running epoch moves few flops a cycle.
+  assign epoch_left_down = epoch_left_q - 1'b1;
+
+  for (genvar k = 0; k < EPOCH_SEGMENTS; k++) begin : g_epoch
+    if (k == 0) begin : g_low
+      assign epoch_segment_en[k] = epoch_load || epoch_count;
+    end else begin : g_high
+      assign epoch_segment_en[k] = epoch_load
+                                 || (epoch_count && (epoch_left_q[EPOCH_SEGMENT_W*k-1:0] == '0));
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        epoch_left_q[EPOCH_SEGMENT_W*k+:EPOCH_SEGMENT_W] <= '0;
+      end else if (epoch_segment_en[k]) begin
+        epoch_left_q[EPOCH_SEGMENT_W*k+:EPOCH_SEGMENT_W] <=
+            epoch_load ? epoch_left_d[EPOCH_SEGMENT_W*k+:EPOCH_SEGMENT_W]
+                       : epoch_left_down[EPOCH_SEGMENT_W*k+:EPOCH_SEGMENT_W];
+      end
     end
   end
 
@@ -142,15 +182,19 @@ module kz_ingest_streams
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q    <= '0;
-      pend_q    <= '0;
-      age_q     <= '0;
-      blocked_q <= '0;
+      open_q     <= '0;
+      pend_q     <= '0;
+      age_q      <= '0;
+      blocked_q  <= '0;
+      open_any_q <= 1'b0;
+      pend_any_q <= 1'b0;
     end else if (bitmap_en) begin
-      open_q    <= open_d;
-      pend_q    <= pend_d;
-      age_q     <= age_d;
-      blocked_q <= blocked_d;
+      open_q     <= open_d;
+      pend_q     <= pend_d;
+      age_q      <= age_d;
+      blocked_q  <= blocked_d;
+      open_any_q <= open_d != '0;
+      pend_any_q <= (pend_d & open_d) != '0;
     end
   end
 
@@ -178,13 +222,30 @@ module kz_ingest_streams
   // ==========================================================================
   assign streams_class_open_o         = open_q[class_streams_stream_i];
   assign streams_class_next_seq_o     = next_seq_q[class_streams_stream_i];
-  assign streams_class_mode_o         = mode_q[class_streams_stream_i];
+  assign streams_class_head_mode_o    = mode_q[class_streams_head_stream_i];
   assign streams_class_close_seq_o    = next_seq_q[class_streams_close_stream_i] - 1'b1;
   assign streams_class_close_mode_o   = mode_q[class_streams_close_stream_i];
   assign streams_class_close_window_o = window_q[class_streams_close_stream_i];
   assign streams_class_open_map_o     = open_q;
-  assign streams_class_pend_o         = open_pend != '0;
-  assign streams_class_pend_stream_o  = lowest64(open_pend);
+  // The power flush is taken as a level, not marked in pend_q, so that it
+  // ends with the request: a frame still open at the answer stays open. It
+  // only chooses between results of the bitmaps, so that the port does not
+  // reach the bitmap reductions. A waiting record's dispatch sees the flush a
+  // cycle late, as if it had come after the dispatch, which keeps the port
+  // out of the frame open.
+  logic flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else if (flush_q != power_flush_i) begin
+      flush_q <= power_flush_i;
+    end
+  end
+
+  assign streams_class_pend_o         = pend_any_q || (power_flush_i && open_any_q);
+  assign streams_class_pend_late_o    = pend_any_q || (flush_q && open_any_q);
+  assign streams_class_pend_stream_o  = power_flush_i ? lowest64(open_q) : lowest64(open_pend);
 
   // ==========================================================================
   // STREAM STATUS
@@ -220,6 +281,14 @@ module kz_ingest_streams
 
   assign status_rsp_valid_o = status_valid_q;
   assign status_rsp_o       = status_q;
+
+  // ==========================================================================
+  // POWER
+  // ==========================================================================
+  // Flops that move with no request at the ports
+  assign streams_class_wake_o = (open_any_q && ((timeout_q != '0) || (epoch_left_q != '0)))
+                              || epoch_end_q || status_valid_q || flush_q
+                              || (timeout_q != cfg_timeout_i);
 
   logic unused_cmd;
   assign unused_cmd = ^cmd_i.arg[SLOT_W-1:0];

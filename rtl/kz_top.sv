@@ -248,6 +248,10 @@ module kz_top
   // power
   logic                                  ingest_power_idle;
   logic                                  ingest_power_open;
+  // Waived until the ingest clock gate takes it as its enable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  ingest_power_wake;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                  build_power_idle;
   logic                                  ts_power_idle;
   logic                                  cam_power_idle;
@@ -377,6 +381,7 @@ module kz_top
       .power_flush_i         (power_ingest_flush),
       .power_idle_o          (ingest_power_idle),
       .power_open_o          (ingest_power_open),
+      .power_wake_o          (ingest_power_wake),
       .count_o               (ingest_regs_count),
       .irq_o                 (ingest_regs_irq)
   );

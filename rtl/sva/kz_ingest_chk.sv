@@ -190,14 +190,37 @@ module kz_ingest_chk
 
   assign read_chunk = out_ram_rd_addr[BUF_ADDR_W-1-:CHUNK_W];
 
+  // Every chain given back joins the free list in the next cycle
+  kz_ingest_splice_t              head_splice;
+  kz_ingest_splice_t              returned_q   [SOURCES];
+  logic                           returning;
+
   always_comb begin
-    splice[0]       = rx_buf_splice;
-    splice[1]       = '0;
-    splice[1].valid = class_buf_drop || buf_class_overflow;
-    splice[1].first = buf_class_head.first;
-    splice[1].last  = buf_class_head.last;
-    splice[1].count = REC_CHUNKS_W'(((buf_class_head.len - 1'b1) >> 5) + 1'b1);
-    splice[2]       = out_buf_splice;
+    head_splice       = '0;
+    head_splice.valid = class_buf_drop || buf_class_overflow;
+    head_splice.first = buf_class_head.first;
+    head_splice.last  = buf_class_head.last;
+    head_splice.count = REC_CHUNKS_W'(((buf_class_head.len - 1'b1) >> 5) + 1'b1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_q[0] <= '0;
+      returned_q[1] <= '0;
+      returned_q[2] <= '0;
+    end else begin
+      returned_q[0] <= rx_buf_splice;
+      returned_q[1] <= head_splice;
+      returned_q[2] <= out_buf_splice;
+    end
+  end
+
+  assign returning = returned_q[0].valid || returned_q[1].valid || returned_q[2].valid;
+
+  always_comb begin
+    for (int unsigned k = 0; k < SOURCES; k++) begin
+      splice[k] = returned_q[k];
+    end
   end
 
   always_comb begin
@@ -232,7 +255,7 @@ module kz_ingest_chk
     head_chain = '0;
     walk       = buf_class_head.first;
     for (int unsigned n = 0; n < CHUNKS; n++) begin
-      if (n < 32'(splice[1].count)) begin
+      if (n < 32'(head_splice.count)) begin
         head_chain[walk] = 1'b1;
         walk             = shadow_link_q[walk];
       end
@@ -279,7 +302,7 @@ module kz_ingest_chk
   // that no record holds any more cannot hide.
   a_no_leak :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rx_idle && class_idle && out_idle && buf_desc_count == '0
+    rx_idle && class_idle && out_idle && buf_desc_count == '0 && !returning
     |-> buf_free_count == CHUNK_COUNT_W'(CHUNKS))
   else
     $error("kz_ingest: %0d chunks held with no record in the unit", CHUNKS - 32'(buf_free_count));
