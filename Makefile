@@ -97,7 +97,8 @@ elab: filelists-check
 TEST_DIR := $(BUILD_DIR)/test
 UNIT_TESTS := $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
 TOP_TESTS := $(shell sed -e 's/\#.*//' $(TESTS_LIST) 2>/dev/null | awk 'NF { print $$1 }')
-ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+ACTIVITY_TEST := idle_activity
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(ACTIVITY_TEST)
 FAIL_PATTERN := FAIL|Error|$(SIM_FAIL_PATTERN)
 
 top_field = $(shell sed -e 's/\#.*//' $(TESTS_LIST) | awk '$$1 == "$(1)" { print $$$(2) }')
@@ -146,6 +147,7 @@ test: tests-check
 	  else \
 	    failed=$$((failed + 1)); printf 'FAIL        %s  (%s)\n' $$name $(TEST_DIR)/$$name/sim.log; \
 	  fi; \
+	  [ ! -f $(TEST_DIR)/$$name/figure ] || sed -e 's/^/            /' $(TEST_DIR)/$$name/figure; \
 	done; \
 	[ $$known -eq 0 ] || echo "$$known known issues failed as listed"; \
 	[ $$((passed + failed + known)) -gt 0 ] || echo "no test ran"; \
@@ -162,6 +164,41 @@ $(TOP_TESTS:%=$(TEST_DIR)/%/result): $(TEST_DIR)/%/result: FORCE
 	@$(call copy_list,$(TOP_TB_LIST),$*)
 	@$(call run_test,$*,$(call test_list,$(TOP_TB_LIST),$*),kz_tb,$(call top_field,$*,2),+TEST=$* \
 	  $(if $(call top_field,$*,3),$(call SIM_RANDOM_START,$(call top_field,$*,2),kz_top)))
+
+# idle_activity counts enabled flop bits in a netlist copy of the design,
+# written by the synthesis front end and instrumented by script, while the
+# simulator runs traffic and then the idle state. Its count of flop bits is
+# checked against a whole-design synthesis that runs beside it, so that no
+# register is left out. A failed synthesis, build or simulation fails it.
+ACTIVITY_DIR := $(TEST_DIR)/$(ACTIVITY_TEST)
+
+$(ACTIVITY_DIR)/synth/status: FORCE
+	@rm -rf $(ACTIVITY_DIR)/synth
+	@mkdir -p $(ACTIVITY_DIR)/synth
+	@timeout -k 30 $(TEST_TIMEOUT) $(call SYNTH_RUN,kz_top,$(RTL_LIST),$(SYNTH_SDC),$(SYNTH_RESET),$(ACTIVITY_DIR)/synth) \
+	  > $(ACTIVITY_DIR)/synth/synth.log 2>&1 \
+	  && $(call SYNTH_SUMMARY,$(ACTIVITY_DIR)/synth,$(ACTIVITY_DIR)/synth/synth.log) > $(ACTIVITY_DIR)/synth/summary.log 2>&1; \
+	echo $$? > $@
+
+$(ACTIVITY_DIR)/netlist/status: FORCE
+	@rm -rf $(ACTIVITY_DIR)/netlist
+	@mkdir -p $(ACTIVITY_DIR)/netlist
+	@{ python3 dv/activity/activity.py build --rtl-list $(RTL_LIST) --out $(ACTIVITY_DIR)/netlist \
+	  && timeout -k 30 $(TEST_TIMEOUT) $(call SIM_RUN,$(ACTIVITY_DIR)/netlist/files.f,kz_act_tb,1,); } \
+	  > $(ACTIVITY_DIR)/netlist/sim.log 2>&1; \
+	echo $$? > $@
+
+$(ACTIVITY_DIR)/result: $(ACTIVITY_DIR)/synth/status $(ACTIVITY_DIR)/netlist/status
+	@rm -f $@ $(ACTIVITY_DIR)/figure
+	@log=$(ACTIVITY_DIR)/sim.log; \
+	cp $(ACTIVITY_DIR)/netlist/sim.log $$log; \
+	status=0; \
+	[ "$$(cat $(ACTIVITY_DIR)/netlist/status)" = 0 ] || { status=1; echo "netlist build or simulation failed" >> $$log; }; \
+	[ "$$(cat $(ACTIVITY_DIR)/synth/status)" = 0 ] || { status=1; echo "synthesis failed, see $(ACTIVITY_DIR)/synth" >> $$log; }; \
+	! grep -E '$(FAIL_PATTERN)' $$log > /dev/null || status=1; \
+	python3 dv/activity/activity.py check --sim-log $$log --units $(ACTIVITY_DIR)/netlist/units.json \
+	  --synth-summary $(ACTIVITY_DIR)/synth/summary.txt --figure $(ACTIVITY_DIR)/figure >> $$log 2>&1 || status=1; \
+	if [ $$status -eq 0 ]; then echo PASS > $@; else echo FAIL > $@; fi
 
 FORCE:
 

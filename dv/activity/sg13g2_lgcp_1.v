@@ -1,0 +1,16 @@
+// Latch-based clock gate cell, a behavioural model for the activity netlist.
+module sg13g2_lgcp_1 (
+    input  CLK,
+    input  GATE,
+    output GCLK
+);
+
+  reg gate_latched;
+
+  always @(CLK or GATE) begin
+    if (!CLK) gate_latched = GATE;
+  end
+
+  assign GCLK = CLK & gate_latched;
+
+endmodule
