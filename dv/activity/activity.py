@@ -248,72 +248,80 @@ def synthesized_bits(summary_path):
 
 
 def simulated_figures(log_path):
+    """Figures of each idle case: its total and its units."""
     if not log_path.is_file():
         raise MeasureError(f"{log_path} is missing")
-    units = {}
-    total = None
+    cases = collections.OrderedDict()
+    pattern = r"^ACTIVITY (\S+) (unit (\S+)|total) bits (\d+) mean ([\d.]+) worst (\d+) cycles (\d+)$"
     for line in log_path.read_text().splitlines():
-        match = re.search(r"ACTIVITY (unit (\S+)|total) bits (\d+) mean ([\d.]+) worst (\d+) cycles (\d+)", line)
-        if not match:
+        if not line.startswith("ACTIVITY "):
             continue
-        figures = {"bits": int(match.group(3)), "mean": float(match.group(4)), "worst": int(match.group(5)),
-                   "cycles": int(match.group(6))}
-        if match.group(2):
-            units[match.group(2)] = figures
+        match = re.match(pattern, line)
+        if not match:
+            raise MeasureError(f"{log_path}: cannot read '{line}'")
+        case = cases.setdefault(match.group(1), {"total": None, "units": {}})
+        figures = {"bits": int(match.group(4)), "mean": float(match.group(5)), "worst": int(match.group(6)),
+                   "cycles": int(match.group(7))}
+        if match.group(3):
+            case["units"][match.group(3)] = figures
         else:
-            total = figures
-    if total is None or not units:
-        raise MeasureError(f"{log_path}: no activity figures")
-    return total, units
+            case["total"] = figures
+    if not cases or any(case["total"] is None or not case["units"] for case in cases.values()):
+        raise MeasureError(f"{log_path}: activity figures missing")
+    return cases
 
 
 def check(args):
     faults = []
-    total, units = simulated_figures(pathlib.Path(args.sim_log))
-    if sum(figures["bits"] for figures in units.values()) != total["bits"]:
-        faults.append("unit bits do not add up to the total")
+    cases = simulated_figures(pathlib.Path(args.sim_log))
     built = json.loads(pathlib.Path(args.units).read_text())["units"]
-    if {unit: figures["bits"] for unit, figures in units.items()} != built:
-        faults.append("simulated units differ from the instrumented netlist")
+    for name, case in cases.items():
+        if {unit: figures["bits"] for unit, figures in case["units"].items()} != built:
+            faults.append(f"{name}: simulated units differ from the instrumented netlist")
+        if case["total"]["bits"] != sum(built.values()):
+            faults.append(f"{name}: unit bits do not add up to the total")
 
     # A unit's count must lie between the flops that synthesis kept less the
     # bits it merged, and the RTL register bits it read. The front end removes
     # constant, unread and duplicate bits less thoroughly than synthesis, and
     # may merge another choice of equal bits.
     synthesized, rows = synthesized_bits(pathlib.Path(args.synth_summary))
-    lines = []
-    for unit in sorted(set(rows) | set(units)):
-        counted = units.get(unit, {"bits": 0})["bits"]
+    for unit in sorted(set(rows) | set(built)):
         row = rows.get(unit, {"rtl": 0, "kept": 0, "merged": 0})
-        low, high = row["kept"] - row["merged"], row["rtl"]
-        inside = low <= counted <= high
-        if not inside:
-            faults.append(f"{unit}: {counted} flop bits outside {low} to {high} of synthesis")
-        figures = units.get(unit)
-        if figures:
-            lines.append(f"  {unit:<14} {counted:>6} {row['kept']:>6} {figures['mean']:>9.1f} {figures['worst']:>6} "
-                         f"{100.0 * figures['worst'] / total['bits']:>8.3f}%{'' if inside else '  outside'}")
-
+        if not row["kept"] - row["merged"] <= built.get(unit, 0) <= row["rtl"]:
+            faults.append(f"{unit}: {built.get(unit, 0)} flop bits outside {row['kept'] - row['merged']} "
+                          f"to {row['rtl']} of synthesis")
     low = sum(row["kept"] - row["merged"] for row in rows.values())
     high = sum(row["rtl"] for row in rows.values())
-    percent = 100.0 * total["worst"] / total["bits"]
-    mean_percent = 100.0 * total["mean"] / total["bits"]
-    if percent > TARGET_PERCENT:
-        faults.append(f"worst idle cycle {percent:.3f}% above the target of {TARGET_PERCENT}%")
+    total_bits = sum(built.values())
 
-    print(f"idle flop activity over {total['cycles']} cycles")
-    print(f"  {'unit':<14} {'bits':>6} {'synth':>6} {'mean':>9} {'worst':>6} {'of total':>9}")
-    print("\n".join(lines))
-    print(f"  {'total':<14} {total['bits']:>6} {synthesized:>6} {total['mean']:>9.1f} {total['worst']:>6} "
-          f"{percent:>8.3f}%")
-    figure = (f"idle flop activity {percent:.2f}% worst cycle ({mean_percent:.2f}% mean) against <= "
-              f"{TARGET_PERCENT:g}%, {total['bits']} flop bits against {synthesized} synthesized "
-              f"(allowed {low} to {high})")
+    names = list(cases)
+    print(f"idle flop activity, worst cycle of each case in bits and in percent of {total_bits}")
+    print(f"  {'unit':<14} {'bits':>6} {'synth':>6}" + "".join(f" {name:>18}" for name in names))
+    for unit in sorted(built):
+        cells = "".join(f" {cases[name]['units'][unit]['worst']:>8} {percent(cases[name]['units'][unit]['worst'], total_bits):>8}%"
+                        for name in names)
+        print(f"  {unit:<14} {built[unit]:>6} {rows.get(unit, {'kept': 0})['kept']:>6}{cells}")
+    cells = "".join(f" {cases[name]['total']['worst']:>8} {percent(cases[name]['total']['worst'], total_bits):>8}%"
+                    for name in names)
+    print(f"  {'total':<14} {total_bits:>6} {synthesized:>6}{cells}")
+
+    worst_name = max(names, key=lambda name: cases[name]["total"]["worst"])
+    worst = cases[worst_name]["total"]
+    figure = (f"idle flop activity {percent(worst['worst'], total_bits)}% in the worst cycle of case "
+              f"'{worst_name}' ({percent(worst['mean'], total_bits)}% mean), target <= {TARGET_PERCENT:g}%; "
+              f"{total_bits} flop bits against {synthesized} synthesized, {low} to {high} allowed")
+    if 100.0 * worst["worst"] / total_bits > TARGET_PERCENT:
+        faults.append(f"idle flop activity above the target of {TARGET_PERCENT:g}%")
     pathlib.Path(args.figure).write_text(figure + "\n")
     print(figure)
     for fault in faults:
         print(f"FAIL: {fault}")
     return not faults
+
+
+def percent(bits, total):
+    return f"{100.0 * bits / total:.3f}"
 
 
 def main():

@@ -560,6 +560,14 @@ module kz_act_tb;
     end
   endtask
 
+  task automatic idle_window(input string name);
+    longint unsigned total_sum;
+    longint unsigned total_worst;
+    measure(WINDOW_CYCLES, total_sum, total_worst);
+    report({"ACTIVITY ", name}, WINDOW_CYCLES, total_sum, total_worst);
+    report_registers(WINDOW_CYCLES);
+  endtask
+
   // ==========================================================================
   // TEST
   // ==========================================================================
@@ -618,7 +626,7 @@ module kz_act_tb;
     host_read(1, 0, 8, bytes, okay);
     $display("migrated LZSS frame read back %s", okay ? "OKAY" : "SLVERR");
 
-    // Idle, with the frames of the last records still open
+    // Idle with the frames of the last records still open
     reg_read(ADDR_HOT_USAGE, value);
     $display("hot pages used %0d, reserved %0d", value[8:0], value[24:16]);
     if (value[8:0] >= HOT_HIGH) $error("used pages at HOT_HIGH, migration would be due");
@@ -635,9 +643,17 @@ module kz_act_tb;
     end
     $display("TRAFFIC total bits %0d mean %0.1f", TOTAL_BITS, real'(total_sum) / (cycle - traffic_start));
 
-    measure(WINDOW_CYCLES, total_sum, total_worst);
-    report("ACTIVITY", WINDOW_CYCLES, total_sum, total_worst);
-    report_registers(WINDOW_CYCLES);
+    idle_window("open");
+
+    // Idle again with every frame committed
+    command(CMD_FLUSH_ALL, '0);
+    raw_closed();
+    wait_quiet();
+    frames_opened(frames);
+    wait_register(ADDR_FRAMES_COMMITTED, frames, "FRAMES_COMMITTED after the last flush");
+    wait_quiet();
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    idle_window("committed");
 
     // The probes must have counted during traffic, or the window proves nothing
     units_enabled = 0;
