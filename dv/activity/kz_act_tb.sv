@@ -16,6 +16,7 @@ module kz_act_tb;
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_STATUS = 12'h008;
   localparam logic [11:0] ADDR_FRAME_LIMIT = 12'h00C;
+  localparam logic [11:0] ADDR_TIMEOUT = 12'h010;
   localparam logic [11:0] ADDR_CMD = 12'h028;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h034;
   localparam logic [11:0] ADDR_HOT_USAGE = 12'h03C;
@@ -400,8 +401,7 @@ module kz_act_tb;
   // ==========================================================================
   // TRAFFIC
   // ==========================================================================
-  // Every stream's frame sequence is followed here only for the RAW stream,
-  // whose frames are read back and compared.
+  // Frames of the RAW stream, kept so that they can be read back and compared
   logic [7:0] raw_frames[$][$];
   int unsigned raw_open = 0;
 
@@ -448,7 +448,7 @@ module kz_act_tb;
     end
   endtask
 
-  // Frames opened so far, from every stream's next frame_number
+  // Frames opened so far, from every stream's next sequence
   task automatic frames_opened(output int unsigned frames);
     logic [31:0] value;
     frames = 0;
@@ -486,6 +486,7 @@ module kz_act_tb;
     logic okay;
     int unsigned beats = raw_frames[frame_number].size() / 4;
     host_read(RAW_STREAM, frame_number, beats, bytes, okay);
+    $display("RAW frame %0d read back %s", frame_number, okay ? "OKAY" : "SLVERR");
     if (!okay && hot) $error("hot RAW frame %0d answered SLVERR", frame_number);
     if (!okay) return;
     for (int unsigned index = 0; index < 4 * beats; index++) begin
@@ -531,6 +532,7 @@ module kz_act_tb;
       total_sum += total;
       if (total > total_worst) total_worst = total;
       if (qactive) $error("qactive_o rose in the measurement window at cycle %0d", cycle);
+      if (cold_awvalid || cold_arvalid) $error("cold-tier request in the measurement window at cycle %0d", cycle);
     end
   endtask
 
@@ -626,7 +628,10 @@ module kz_act_tb;
     host_read(1, 0, 8, bytes, okay);
     $display("migrated LZSS frame read back %s", okay ? "OKAY" : "SLVERR");
 
-    // Idle with the frames of the last records still open
+    // Idle with the frames of the last records still open, which the age
+    // timeout would close if it were on
+    reg_read(ADDR_TIMEOUT, value);
+    if (value != 0) $error("TIMEOUT reads %0d, frames left open would close", value);
     reg_read(ADDR_HOT_USAGE, value);
     $display("hot pages used %0d, reserved %0d", value[8:0], value[24:16]);
     if (value[8:0] >= HOT_HIGH) $error("used pages at HOT_HIGH, migration would be due");
