@@ -401,21 +401,36 @@ module kz_act_tb;
   // ==========================================================================
   // TRAFFIC
   // ==========================================================================
-  // Frames of the RAW stream, kept so that they can be read back and compared
-  logic [7:0] raw_frames[$][$];
-  int unsigned raw_open = 0;
+  // Record bytes of every frame, by stream * FRAME_KEY + sequence, so that the
+  // frames can be read back and compared. Frames close only by the limit and
+  // by flushes in this test.
+  localparam int unsigned STREAMS_USED = 8;
+  localparam int unsigned FRAME_KEY = 1 << 14;
 
-  function automatic void raw_follow(input logic [7:0] bytes[$]);
-    if (raw_frames.size() == raw_open) raw_frames.push_back({});
-    if (raw_frames[raw_open].size() + bytes.size() > FRAME_LIMIT) begin
-      raw_open++;
-      raw_frames.push_back({});
+  logic [7:0] sent[int unsigned][$];
+  int unsigned next_frame[STREAMS_USED] = '{default: 0};
+  logic frame_open[STREAMS_USED] = '{default: 1'b0};
+
+  function automatic void follow(input int unsigned stream, input logic [7:0] bytes[$]);
+    if (frame_open[stream] && sent[stream*FRAME_KEY+next_frame[stream]].size() + bytes.size() > FRAME_LIMIT) begin
+      closed(stream);
     end
-    foreach (bytes[index]) raw_frames[raw_open].push_back(bytes[index]);
+    if (!frame_open[stream]) begin
+      sent[stream*FRAME_KEY+next_frame[stream]] = {};
+      frame_open[stream] = 1'b1;
+    end
+    foreach (bytes[index]) sent[stream*FRAME_KEY+next_frame[stream]].push_back(bytes[index]);
   endfunction
 
-  function automatic void raw_closed();
-    if (raw_frames.size() > raw_open) raw_open++;
+  function automatic void closed(input int unsigned stream);
+    if (frame_open[stream]) begin
+      next_frame[stream]++;
+      frame_open[stream] = 1'b0;
+    end
+  endfunction
+
+  function automatic void all_closed();
+    for (int unsigned stream = 0; stream < STREAMS_USED; stream++) closed(stream);
   endfunction
 
   function automatic void put_word(ref logic [7:0] bytes[$], input logic [31:0] word);
@@ -433,7 +448,6 @@ module kz_act_tb;
       case (record % 4)
         0: begin
           repeat ($urandom_range(0, 60)) bytes.push_back(8'($urandom()));
-          if (stream == RAW_STREAM) raw_follow(bytes);
         end
         1: begin
           string words[4] = '{"sensor ", "temp=21.5 ", "ok ", "level=3 "};
@@ -444,6 +458,7 @@ module kz_act_tb;
         end
         default: put_word(bytes, 32'd500 + $urandom_range(0, 20));
       endcase
+      follow(stream, bytes);
       send_record(stream, bytes);
     end
   endtask
@@ -481,18 +496,20 @@ module kz_act_tb;
   endtask
 
   // A migrated frame may answer SLVERR, as long as cold reads are not served
-  task automatic check_raw_frame(input int unsigned frame_number, input logic hot);
+  task automatic check_frame(input int unsigned stream, input int unsigned frame_number, input logic hot);
     logic [7:0] bytes[$];
     logic okay;
-    int unsigned beats = raw_frames[frame_number].size() / 4;
-    host_read(RAW_STREAM, frame_number, beats, bytes, okay);
-    $display("RAW frame %0d read back %s", frame_number, okay ? "OKAY" : "SLVERR");
-    if (!okay && hot) $error("hot RAW frame %0d answered SLVERR", frame_number);
+    int unsigned key = stream * FRAME_KEY + frame_number;
+    int unsigned beats = sent[key].size() / 4;
+    host_read(stream, frame_number, beats, bytes, okay);
+    $display("stream %0d frame %0d (%s) read back %s", stream, frame_number, hot ? "hot" : "migrated",
+             okay ? "OKAY" : "SLVERR");
+    if (!okay && hot) $error("hot frame %0d of stream %0d answered SLVERR", frame_number, stream);
     if (!okay) return;
     for (int unsigned index = 0; index < 4 * beats; index++) begin
-      if (bytes[index] !== raw_frames[frame_number][index]) begin
-        $error("RAW frame %0d byte %0d: read 0x%02h, sent 0x%02h", frame_number, index, bytes[index],
-               raw_frames[frame_number][index]);
+      if (bytes[index] !== sent[key][index]) begin
+        $error("stream %0d frame %0d byte %0d: read 0x%02h, sent 0x%02h", stream, frame_number, index,
+               bytes[index], sent[key][index]);
         break;
       end
     end
@@ -575,8 +592,6 @@ module kz_act_tb;
   // ==========================================================================
   initial begin
     logic [31:0] value;
-    logic [7:0] bytes[$];
-    logic okay;
     int unsigned frames;
     longint unsigned total_sum;
     longint unsigned total_worst;
@@ -606,7 +621,7 @@ module kz_act_tb;
     traffic(160, 0);
     wait_quiet();
     command(CMD_FLUSH_ALL, '0);
-    raw_closed();
+    all_closed();
     wait_quiet();
     frames_opened(frames);
     wait_register(ADDR_FRAMES_COMMITTED, frames, "FRAMES_COMMITTED after the flush");
@@ -618,15 +633,14 @@ module kz_act_tb;
     traffic(40, 0);
     wait_quiet();
     command(CMD_FLUSH, 10'(RAW_STREAM << 4));
-    raw_closed();
+    closed(RAW_STREAM);
     traffic(24, 4);
-    wait_hot(RAW_STREAM, raw_frames.size() - 1);
+    wait_hot(RAW_STREAM, next_frame[RAW_STREAM] - 1);
 
     // Host reads of hot and migrated frames
-    check_raw_frame(raw_frames.size() - 1, 1'b1);
-    check_raw_frame(0, 1'b0);
-    host_read(1, 0, 8, bytes, okay);
-    $display("migrated LZSS frame read back %s", okay ? "OKAY" : "SLVERR");
+    check_frame(RAW_STREAM, next_frame[RAW_STREAM] - 1, 1'b1);
+    check_frame(RAW_STREAM, 0, 1'b0);
+    check_frame(1, 0, 1'b0);
 
     // Idle with the frames of the last records still open, which the age
     // timeout would close if it were on
@@ -652,10 +666,11 @@ module kz_act_tb;
 
     // Idle again with every frame committed
     command(CMD_FLUSH_ALL, '0);
-    raw_closed();
+    all_closed();
     wait_quiet();
     frames_opened(frames);
     wait_register(ADDR_FRAMES_COMMITTED, frames, "FRAMES_COMMITTED after the last flush");
+    for (int unsigned stream = 1; stream < STREAMS_USED; stream++) check_frame(stream, next_frame[stream] - 1, 1'b1);
     wait_quiet();
     repeat (SETTLE_CYCLES) @(negedge clk);
     idle_window("committed");
