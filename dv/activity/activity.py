@@ -12,10 +12,10 @@ TARGET_PERCENT = 2.0  # idle flop bits enabled per cycle, worst cycle of the win
 FRONT_END_TIMEOUT = 600  # seconds
 TOP = "kz_top"
 
-# Flop cells that the front end leaves after the passes below. The sync-reset
-# kinds are not made (opt -nosdff), except by the memory mapper, whose reset
-# obeys the enable.
-FLOP_TYPES = ("$dff", "$dffe", "$adff", "$adffe", "$sdffce")
+# Flop cells that the front end leaves after the passes below. A sync reset
+# stays logic in front of D (opt -nosdff), so an enable is the whole load
+# condition of its flop.
+FLOP_TYPES = ("$dff", "$dffe", "$adff", "$adffe")
 
 
 class MeasureError(Exception):
@@ -116,7 +116,7 @@ def collect_flops(module):
     for cell_name, cell in sorted(module["cells"].items()):
         kind = cell["type"]
         if kind not in FLOP_TYPES:
-            if re.fullmatch(r"\$_?(dff|adff|sdff|aldff|dffsr|dlatch|sr).*", kind, re.IGNORECASE):
+            if re.fullmatch(r"\$_?(dff|adff|sdff|aldff|dffsr|dlatch|sr|mem).*", kind, re.IGNORECASE):
                 unknown[kind] += 1
             continue
         parameters = cell["parameters"]
@@ -136,7 +136,7 @@ def collect_flops(module):
         key = (name, clock, enable, polarity)
         groups[key] = groups.get(key, 0) + width
     if unknown:
-        raise MeasureError(f"flop cells of kinds this script does not count: {dict(unknown)}")
+        raise MeasureError(f"storage cells of kinds this script does not count: {dict(unknown)}")
     return groups
 
 
