@@ -66,6 +66,8 @@ module kz_migrate
     output logic                m_axi_bready_o,
 
     output logic      power_idle_o,
+    output logic      power_wake_o,
+    output logic      power_free_pending_o,
     output logic      bursts_idle_o,
     output kz_count_t count_o,
     output kz_irq_t   irq_o
@@ -322,8 +324,8 @@ module kz_migrate
   for (genvar i = 0; i < DRAIN_SLOTS; i++) begin : g_target
     assign target_hit[i] = target_valid_q[i] && (target_idx_q[i] == drain_fifo_idx);
     assign target_free[i] = !target_valid_q[i];
-    assign target_clear[i] = !tier_head_valid_i
-                          || (take_done && target_valid_q[i] && (target_idx_q[i] == take_idx));
+    assign target_clear[i] = target_valid_q[i]
+                          && (!tier_head_valid_i || (take_done && (target_idx_q[i] == take_idx)));
   end
 
   // first free slot takes the new target; a full set drops it
@@ -875,6 +877,14 @@ module kz_migrate
                      && list_idle && !free_valid && !free_head_valid_q && !requeue_fifo_valid
                      && !drain_fifo_valid
                      && (requeue_state_q == REQUEUE_IDLE) && !lock_q;
+
+  // State that moves while the unit is idle: a watermark or MIGRATE_ALL
+  // change, a drain target left by an emptied queue, and the event pulses.
+  assign power_wake_o = (wm_d != wm_q) || (all_d != all_q) || drain_active || (count_o != '0);
+
+  // The hot tier wakes on a chain waiting for its free rather than on the
+  // free itself, which comes late through the table's grant.
+  assign power_free_pending_o = free_head_valid_q;
 
   logic unused_migrate;
   assign unused_migrate = ^{drain_fifo_count, drain_fifo_ready, requeue_fifo_count,
