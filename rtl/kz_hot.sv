@@ -34,7 +34,9 @@ module kz_hot
     output logic         [       PAGE_W-1:0] migrate_link_next_o,
     input  logic                             free_valid_i,
     input  kz_hot_free_t                     free_i,
-    output logic                             free_ready_o
+    output logic                             free_ready_o,
+
+    output logic power_idle_o
 );
 
   localparam int unsigned BANK_W = $clog2(HOT_BANKS);
@@ -276,5 +278,7 @@ module kz_hot
   assign decomp_rdata_o        = bank_rdata[decomp_bank_q];
   assign migrate_rdata_valid_o = migrate_valid_q;
   assign migrate_rdata_o       = bank_rdata[migrate_bank_q];
+
+  assign power_idle_o          = !decomp_valid_q && !migrate_valid_q;
 
 endmodule
