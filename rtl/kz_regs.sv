@@ -44,8 +44,10 @@ module kz_regs
     output kz_frame_idx_t                        dir_req_idx_o,
     input  logic                                 dir_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // spare bits read as zero
-    input  kz_tier_entry_t                       dir_rsp_i
+    input  kz_tier_entry_t                       dir_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic power_idle_o
 );
 
   // ==========================================================================
@@ -618,5 +620,13 @@ module kz_regs
   assign prdata_o  = prdata_q;
   assign pready_o  = apb_state_q == APB_DONE;
   assign pslverr_o = pslverr_q;
+
+  // ==========================================================================
+  // POWER
+  // ==========================================================================
+  // No access in progress, no request pulse out and no HOT_HIGH crossing
+  // still to register
+  assign power_idle_o = (apb_state_q == APB_IDLE) && !dir_req_q && !status_req_q
+                     && (cmd_op_q == CMD_NONE) && (hot_above == hot_above_q);
 
 endmodule
