@@ -231,16 +231,47 @@ time-out, holds migration's watermark and migrate-all starts while a
 request is pending, asks the classifier to close the open frames under
 policy 1, and blocks the ingest and slave ports after an accept.
 
-The time-series encoder, the CAM and the frame builder run on clocks gated
-by ``kz_icg``. A unit's clock is enabled while the unit is busy, while a
-beat waits at its input, and in the cycle of an announce and the cycle
-after it, because the CAM acts on its registered copy of the announce. The
-latch of the gate takes the enable during the low phase, so a beat that
-arrives in a cycle is clocked in at the end of that cycle. The other units
-run on the free clock, because they act on commands, tier events, status
-requests or the age timer, which no idle flag covers. Inside the CAM each
-bank's window sets, compare lane and vector slice have clock gates of their
-own. The gates' test enables are tied off until scan is added.
+The units in the table below run on clocks gated by ``kz_icg`` in
+``kz_top``, and ``kz_power`` forms the enables. ``kz_power`` itself, the
+reset synchronizer, the ingest, the tier table and the read path stay on
+the free clock. The latch of the
+gate takes the enable during the low phase, so an enable formed from a valid
+in a cycle lets through the edge at the end of that cycle, and the unit
+takes the beat or command at that edge. No unit needs a warning ahead of its
+work, and no enable has to be registered.
+
+A unit's clock runs while the unit is busy, while a valid, command or tier
+event is at its inputs, and while one of its own pulses (a count, an
+interrupt, a one-cycle request) is still high, because a pulse whose clock
+stops stays high. Every register has an explicit enable, so a unit whose
+clock runs for any of these reasons holds the flops that have nothing to do.
+
+.. table:: Clock wake rules
+
+   ==================  =============================================================
+   unit                its clock runs in a cycle with
+   ==================  =============================================================
+   kz_ts_enc           work in flight, a beat at its input, an announce in this
+   kz_cam              cycle or the last one (the CAM acts on its registered copy
+   kz_frame_build      of the announce)
+   kz_regs             ``psel_i``, an access in progress, a directory, status or
+                       command pulse out, a HOT_HIGH crossing still to register,
+                       a count or interrupt pulse of any unit
+   kz_hot              a request at any port (reservation, release, allocation,
+                       write, decompressor or migration read), a freed chain
+                       waiting in migration, a read returning
+   kz_migrate          work in flight or a frame due to start, a command, a drain
+                       request, a tier event (the allocation list unlinks retired
+                       frames), a watermark or MIGRATE_ALL state change, a drain
+                       target left over from an emptied hot queue, its own count
+                       pulse
+   ==================  =============================================================
+
+Timers are kept off the idle path. The Q-Channel time-out counts only while
+a request is pending, and the ingest's age epoch counts only while a frame
+is open. Inside the CAM each bank's window sets, compare lane and vector
+slice have clock gates of their own. The gates' test enables are tied off
+until scan is added.
 
 Budgets
 -------

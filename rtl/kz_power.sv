@@ -1,7 +1,9 @@
 // Power control: Q-Channel endpoint that accepts a quiescence request once the block is idle.
 module kz_power
   import kz_pkg::*;
-(
+#(
+    parameter int unsigned HOT_REQS = 7  // request valids at the hot tier ports
+) (
     input logic    clk_i,
     input logic    rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */  // only the policy and the time-out are read here
@@ -37,9 +39,22 @@ module kz_power
     input logic cam_beat_valid_i,
     input logic build_beat_valid_i,
 
+    // Wake terms of the other units
+    input logic                cmd_valid_i,
+    input logic                tier_evt_valid_i,
+    input logic                regs_idle_i,
+    input logic                regs_event_i,
+    input logic                hot_idle_i,
+    input logic [HOT_REQS-1:0] hot_req_valid_i,
+    input logic                migrate_wake_i,
+    input logic                drain_valid_i,
+
     output logic      ts_clk_en_o,
     output logic      cam_clk_en_o,
     output logic      build_clk_en_o,
+    output logic      regs_clk_en_o,
+    output logic      hot_clk_en_o,
+    output logic      migrate_clk_en_o,
     output logic      ingest_flush_o,
     output logic      migrate_hold_o,
     output logic      port_block_o,
@@ -209,6 +224,21 @@ module kz_power
   assign ts_clk_en_o     = !ts_idle_i || ts_beat_valid_i || announce_recent;
   assign cam_clk_en_o    = !cam_idle_i || cam_beat_valid_i || announce_recent;
   assign build_clk_en_o  = !build_idle_i || build_beat_valid_i || announce_recent;
+
+  // The register block runs for an APB access, while it answers one or
+  // forwards a command or view request, and for the count and interrupt
+  // pulses of the units.
+  assign regs_clk_en_o = psel_i || !regs_idle_i || regs_event_i;
+
+  // The hot tier runs for a request at any of its ports and while a read
+  // returns.
+  assign hot_clk_en_o = !hot_idle_i || (hot_req_valid_i != '0);
+
+  // Migration runs while busy or due, for a command (MIGRATE_ALL, REQUEUE),
+  // a drain request and a tier event, which the allocation list follows.
+  // Its own wake covers a watermark change and pulses still to clear.
+  assign migrate_clk_en_o = !migrate_idle_i || migrate_wake_i || cmd_valid_i || drain_valid_i
+                         || tier_evt_valid_i;
 
   // ==========================================================================
   // UNIT CONTROLS

@@ -229,6 +229,8 @@ module kz_top
   logic                                  power_migrate_hold;
   logic                                  migrate_power_idle;
   logic                                  migrate_power_bursts_idle;
+  logic                                  migrate_power_wake;
+  logic                                  migrate_power_free_pending;
 
   // read path
   logic                                  read_decomp_req_valid;
@@ -257,13 +259,37 @@ module kz_top
   logic                                  power_ts_clk_en;
   logic                                  power_cam_clk_en;
   logic                                  power_build_clk_en;
+  logic                                  power_regs_clk_en;
+  logic                                  power_hot_clk_en;
+  logic                                  power_migrate_clk_en;
+  logic              [              6:0] hot_power_req_valid;
+  logic                                  regs_power_idle;
+  logic                                  regs_power_event;
+  logic                                  regs_power_cmd_valid;
+  logic                                  hot_power_idle;
   logic                                  ts_clk;
   logic                                  cam_clk;
   logic                                  build_clk;
+  logic                                  regs_clk;
+  logic                                  hot_clk;
+  logic                                  migrate_clk;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
                           | power_regs_count | migrate_regs_count;
   assign units_regs_irq = ingest_regs_irq | read_regs_irq | power_regs_irq | migrate_regs_irq;
+
+  // Wake terms of the gated units
+  assign regs_power_event = (units_regs_count != '0) || (units_regs_irq != '0);
+  assign regs_power_cmd_valid = regs_cmd.op != CMD_NONE;
+  assign hot_power_req_valid = {
+    ingest_hot_resv_valid,
+    build_hot_release_valid,
+    build_hot_alloc_valid,
+    build_hot_wr_valid,
+    decomp_hot_rd_valid,
+    migrate_hot_rd_valid,
+    migrate_power_free_pending
+  };
 
   // ==========================================================================
   // BOUNDARY OF UNITS NOT IN THIS RELEASE
@@ -281,7 +307,7 @@ module kz_top
   // ==========================================================================
   // CLOCK GATES
   // ==========================================================================
-  // The encode path units after the ingest run on gated clocks. There is no
+  // Every unit but the ingest and kz_power runs on a gated clock. There is no
   // scan yet, so the test enables are tied off.
   kz_icg u_ts_icg (
       .clk_i    (clk_i),
@@ -304,11 +330,32 @@ module kz_top
       .clk_o    (build_clk)
   );
 
+  kz_icg u_regs_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_regs_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (regs_clk)
+  );
+
+  kz_icg u_hot_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_hot_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (hot_clk)
+  );
+
+  kz_icg u_migrate_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_migrate_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (migrate_clk)
+  );
+
   // ==========================================================================
   // UNITS
   // ==========================================================================
   kz_regs u_regs (
-      .clk_i              (clk_i),
+      .clk_i              (regs_clk),
       .rst_ni             (rst_n),
       .init_done_i        (tier_init_done),
       .q_stopped_i        (power_regs_stopped),
@@ -337,7 +384,8 @@ module kz_top
       .dir_req_valid_o    (regs_tier_dir_valid),
       .dir_req_idx_o      (regs_tier_dir_idx),
       .dir_rsp_valid_i    (tier_regs_dir_rsp_valid),
-      .dir_rsp_i          (tier_regs_dir_rsp)
+      .dir_rsp_i          (tier_regs_dir_rsp),
+      .power_idle_o       (regs_power_idle)
   );
 
   kz_ingest u_ingest (
@@ -431,7 +479,7 @@ module kz_top
   );
 
   kz_hot u_hot (
-      .clk_i                (clk_i),
+      .clk_i                (hot_clk),
       .rst_ni               (rst_n),
       .resv_valid_i         (ingest_hot_resv_valid),
       .resv_pages_i         (ingest_hot_resv_pages),
@@ -463,7 +511,8 @@ module kz_top
       .migrate_link_next_o  (hot_migrate_link_next),
       .free_valid_i         (migrate_hot_free_valid),
       .free_i               (migrate_hot_free),
-      .free_ready_o         (hot_migrate_free_ready)
+      .free_ready_o         (hot_migrate_free_ready),
+      .power_idle_o         (hot_power_idle)
   );
 
   kz_tier u_tier (
@@ -513,7 +562,7 @@ module kz_top
   );
 
   kz_migrate u_migrate (
-      .clk_i                (clk_i),
+      .clk_i                (migrate_clk),
       .rst_ni               (rst_n),
       .cfg_i                (regs_cfg),
       .cmd_i                (regs_cmd),
@@ -571,6 +620,8 @@ module kz_top
       .m_axi_bvalid_i       (m_axi_bvalid_i),
       .m_axi_bready_o       (m_axi_bready_o),
       .power_idle_o         (migrate_power_idle),
+      .power_wake_o         (migrate_power_wake),
+      .power_free_pending_o (migrate_power_free_pending),
       .bursts_idle_o        (migrate_power_bursts_idle),
       .count_o              (migrate_regs_count),
       .irq_o                (migrate_regs_irq)
@@ -673,9 +724,20 @@ module kz_top
       .ts_beat_valid_i   (ingest_ts_valid),
       .cam_beat_valid_i  (ts_cam_valid),
       .build_beat_valid_i(cam_build_valid),
+      .cmd_valid_i       (regs_power_cmd_valid),
+      .tier_evt_valid_i  (tier_evt.valid),
+      .regs_idle_i       (regs_power_idle),
+      .regs_event_i      (regs_power_event),
+      .hot_idle_i        (hot_power_idle),
+      .hot_req_valid_i   (hot_power_req_valid),
+      .migrate_wake_i    (migrate_power_wake),
+      .drain_valid_i     (ingest_migrate_drain_valid),
       .ts_clk_en_o       (power_ts_clk_en),
       .cam_clk_en_o      (power_cam_clk_en),
       .build_clk_en_o    (power_build_clk_en),
+      .regs_clk_en_o     (power_regs_clk_en),
+      .hot_clk_en_o      (power_hot_clk_en),
+      .migrate_clk_en_o  (power_migrate_clk_en),
       .ingest_flush_o    (power_ingest_flush),
       .migrate_hold_o    (power_migrate_hold),
       .port_block_o      (power_port_block),

@@ -28,9 +28,20 @@ module kz_power_chk
     input logic      ts_beat_valid_i,
     input logic      cam_beat_valid_i,
     input logic      build_beat_valid_i,
+    input logic      cmd_valid_i,
+    input logic      tier_evt_valid_i,
+    input logic      regs_idle_i,
+    input logic      regs_event_i,
+    input logic      hot_idle_i,
+    input logic      hot_req_valid_i,  // any of them
+    input logic      migrate_wake_i,
+    input logic      drain_valid_i,
     input logic      ts_clk_en_o,
     input logic      cam_clk_en_o,
     input logic      build_clk_en_o,
+    input logic      regs_clk_en_o,
+    input logic      hot_clk_en_o,
+    input logic      migrate_clk_en_o,
     input logic      ingest_flush_o,
     input logic      migrate_hold_o,
     input logic      port_block_o,
@@ -263,6 +274,21 @@ module kz_power_chk
                                                          |-> build_clk_en_o)
   else $error("kz_power: frame builder clock off while it has work");
 
+  a_regs_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i || !regs_idle_i || regs_event_i
+                                                         |-> regs_clk_en_o)
+  else $error("kz_power: register block clock off while it has work");
+
+  a_hot_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !hot_idle_i || hot_req_valid_i |-> hot_clk_en_o)
+  else $error("kz_power: hot tier clock off while it has work");
+
+  a_migrate_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !migrate_idle_i || migrate_wake_i || cmd_valid_i
+                                                         || drain_valid_i || tier_evt_valid_i
+                                                         |-> migrate_clk_en_o)
+  else $error("kz_power: migration clock off while it has work");
+
   a_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qactive_o == (port_active || !units_idle))
   else $error("kz_power: qactive_o differs from port and unit activity");
@@ -294,9 +320,20 @@ bind kz_power kz_power_chk u_power_chk (
     .ts_beat_valid_i   (ts_beat_valid_i),
     .cam_beat_valid_i  (cam_beat_valid_i),
     .build_beat_valid_i(build_beat_valid_i),
+    .cmd_valid_i       (cmd_valid_i),
+    .tier_evt_valid_i  (tier_evt_valid_i),
+    .regs_idle_i       (regs_idle_i),
+    .regs_event_i      (regs_event_i),
+    .hot_idle_i        (hot_idle_i),
+    .hot_req_valid_i   (hot_req_valid_i != '0),
+    .migrate_wake_i    (migrate_wake_i),
+    .drain_valid_i     (drain_valid_i),
     .ts_clk_en_o       (ts_clk_en_o),
     .cam_clk_en_o      (cam_clk_en_o),
     .build_clk_en_o    (build_clk_en_o),
+    .regs_clk_en_o     (regs_clk_en_o),
+    .hot_clk_en_o      (hot_clk_en_o),
+    .migrate_clk_en_o  (migrate_clk_en_o),
     .ingest_flush_o    (ingest_flush_o),
     .migrate_hold_o    (migrate_hold_o),
     .port_block_o      (port_block_o),

@@ -47,6 +47,9 @@ module tb;
   logic                  ingest_open;
   logic      [      3:0] link_valid;  // announce, beats into ts_enc, cam and frame builder
   logic      [      2:0] clk_en;  // ts_enc, cam, frame builder
+  logic      [      6:0] wake;  // command, tier event, regs busy, unit event, hot busy, migrate wake, drain
+  logic      [      6:0] hot_req;
+  logic      [      2:0] unit_clk_en;  // regs, hot, migration
   logic                  ingest_flush;
   logic                  migrate_hold;
   logic                  port_block;
@@ -79,9 +82,20 @@ module tb;
       .ts_beat_valid_i   (link_valid[1]),
       .cam_beat_valid_i  (link_valid[2]),
       .build_beat_valid_i(link_valid[3]),
+      .cmd_valid_i       (wake[0]),
+      .tier_evt_valid_i  (wake[1]),
+      .regs_idle_i       (!wake[2]),
+      .regs_event_i      (wake[3]),
+      .hot_idle_i        (!wake[4]),
+      .hot_req_valid_i   (hot_req),
+      .migrate_wake_i    (wake[5]),
+      .drain_valid_i     (wake[6]),
       .ts_clk_en_o       (clk_en[0]),
       .cam_clk_en_o      (clk_en[1]),
       .build_clk_en_o    (clk_en[2]),
+      .regs_clk_en_o     (unit_clk_en[0]),
+      .hot_clk_en_o      (unit_clk_en[1]),
+      .migrate_clk_en_o  (unit_clk_en[2]),
       .ingest_flush_o    (ingest_flush),
       .migrate_hold_o    (migrate_hold),
       .port_block_o      (port_block),
@@ -233,6 +247,20 @@ module tb;
     for (int u = 0; u < 3; u++) if (rst_n && !expected[u]) n_gated[u]++;
   end
 
+  // Clock enables of the other units, from their wake rules
+  int unsigned n_unit_gated[3];
+
+  always @(negedge clk) begin
+    bit [2:0] expected;
+    #1;
+    expected[0] = psel || wake[2] || wake[3];
+    expected[1] = wake[4] || (hot_req != '0);
+    expected[2] = !unit_idle[5] || wake[5] || wake[0] || wake[6] || wake[1];
+    if (rst_n && unit_clk_en !== expected)
+      fail($sformatf("unit clock enables %b, expected %b", unit_clk_en, expected));
+    for (int u = 0; u < 3; u++) if (rst_n && !expected[u]) n_unit_gated[u]++;
+  end
+
   // QACTIVE follows the inputs within the cycle, also in reset
   always @(negedge clk) begin
     #1;
@@ -304,6 +332,8 @@ module tb;
     end
     unit_idle = idle;
     for (int l = 0; l < 4; l++) link_valid[l] = $urandom_range(0, 9) == 0;
+    for (int w = 0; w < $bits(wake); w++) wake[w] = $urandom_range(0, 19) == 0;
+    for (int r = 0; r < $bits(hot_req); r++) hot_req[r] = $urandom_range(0, 49) == 0;
 
     if (valid_window) begin
       axis_tvalid = $urandom_range(0, 999) < valid_permille;
@@ -463,6 +493,8 @@ module tb;
     flush_closes = 1'b0;
     drive_idle_inputs();
     link_valid = '0;
+    wake = '0;
+    hot_req = '0;
     rst_n = 1'b0;
     init_left = 0;
     wait_cycles(3);
@@ -495,6 +527,10 @@ module tb;
     $display("cycles with the clock gated: ts_enc %0d, cam %0d, frame builder %0d", n_gated[0],
              n_gated[1], n_gated[2]);
     if (n_gated[0] == 0 || n_gated[1] == 0 || n_gated[2] == 0) fail("a unit clock was never gated");
+    $display("cycles with the clock gated: regs %0d, hot tier %0d, migration %0d",
+             n_unit_gated[0], n_unit_gated[1], n_unit_gated[2]);
+    if (n_unit_gated[0] == 0 || n_unit_gated[1] == 0 || n_unit_gated[2] == 0)
+      fail("a unit clock was never gated");
     if (errors == 0) $display("TEST power PASSED");
     else $display("TEST power FAILED with %0d errors", errors);
     $finish;
