@@ -188,7 +188,7 @@ every flop bit and its enable (see Targets).
    ======================  ====================================================  ==============================================
    idle_activity           records in every mode, flushes, ``MIGRATE_ALL``       enabled flop bits per cycle in two idle
                            against an OKAY memory, host reads, then idle with    windows (Targets), flop bits against
-                           frames open and again with every frame committed      synthesis, RAW bytes read back
+                           frames open and again with every frame committed      synthesis, bytes of hot frames read back
    ======================  ====================================================  ==============================================
 
 .. table:: Tests of the tiers
