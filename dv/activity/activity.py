@@ -11,6 +11,7 @@ import sys
 TARGET_PERCENT = 2.0  # idle flop bits enabled per cycle, worst cycle of the window
 FRONT_END_TIMEOUT = 600  # seconds
 TOP = "kz_top"
+CASES = ("open", "committed")  # idle windows of the testbench
 
 # Flop cells that the front end leaves after the passes below. A sync reset
 # stays logic in front of D (opt -nosdff), so an enable is the whole load
@@ -266,8 +267,8 @@ def simulated_figures(log_path):
             case["units"][match.group(3)] = figures
         else:
             case["total"] = figures
-    if not cases or any(case["total"] is None or not case["units"] for case in cases.values()):
-        raise MeasureError(f"{log_path}: activity figures missing")
+    if tuple(cases) != CASES or any(case["total"] is None or not case["units"] for case in cases.values()):
+        raise MeasureError(f"{log_path}: activity figures of the cases {', '.join(CASES)} missing")
     return cases
 
 
