@@ -376,8 +376,9 @@ gated clock counts nothing. An unknown enable counts as asserted. After the
 traffic, the testbench waits until ``qactive_o`` has been low for 64 cycles,
 and 256 cycles later it measures 4,096 cycles. It does so with frames open
 (``TIMEOUT`` is 0, so none closes) and again after a flush, with every frame
-committed. The figure is the worst cycle of either window, over all flop
-bits. Each unit's share and the registers that were enabled are printed too.
+committed. The figure is the worst cycle of either window, taken over the
+smaller of the counted and the synthesized flop bits. Each unit's share and
+the registers that were enabled are printed too.
 
 The flop bits counted are checked against a whole-design synthesis that the
 test runs beside the simulation. For each unit the count must lie between

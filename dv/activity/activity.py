@@ -296,23 +296,27 @@ def check(args):
     high = sum(row["rtl"] for row in rows.values())
     total_bits = sum(built.values())
 
+    # Percentages are of the smaller flop count, so that neither count's
+    # excess lowers the figure
+    base = min(total_bits, synthesized)
+
     names = list(cases)
-    print(f"idle flop activity, worst cycle of each case in bits and in percent of {total_bits}")
+    print(f"idle flop activity, worst cycle of each case in bits and in percent of {base}")
     print(f"  {'unit':<14} {'bits':>6} {'synth':>6}" + "".join(f" {name:>18}" for name in names))
     for unit in sorted(built):
-        cells = "".join(f" {cases[name]['units'][unit]['worst']:>8} {percent(cases[name]['units'][unit]['worst'], total_bits):>8}%"
+        cells = "".join(f" {cases[name]['units'][unit]['worst']:>8} {percent(cases[name]['units'][unit]['worst'], base):>8}%"
                         for name in names)
         print(f"  {unit:<14} {built[unit]:>6} {rows.get(unit, {'kept': 0})['kept']:>6}{cells}")
-    cells = "".join(f" {cases[name]['total']['worst']:>8} {percent(cases[name]['total']['worst'], total_bits):>8}%"
+    cells = "".join(f" {cases[name]['total']['worst']:>8} {percent(cases[name]['total']['worst'], base):>8}%"
                     for name in names)
     print(f"  {'total':<14} {total_bits:>6} {synthesized:>6}{cells}")
 
     worst_name = max(names, key=lambda name: cases[name]["total"]["worst"])
     worst = cases[worst_name]["total"]
-    figure = (f"idle flop activity {percent(worst['worst'], total_bits)}% in the worst cycle of case "
-              f"'{worst_name}' ({percent(worst['mean'], total_bits)}% mean), target <= {TARGET_PERCENT:g}%; "
+    figure = (f"idle flop activity {percent(worst['worst'], base)}% in the worst cycle of case "
+              f"'{worst_name}' ({percent(worst['mean'], base)}% mean), target <= {TARGET_PERCENT:g}%; "
               f"{total_bits} flop bits against {synthesized} synthesized, {low} to {high} allowed")
-    if 100.0 * worst["worst"] / total_bits > TARGET_PERCENT:
+    if 100.0 * worst["worst"] / base > TARGET_PERCENT:
         faults.append(f"idle flop activity above the target of {TARGET_PERCENT:g}%")
     pathlib.Path(args.figure).write_text(figure + "\n")
     print(figure)
