@@ -563,7 +563,7 @@ module kz_act_tb;
              total_worst, cycles);
   endtask
 
-  // Registers enabled most often in the window, for whoever adds clock gates
+  // Registers enabled most often in the window, to show what still moves
   task automatic report_registers(input int unsigned cycles);
     int unsigned order[$];
     for (int unsigned index = 0; index < REGISTER_COUNT; index++) begin
