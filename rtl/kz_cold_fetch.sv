@@ -103,6 +103,8 @@ module kz_cold_fetch
   endfunction
 
   // A retire or eviction of the frame being fetched keeps its result untagged.
+  // One in the start cycle is caught here too, which keeps the event port off
+  // the start fan-out.
   logic job_evt_q;
   logic job_evt_now;
 
@@ -112,7 +114,7 @@ module kz_cold_fetch
     if (!rst_ni) begin
       job_evt_q <= 1'b0;
     end else if (engine_start || (engine_busy && job_evt_now)) begin
-      job_evt_q <= !engine_start;
+      job_evt_q <= engine_start ? evt_drops(tier_evt_i, engine_job.idx) : 1'b1;
     end
   end
 
@@ -361,7 +363,7 @@ module kz_cold_fetch
                 && (pf_hit == '0) && !pf_cancel_q && !pf_evt_q && !pf_evt_now;
 
   // A demand request has the engine first.
-  assign pf_start = (pf_state_q == CF_PF_WAIT) && !engine_busy && !held[pf_buf_q] && !pf_evt_now
+  assign pf_start = (pf_state_q == CF_PF_WAIT) && !engine_busy && !held[pf_buf_q] && !pf_evt_q
                  && (req_state_q != CF_REQ_WAIT);
 
   always_comb begin
@@ -373,10 +375,10 @@ module kz_cold_fetch
         if (pf_lookup_rsp_valid_i) pf_state_d = pf_fits ? CF_PF_WAIT : CF_PF_IDLE;
       end
       CF_PF_WAIT: begin
-        if (demand_start || pf_evt_q || pf_evt_now) begin
-          pf_state_d = CF_PF_IDLE;
-        end else if (pf_start) begin
+        if (pf_start) begin
           pf_state_d = CF_PF_FETCH;
+        end else if (demand_start || pf_evt_q || pf_evt_now) begin
+          pf_state_d = CF_PF_IDLE;
         end
       end
       default: if (engine_done) pf_state_d = CF_PF_IDLE;
