@@ -3661,6 +3661,7 @@ package kz_tb_pkg;
 `include "dv/tb/kz_tb_tests_tier.svh"
 `include "kz_tb_tests_modes.svh"
 `include "kz_tb_tests_power.svh"
+`include "kz_tb_tests_irq.svh"
 
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
@@ -3758,8 +3759,10 @@ package kz_tb_pkg;
       default: begin
         kz_test mode_test = create_mode_test(name, env);
         kz_test power_test = create_power_test(name, env);
+        kz_test irq_test = create_irq_test(name, env);
         if (mode_test != null) return mode_test;
         if (power_test != null) return power_test;
+        if (irq_test != null) return irq_test;
         if (name.len() >= 11 && name.substr(0, 10) == "random_init") begin
           random_init = new(name, env);
           return random_init;

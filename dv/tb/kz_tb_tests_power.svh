@@ -51,6 +51,7 @@
     bit quiet_stopped;  // no valid and no work is expected while stopped
     bit may_abandon;  // the test raises QREQn with no answer, which drops the request
     bit bursts_at_request;  // master bursts unanswered when QREQn fell
+    int unsigned reset_edges;  // edges with QREQn low that the block spends leaving reset
     int unsigned outcomes[4];
 
     covergroup q_outcome with function sample (kz_q_outcome_e outcome, bit bursts);
@@ -85,6 +86,7 @@
       released = 0;
       first_valid_edge = 0;
       b_while_pending = 0;
+      reset_edges = 0;
       bursts_at_request = master_open != 0;
     endfunction
 
@@ -168,7 +170,9 @@
       end
 
       // the request
-      if (q.qreqn === 1'b0) begin
+      if (q.qreqn === 1'b0 && reset_edges != 0) begin
+        reset_edges--;
+      end else if (q.qreqn === 1'b0) begin
         if (releasing) tb_fail("QREQn fell again before the block returned to the run state");
         in_request = 1;
         sample_edge++;
