@@ -244,8 +244,9 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
                            records presented while stopped                     frames go on and decode exactly
    q_accept_age            ``Q_POLICY`` 2 accept with the age timeout set and  frames closed and committed while stopped,      exists
                            the clock left running                              ``QACTIVE`` high meanwhile, ports closed
-   q_flush                 ``Q_POLICY`` 1 with 24 streams open, then records   every frame closed and committed before the      exists
-                           still in the buffer at the request                  accept, ``NEXT_SEQ`` kept
+   q_flush                 ``Q_POLICY`` 1 with 24 streams open, then records   every frame closed and committed before the     exists
+                           still in the buffer at the request, then a short    accept, ``NEXT_SEQ`` kept
+                           frame open on each of the 64 streams
    q_flush_deny            ``Q_POLICY`` 1 with 24 streams open, denied by an   frames open at the deny stay open, closed       exists
                            APB access while the flush runs                     ones stay closed, the next record opens a new
                                                                                frame only where one was closed
@@ -270,6 +271,15 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
    q_counters              accepts, denies, accesses around the answer's       ``Q_ACCEPTS``, ``Q_DENIES``, ``Q_DENY``         exists
                            cycle, ``IRQ_ENABLE`` and W1C writes                masked, set and cleared, read and clear in
                                                                                the answer's cycle
+   irq_sources             each source of ``IRQ_STATUS`` raised twice by its   status bits, ``irq_o`` with ``IRQ_ENABLE`` on   exists
+                           own event: drops, a deny, watermarks, a ring of     and off, cleared by one, kept by zero and by
+                           20 blocks wrapping, a corrupted cold fetch, a       the other bits, the counter of each event
+                           frame always failing, its stream blocked, illegal
+                           writes, reads of an empty entry
+   first_access            AXIS, AR, AW, APB and ``qreqn_i`` in the first      no transfer in the sweep, each access answered  exists
+                           cycle after reset, then ``qreqn_i`` alone, then     after it, deny for the waiting APB access on
+                           a quiet reset and traffic                           the block's edge 4, accept at the end of the
+                                                                               sweep, ``QACTIVE`` high through the sweep
    reset_random            reset at random cycles of tiering_random            as reset_traffic, in every unit                 planned
    netlist_reset           the synthesized netlist started from X              control outputs known, one test passes          planned
    ======================  ==================================================  ==============================================  ========

@@ -47,6 +47,23 @@
     int unsigned value_bits;
     longint unsigned cycle;
     bit good;
+
+    // Pages the frame had reserved at its close: the header and close tail, and each record's
+    // worst case in its mode
+    function int unsigned reserved_pages();
+      int unsigned worst = 28;
+      if (records.size() == 0) return pages;
+      foreach (records[i]) begin
+        int unsigned length = records[i].length();
+        case (mode)
+          2'd0: worst += length;
+          2'd1: worst += length + ceil_div(length, 8);
+          2'd2: worst += 9;
+          default: worst += 11;
+        endcase
+      end
+      return ceil_div(worst, MODEL_PAGE_BYTES);
+    endfunction
   endclass
 
   class kz_frame_monitor;
@@ -66,6 +83,8 @@
 
     int unsigned commits;
     int unsigned failures;
+    kz_cold_tracker tracker;  // told of every COLD frame that a commit retires
+    int unsigned retired_cold;
     int unsigned mode_frames[4];
     longint unsigned first_commit_cycle;
     longint unsigned last_commit_cycle;
@@ -94,6 +113,7 @@
       end
       commits = 0;
       failures = 0;
+      retired_cold = 0;
       foreach (mode_frames[m]) mode_frames[m] = 0;
       first_commit_cycle = 0;
       last_commit_cycle = 0;
@@ -149,6 +169,17 @@
       end
     endfunction
 
+    // A commit of sequence n retires the frame n - 16 of its entry if that went COLD and is still
+    // listed. The ring model then keeps it off its allocation list, as the block does.
+    function void retire(bit [5:0] stream, bit [13:0] seq);
+      kz_cold_attempt attempt;
+      if (tracker == null) return;
+      attempt = tracker.find(stream, seq - 14'(SLOTS), ATTEMPT_DONE);
+      if (attempt == null || attempt.evicted || attempt.retired) return;
+      retired_cold++;
+      tracker.retire(stream, seq - 14'(SLOTS));
+    endfunction
+
     // COMMIT
     function void commit(bit [9:0] idx, bit [63:0] entry);
       kz_tier_entry_model seen = new();
@@ -162,6 +193,7 @@
       bit [1:0] mode_bits;
 
       commits++;
+      retire(6'(stream), seen.seq);
       if (first_commit_cycle == 0) first_commit_cycle = tb_cycle;
       last_commit_cycle = tb_cycle;
       frame.cycle = tb_cycle;

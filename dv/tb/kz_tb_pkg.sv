@@ -13,6 +13,7 @@ package kz_tb_pkg;
   localparam int unsigned CHUNK_BYTES = 32;
   localparam int unsigned HOT_PAGES = 256;
   localparam int unsigned CLOSE_SLACK = 300;  // cycles a close may take after its epoch end
+  localparam int unsigned SETTLE_QUIET = 2500;  // idle cycles in which a full ingest buffer drains
   localparam int unsigned Q_ANSWER_EDGES = 4;  // three cycles after QREQn changes, sampled one later
   localparam real RATE_TARGET = 0.95;
 
@@ -897,6 +898,15 @@ package kz_tb_pkg;
 
     int unsigned expected_count[COUNTERS];
     int unsigned frames_checked;
+
+    // frame count model: every whole record in port order with the limit it was sent under, and
+    // the flushes whose place among the records is known (a length of 0)
+    int unsigned plan_length[STREAMS][$];
+    int unsigned plan_limit[STREAMS][$];
+    bit plan_dropped[STREAMS][$];
+    int unsigned loose_flushes[STREAMS];  // flushes that records in the buffer may straddle
+    string free_closes;  // why closes are not bounded, empty while they are
+    longint unsigned last_record_cycle;
     int unsigned records_in_frames;
     int unsigned read_error_bursts;
     bit cfg_error_seen;
@@ -925,6 +935,14 @@ package kz_tb_pkg;
         frame_lengths[s].delete();
       end
       committed_pages = 0;
+      foreach (plan_length[s]) begin
+        plan_length[s].delete();
+        plan_limit[s].delete();
+        plan_dropped[s].delete();
+        loose_flushes[s] = 0;
+      end
+      free_closes = "";
+      last_record_cycle = 0;
       foreach (expected_count[i]) expected_count[i] = 0;
       frames_checked = 0;
       records_in_frames = 0;
@@ -951,6 +969,11 @@ package kz_tb_pkg;
         return;
       end
       expected_count[CNT_REC_ACCEPTED]++;
+      last_record_cycle = tb_cycle;
+      plan_length[item.stream].push_back(item.data.size());
+      plan_limit[item.stream].push_back(item.frame_limit);
+      plan_dropped[item.stream].push_back(item.expect_kind == EXPECT_DROP_MODE ||
+                                          item.expect_kind == EXPECT_DROP_DISABLED);
       case (item.expect_kind)
         EXPECT_DROP_MODE: expected_count[CNT_DROP_MODE]++;
         EXPECT_DROP_DISABLED: expected_count[CNT_DROP_DISABLED]++;
@@ -1084,6 +1107,48 @@ package kz_tb_pkg;
       next_seq[stream]++;
     endfunction
 
+    // A flush written with every record long dispatched closes the open frame at that point of the
+    // record log. Otherwise buffered records may fall on either side, and it adds one close at most.
+    function void flush(int unsigned stream, bit settled);
+      if (settled) begin
+        plan_length[stream].push_back(0);
+        plan_limit[stream].push_back(0);
+        plan_dropped[stream].push_back(0);
+      end else begin
+        loose_flushes[stream]++;
+      end
+    endfunction
+
+    function void unbound_closes(string reason);
+      if (free_closes == "") free_closes = reason;
+    endfunction
+
+    // Frames of the stream's log when the limit, a record that does not fit (also one dropped at
+    // dispatch) and the placed flushes close frames, and the last frame is closed at the end. The
+    // limit closes are greedy, so no other placement of closes gives fewer frames, and each further
+    // close adds one frame at most.
+    function int unsigned planned_frames(int unsigned stream, bit placed_flushes);
+      int unsigned count = 0, fill = 0;
+      bit open = 0;
+      foreach (plan_length[stream][i]) begin
+        int unsigned length = plan_length[stream][i];
+        if (length == 0) begin
+          if (!placed_flushes) continue;
+          count += open;
+          open = 0;
+          continue;
+        end
+        if (open && fill + length > plan_limit[stream][i]) begin
+          count++;
+          open = 0;
+        end
+        if (plan_dropped[stream][i]) continue;
+        fill = open ? fill + length : length;
+        open = 1;
+      end
+      return count + open;
+    endfunction
+
     // Records never found in a frame: a loss, or a counted drop on a lenient stream
     function void close_stream(int unsigned stream);
       int unsigned missing = expected[stream].size() - next_record[stream];
@@ -1125,6 +1190,9 @@ package kz_tb_pkg;
     bit last_read_have[$];
     bit expect_master_idle = 1;
     bit sweep_done;
+    bit cfg_error_expected;  // an illegal write since CFG_ERROR was last cleared
+    int unsigned hot_high_least = 160;  // lowest HOT_HIGH in force since reset
+    longint unsigned all_closed_cycle;  // end of the last close_all that left no frame open
 
     function new(virtual kz_ctl_if ctl, virtual kz_axis_if axis, virtual kz_host_axi_if host_vif,
                  virtual kz_cold_axi_if cold_vif, virtual kz_apb_if apb_vif, virtual kz_q_if q_vif);
@@ -1137,6 +1205,7 @@ package kz_tb_pkg;
       sb = new();
       frames = new(sb);
       sb.frames = frames;
+      frames.tracker = cold.tracker;
       tb_frames = frames;
       foreach (mode_shadow[s]) mode_shadow[s] = 32'h10;
     endfunction
@@ -1197,6 +1266,9 @@ package kz_tb_pkg;
       frame_limit = 4096;
       source.frame_limit = 4096;
       hot_high = 160;
+      hot_high_least = 160;
+      cfg_error_expected = 0;
+      all_closed_cycle = 0;
       q.accepts = 0;
       q.denies = 0;
       sweep_done = 0;
@@ -1240,12 +1312,44 @@ package kz_tb_pkg;
                 ));
     endfunction
 
+    // Legal ranges of the register map. An illegal write is ignored and sets CFG_ERROR.
+    static function bit illegal_value(bit [11:0] addr, bit [31:0] data);
+      if (addr[1:0] != 0) return 0;
+      case (addr)
+        ADDR_CTRL: return data[2:1] == 2'd3;
+        ADDR_FRAME_LIMIT: return data[12:0] < 256 || data[12:0] > 4096;
+        ADDR_HOT_WM: return data[8:0] < 1 || data[8:0] >= data[24:16] || data[24:16] > 190;
+        ADDR_COLD_BLOCKS: return data[24:0] < 20 || data[24:0] > 25'd16_777_216;
+        ADDR_CMD: return data[2:0] == 0 || data[2:0] > 4;
+        default: return addr >= ADDR_MODE && addr < ADDR_STREAM_STATUS && data[4:3] == 2'd3;
+      endcase
+    endfunction
+
+    // Closes that the frame count model cannot place: the age timeout, Q_POLICY 1 and flushes
+    // written while records may still wait in the ingest buffer. Dispatch takes at least a byte a
+    // cycle unless a record waits for space or its entry, so a buffer of 2 KiB has drained once
+    // the port has been idle for SETTLE_QUIET cycles.
+    function void plan_closes(bit [11:0] addr, bit [31:0] data);
+      bit settled = source.idle() && tb_cycle - sb.last_record_cycle >= SETTLE_QUIET;
+      if (addr == ADDR_TIMEOUT && data != 0) sb.unbound_closes("the age timeout was set");
+      if (addr == ADDR_CTRL && data[2:1] == 2'd1) sb.unbound_closes("Q_POLICY 1 was set");
+      if (addr == ADDR_CMD && data[2:0] == CMD_FLUSH) sb.flush(data[25:20], settled);
+      if (addr == ADDR_CMD && data[2:0] == CMD_FLUSH_ALL)
+        for (int s = 0; s < STREAMS; s++) sb.flush(s, settled);
+    endfunction
+
     task reg_write(bit [11:0] addr, bit [31:0] data, bit expect_error = 0);
       kz_apb_item item = new();
+      bit illegal = illegal_value(addr, data);
       item.write = 1;
       item.addr  = addr;
       item.wdata = data;
       apb.access(item);
+      if (!item.aborted && !illegal) plan_closes(addr, data);
+      if (!item.aborted && addr == ADDR_IRQ_STATUS && data[IRQ_CFG_ERROR]) cfg_error_expected = 0;
+      if (!item.aborted && illegal) cfg_error_expected = 1;
+      if (!item.aborted && !illegal && addr == ADDR_HOT_WM && data[24:16] < hot_high_least)
+        hot_high_least = data[24:16];
       check_wait_state(item);
       if (!item.aborted && item.slverr != expect_error)
         tb_fail($sformatf(
@@ -1426,7 +1530,7 @@ package kz_tb_pkg;
 
     // Waits until REC_ACCEPTED has stopped moving and a full ingest buffer has had time to drain
     // at one byte per cycle.
-    task settle(int unsigned quiet = 2500);
+    task settle(int unsigned quiet = SETTLE_QUIET);
       bit [31:0] previous, current;
       wait_source_idle();
       counter(CNT_REC_ACCEPTED, previous);
@@ -1496,7 +1600,10 @@ package kz_tb_pkg;
         flush_all();
         cycles(40);
         wait_committed(opened, any_open);
-        if (!any_open) return;
+        if (!any_open) begin
+          all_closed_cycle = tb_cycle;
+          return;
+        end
         settle();
       end
       tb_fail("frames still open after four flush-all commands");
@@ -1715,45 +1822,86 @@ package kz_tb_pkg;
     endtask
 
     // FINAL CHECKS
+    // Every counter against the scoreboard. The migration counts come from the ring model, which
+    // follows the memory's own answers: a frame migrates when every burst was OKAY, is re-issued
+    // once for each failure up to RETRY_LIMIT and faults on the next one. EVICTIONS is exact while
+    // no commit retired a COLD frame. A commit that retires a frame which the block had evicted
+    // just before the ring model saw the allocation counts in the block and not in the model, so
+    // each such retirement widens the bound by one.
     task check_counters();
+      kz_cold_tracker tracker = cold.tracker;
       bit [31:0] value;
+      int unsigned retries = 0;
+      if (cold.idle()) tracker.settle_all();
+      foreach (tracker.attempts[i])
+        retries += tracker.attempts[i].failures < tracker.retry_limit ?
+            tracker.attempts[i].failures : tracker.retry_limit;
       sb.expected_count[CNT_DROP_OVERFLOW] = sb.total_skipped();
       sb.expected_count[CNT_FRAMES_COMMITTED] = sb.frames_checked;
       sb.expected_count[CNT_READ_ERRORS] = sb.read_error_bursts;
       sb.expected_count[CNT_Q_ACCEPTS] = q.accepts;
       sb.expected_count[CNT_Q_DENIES] = q.denies;
-      sb.expected_count[CNT_FRAMES_MIGRATED] = sb.census_migrated;
-      sb.expected_count[CNT_EVICTIONS] = sb.census_evicted;
+      sb.expected_count[CNT_FRAMES_MIGRATED] = tracker.migrated;
+      sb.expected_count[CNT_MIG_RETRIES] = retries;
+      sb.expected_count[CNT_MIG_FAULTS] = tracker.faulted;
+      sb.expected_count[CNT_EVICTIONS] = tracker.evictions;
       for (int i = 0; i < COUNTERS; i++) begin
         kz_counter_e index = kz_counter_e'(i);
-        // A retired frame may have been evicted before its entry was reused, which the entries
-        // no longer show
-        if (sb.census_retired != 0 && index == CNT_EVICTIONS) continue;
         counter(index, value);
+        if (index == CNT_EVICTIONS && frames.retired_cold != 0) begin
+          if (value < tracker.evictions || value > tracker.evictions + frames.retired_cold)
+            tb_fail($sformatf(
+                    "counter %s: seen %0d, expected %0d to %0d with %0d COLD frames retired",
+                    index.name(),
+                    value,
+                    tracker.evictions,
+                    tracker.evictions + frames.retired_cold,
+                    frames.retired_cold
+                    ));
+          continue;
+        end
         tb_check_equal(value, sb.expected_count[i], $sformatf("counter %s", index.name()));
       end
+      tb_check_equal(tracker.reissues, retries, "re-issues seen against failures within RETRY_LIMIT");
+      tb_check_equal(sb.census_migrated, tracker.migrated,
+                     "frames out of their hot entries against frames the ring model saw go COLD");
       tb_check_equal(sb.records_in_frames,
                      sb.expected_count[CNT_REC_ACCEPTED] -
                      sb.expected_count[CNT_DROP_MODE] - sb.expected_count[CNT_DROP_DISABLED] -
-                     sb.expected_count[CNT_DROP_OVERFLOW],
+                     sb.expected_count[CNT_DROP_OVERFLOW] - sb.expected_count[CNT_DROP_BLOCKED],
                      "records found in frames");
     endtask
 
+    // Every bit is predicted, except where noted. HOT_HIGH is exact while nothing has left the hot
+    // tier, because used pages then only grow. Otherwise it must be clear when all frames of the
+    // test together never held HOT_HIGH pages, and is not predicted beyond that.
     task check_irq();
+      kz_cold_tracker tracker = cold.tracker;
       bit [31:0] status, expected_bits, known_bits;
-      int unsigned drops = 0;
+      int unsigned drops = 0, all_pages = 0;
       for (int i = CNT_DROP_FORMAT; i <= CNT_DROP_BLOCKED; i++) drops += sb.expected_count[i];
+      for (int s = 0; s < STREAMS; s++)
+        foreach (frames.frames[s][f]) all_pages += frames.frames[s][f].pages;
       known_bits = IRQ_ALL;
       expected_bits = 0;
-      if (drops != 0) expected_bits[IRQ_DROP] = 1;
-      if (sb.read_error_bursts != 0) expected_bits[IRQ_READ_ERROR] = 1;
-      if (q.denies != 0) expected_bits[IRQ_Q_DENY] = 1;
-      if (sb.cfg_error_seen) known_bits[IRQ_CFG_ERROR] = 0;
-      // Used pages only grow without migration, so the final count decides HOT_HIGH
-      expected_bits[IRQ_HOT_HIGH] = sb.committed_pages >= hot_high;
-      expected_bits[IRQ_EVICTION] = sb.census_evicted != 0;
-      if (sb.census_migrated + sb.census_moving != 0) known_bits[IRQ_HOT_HIGH] = 0;
-      if (sb.census_retired != 0) known_bits[IRQ_EVICTION] = 0;
+      expected_bits[IRQ_DROP] = drops != 0;
+      expected_bits[IRQ_STREAM_BLOCKED] = sb.expected_count[CNT_DROP_BLOCKED] != 0;
+      expected_bits[IRQ_MIG_FAULT] = tracker.faulted != 0;
+      expected_bits[IRQ_EVICTION] = tracker.evictions != 0;
+      if (tracker.evictions == 0 && frames.retired_cold != 0) known_bits[IRQ_EVICTION] = 0;
+      expected_bits[IRQ_READ_ERROR] = sb.read_error_bursts != 0;
+      expected_bits[IRQ_CRC_ERROR] = sb.expected_count[CNT_CRC_ERRORS] != 0;
+      expected_bits[IRQ_CFG_ERROR] = cfg_error_expected;
+      expected_bits[IRQ_Q_DENY] = q.denies != 0;
+      if (sb.census_migrated + sb.census_moving == 0) begin
+        expected_bits[IRQ_HOT_HIGH] = sb.committed_pages >= hot_high;
+      end else if (all_pages < hot_high_least) begin
+        expected_bits[IRQ_HOT_HIGH] = 0;
+      end else begin
+        known_bits[IRQ_HOT_HIGH] = 0;
+        tb_note($sformatf(
+                "HOT_HIGH not predicted: frames left the hot tier and held %0d pages in all", all_pages));
+      end
       reg_read(ADDR_IRQ_STATUS, status);
       if ((status & known_bits) != (expected_bits & known_bits))
         tb_fail(
@@ -1772,6 +1920,63 @@ package kz_tb_pkg;
       reg_write(ADDR_IRQ_STATUS, status);
       reg_read(ADDR_IRQ_STATUS, status);
       tb_check_equal(status, 0, "IRQ_STATUS after writing back its bits");
+    endtask
+
+    // FRAMES_COMMITTED against the frame count model, on the streams whose records all reached
+    // frames. Frames of streams that lost records (drop oldest, a FAULTED entry) are taken from
+    // the frame monitor. A record can wait for space when the frames of the test together reserve
+    // more than the hot tier, or for its entry once a stream passes its 16th frame; a flush may
+    // then land before it, so the flushes are counted as loose.
+    task check_frame_count();
+      kz_cold_tracker tracker = cold.tracker;
+      bit [31:0] committed;
+      bit lost[STREAMS];
+      int unsigned low = 0, loose = 0, others = 0, reserved = 0;
+      bit waits = 0;
+      string reason = sb.free_closes;
+      if (all_closed_cycle == 0 || sb.last_record_cycle > all_closed_cycle) begin
+        tb_note("frame count model not checked: frames may be open at the end");
+        return;
+      end
+      foreach (tracker.attempts[i])
+        if (tracker.attempts[i].state == ATTEMPT_FAULTED) lost[tracker.attempts[i].stream] = 1;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (sb.lenient[s]) lost[s] = 1;
+        if (frames.frames[s].size() > SLOTS) waits = 1;
+        foreach (frames.frames[s][f]) reserved += frames.frames[s][f].reserved_pages();
+      end
+      if (reserved > HOT_PAGES) begin
+        waits = 1;
+        if (reason == "")
+          reason = $sformatf("the frames reserve %0d pages in all, so pressure can close them",
+                             reserved);
+      end
+      for (int s = 0; s < STREAMS; s++) begin
+        if (lost[s]) begin
+          others += frames.frames[s].size();
+          continue;
+        end
+        low += sb.planned_frames(s, !waits);
+        loose += sb.loose_flushes[s];
+        if (waits) foreach (sb.plan_length[s][i]) loose += sb.plan_length[s][i] == 0;
+      end
+      counter(CNT_FRAMES_COMMITTED, committed);
+      if (committed < others + low)
+        tb_fail($sformatf("FRAMES_COMMITTED %0d, the model needs at least %0d", committed,
+                          others + low));
+      else if (reason == "" && committed > others + low + loose)
+        tb_fail($sformatf("FRAMES_COMMITTED %0d, the model allows %0d to %0d", committed,
+                          others + low, others + low + loose));
+      else if (reason == "" && loose == 0)
+        tb_note($sformatf("FRAMES_COMMITTED %0d as the frame count model predicts", committed));
+      else
+        tb_note($sformatf(
+                "FRAMES_COMMITTED %0d, the frame count model allows %0d to %s: %s",
+                committed,
+                others + low,
+                reason == "" ? $sformatf("%0d", others + low + loose) : "any more",
+                reason == "" ? $sformatf("%0d flushes may meet buffered records", loose) : reason
+                ));
     endtask
 
     // Every committed frame against its entry at the end of a test. A frame that no longer holds
@@ -1862,6 +2067,7 @@ package kz_tb_pkg;
       env.start();
       env.bring_up();
       body();
+      env.check_frame_count();
       env.cycles(10);
       tb_note($sformatf(
               "%0d records taken, %0d frames and %0d pages checked, %0d read bursts",

@@ -675,7 +675,7 @@
   endclass
 
   // q_flush: Q_POLICY 1 closes every open frame and commits it before the accept, also frames
-  // opened meanwhile by records still in the buffer
+  // opened meanwhile by records still in the buffer and a frame on every one of the 64 streams
   class kz_test_q_flush extends kz_power_test;
     function new(string name, kz_env env);
       super.new(name, env);
@@ -700,6 +700,7 @@
       kz_mode_stream sources[$];
       int unsigned streams[$];
       kz_mode_stream buffered[$];
+      kz_mode_stream everyone[$];
       int unsigned buffered_streams[$];
       bit [31:0] earlier[$];
       bit [13:0] next_seq[$];
@@ -735,8 +736,36 @@
       check_closed(streams, next_seq, "with records buffered at the request");
       q_raise("after the second flush");
 
+      // every stream context open at once, one short frame each so that the reservations fit
+      set_watermarks(189, 190);
+      everyone = sources;
+      for (int s = 0; s < STREAMS; s++) begin
+        bit known = 0;
+        foreach (streams[i]) known |= streams[i] == s;
+        if (known) continue;
+        everyone.push_back(mode_stream(s, kz_model_mode_e'(rng.below(4)), 2'(rng.below(3))));
+        env.set_mode(s, 1, everyone[$].mode, everyone[$].window);
+        next_seq.push_back(0);
+      end
+      foreach (everyone[i]) begin
+        kz_record record = kz_mode_stream::is_ts(everyone[i].mode) ? everyone[i].next() :
+            make_record(everyone[i].stream, rng.range(4, 40));
+        kz_axis_item item = kz_axis_item::from_record(record);
+        item.gap = rng.below(4);
+        env.source.send(item);
+        next_seq[i]++;
+      end
+      env.settle();
+      stream_states(numbers(everyone), earlier);
+      foreach (earlier[i])
+      tb_check(earlier[i][0], $sformatf("stream %0d not open before the request", everyone[i].stream));
+      q_lower();
+      q_expect(Q_ACCEPTED, Q_ANSWER_EDGES + 1, 50000, "every stream open under Q_POLICY 1");
+      check_closed(numbers(everyone), next_seq, "with every stream open at the request");
+      q_raise("after the flush of every stream");
+
       // new frames after the flush
-      send_records(sources, 3, 10);
+      send_records(everyone, 2, 10);
       env.settle();
       board.final_check(0);
       report_outcomes();
