@@ -276,7 +276,8 @@
         break;
       end
       env.sb.read_error_bursts++;
-      env.sb.expected_count[CNT_CRC_ERRORS]++;
+      env.sb.crc_error_bursts++;
+      env.sb.expected_count[CNT_CRC_ERRORS] = env.sb.crc_error_bursts;
       env.cycles(20);
       env.sb.expected_count[CNT_READ_ERRORS] = env.sb.read_error_bursts;
       expect_count(CNT_READ_ERRORS, "after a failed cold fetch");
