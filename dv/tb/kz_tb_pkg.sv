@@ -905,6 +905,7 @@ package kz_tb_pkg;
     int unsigned plan_limit[STREAMS][$];
     bit plan_dropped[STREAMS][$];
     int unsigned loose_flushes[STREAMS];  // flushes that records in the buffer may straddle
+    int unsigned records_since_flush[STREAMS];  // records logged after the last placed flush
     string free_closes;  // why closes are not bounded, empty while they are
     longint unsigned last_record_cycle;
     int unsigned records_in_frames;
@@ -941,6 +942,7 @@ package kz_tb_pkg;
         plan_limit[s].delete();
         plan_dropped[s].delete();
         loose_flushes[s] = 0;
+        records_since_flush[s] = 0;
       end
       free_closes = "";
       last_record_cycle = 0;
@@ -973,6 +975,7 @@ package kz_tb_pkg;
       expected_count[CNT_REC_ACCEPTED]++;
       last_record_cycle = tb_cycle;
       plan_length[item.stream].push_back(item.data.size());
+      records_since_flush[item.stream]++;
       plan_limit[item.stream].push_back(item.frame_limit);
       plan_dropped[item.stream].push_back(item.expect_kind == EXPECT_DROP_MODE ||
                                           item.expect_kind == EXPECT_DROP_DISABLED);
@@ -1115,13 +1118,15 @@ package kz_tb_pkg;
     endfunction
 
     // A flush written with every record long dispatched closes the open frame at that point of the
-    // record log. Otherwise buffered records may fall on either side, and it adds one close at most.
+    // record log. Otherwise buffered records may fall on either side, and it adds one close at most,
+    // and none when no record of the stream came since the last placed flush.
     function void flush(int unsigned stream, bit settled);
       if (settled) begin
         plan_length[stream].push_back(0);
         plan_limit[stream].push_back(0);
         plan_dropped[stream].push_back(0);
-      end else begin
+        records_since_flush[stream] = 0;
+      end else if (records_since_flush[stream] != 0) begin
         loose_flushes[stream]++;
       end
     endfunction
@@ -1137,7 +1142,7 @@ package kz_tb_pkg;
     function int unsigned planned_frames(int unsigned stream, bit placed_flushes);
       int unsigned count = 0, fill = 0;
       bit open = 0;
-      foreach (plan_length[stream][i]) begin
+      for (int i = 0; i < plan_length[stream].size(); i++) begin
         int unsigned length = plan_length[stream][i];
         if (length == 0) begin
           if (!placed_flushes) continue;
@@ -1888,7 +1893,7 @@ package kz_tb_pkg;
       int unsigned drops = 0, all_pages = 0;
       for (int i = CNT_DROP_FORMAT; i <= CNT_DROP_BLOCKED; i++) drops += sb.expected_count[i];
       for (int s = 0; s < STREAMS; s++)
-        foreach (frames.frames[s][f]) all_pages += frames.frames[s][f].pages;
+        for (int f = 0; f < frames.frames[s].size(); f++) all_pages += frames.frames[s][f].pages;
       known_bits = IRQ_ALL;
       expected_bits = 0;
       expected_bits[IRQ_DROP] = drops != 0;
@@ -1950,7 +1955,8 @@ package kz_tb_pkg;
       for (int s = 0; s < STREAMS; s++) begin
         if (sb.lenient[s]) lost[s] = 1;
         if (frames.frames[s].size() > SLOTS) waits = 1;
-        foreach (frames.frames[s][f]) reserved += frames.frames[s][f].reserved_pages();
+        for (int f = 0; f < frames.frames[s].size(); f++)
+          reserved += frames.frames[s][f].reserved_pages();
       end
       if (reserved > HOT_PAGES) begin
         waits = 1;
@@ -1965,7 +1971,8 @@ package kz_tb_pkg;
         end
         low += sb.planned_frames(s, !waits);
         loose += sb.loose_flushes[s];
-        if (waits) foreach (sb.plan_length[s][i]) loose += sb.plan_length[s][i] == 0;
+        if (waits)
+          for (int i = 0; i < sb.plan_length[s].size(); i++) loose += sb.plan_length[s][i] == 0;
       end
       counter(CNT_FRAMES_COMMITTED, committed);
       if (committed < others + low)
