@@ -1205,6 +1205,7 @@ package kz_tb_pkg;
     bit cfg_error_expected;  // an illegal write since CFG_ERROR was last cleared
     int unsigned hot_high_least = 160;  // lowest HOT_HIGH in force since reset
     longint unsigned all_closed_cycle;  // end of the last close_all that left no frame open
+    bit drop_oldest_seen;  // CTRL.OVF_DROP was set since reset
 
     function new(virtual kz_ctl_if ctl, virtual kz_axis_if axis, virtual kz_host_axi_if host_vif,
                  virtual kz_cold_axi_if cold_vif, virtual kz_apb_if apb_vif, virtual kz_q_if q_vif);
@@ -1281,6 +1282,7 @@ package kz_tb_pkg;
       hot_high_least = 160;
       cfg_error_expected = 0;
       all_closed_cycle = 0;
+      drop_oldest_seen = 0;
       q.accepts = 0;
       q.denies = 0;
       sweep_done = 0;
@@ -1345,6 +1347,7 @@ package kz_tb_pkg;
       bit settled = source.idle() && tb_cycle - sb.last_record_cycle >= SETTLE_QUIET;
       if (addr == ADDR_TIMEOUT && data != 0) sb.unbound_closes("the age timeout was set");
       if (addr == ADDR_CTRL && data[2:1] == 2'd1) sb.unbound_closes("Q_POLICY 1 was set");
+      if (addr == ADDR_CTRL && data[0]) drop_oldest_seen = 1;
       if (addr == ADDR_CMD && data[2:0] == CMD_FLUSH) sb.flush(data[25:20], settled);
       if (addr == ADDR_CMD && data[2:0] == CMD_FLUSH_ALL)
         for (int s = 0; s < STREAMS; s++) sb.flush(s, settled);
@@ -1847,7 +1850,11 @@ package kz_tb_pkg;
       foreach (tracker.attempts[i])
         retries += tracker.attempts[i].failures < tracker.retry_limit ?
             tracker.attempts[i].failures : tracker.retry_limit;
+      // Drop oldest discards records by timing, so DROP_OVERFLOW is the records that the frames
+      // left out, and none without the policy
       sb.expected_count[CNT_DROP_OVERFLOW] = sb.total_skipped();
+      if (!drop_oldest_seen)
+        tb_check_equal(sb.total_skipped(), 0, "records left out of frames without drop oldest");
       sb.expected_count[CNT_FRAMES_COMMITTED] = sb.frames_checked;
       sb.expected_count[CNT_READ_ERRORS] = sb.read_error_bursts;
       sb.expected_count[CNT_CRC_ERRORS] = sb.crc_error_bursts;

@@ -13,7 +13,6 @@
     bit [31:0] raised;  // bits the test expects in IRQ_STATUS now
     bit [13:0] cold_seq;  // a frame of `plain` that went COLD
     kz_cold_rule fault_rule;
-    kz_axis_item blocked_item;
 
     function new(string name, kz_env env);
       super.new(name, env);
