@@ -908,6 +908,7 @@ package kz_tb_pkg;
     int unsigned records_since_flush[STREAMS];  // records logged after the last placed flush
     string free_closes;  // why closes are not bounded, empty while they are
     longint unsigned last_record_cycle;
+    int unsigned run_bytes;  // bytes of the records since the port was last idle for long
     int unsigned records_in_frames;
     int unsigned read_error_bursts;
     int unsigned crc_error_bursts;  // read bursts answered by a failed cold fetch
@@ -946,6 +947,7 @@ package kz_tb_pkg;
       end
       free_closes = "";
       last_record_cycle = 0;
+      run_bytes = 0;
       foreach (expected_count[i]) expected_count[i] = 0;
       frames_checked = 0;
       records_in_frames = 0;
@@ -973,6 +975,8 @@ package kz_tb_pkg;
         return;
       end
       expected_count[CNT_REC_ACCEPTED]++;
+      if (tb_cycle - last_record_cycle >= SETTLE_QUIET) run_bytes = 0;
+      run_bytes += item.data.size();
       last_record_cycle = tb_cycle;
       plan_length[item.stream].push_back(item.data.size());
       records_since_flush[item.stream]++;
@@ -1340,11 +1344,14 @@ package kz_tb_pkg;
     endfunction
 
     // Closes that the frame count model cannot place: the age timeout, Q_POLICY 1 and flushes
-    // written while records may still wait in the ingest buffer. Dispatch takes at least a byte a
-    // cycle unless a record waits for space or its entry, so a buffer of 2 KiB has drained once
-    // the port has been idle for SETTLE_QUIET cycles.
+    // written while records may still wait in the ingest buffer. Unless a record waits for space
+    // or its entry, dispatch takes at least half a byte a cycle after a start of 300 cycles, and a
+    // full buffer of 2 KiB drains in SETTLE_QUIET cycles.
     function void plan_closes(bit [11:0] addr, bit [31:0] data);
-      bit settled = source.idle() && tb_cycle - sb.last_record_cycle >= SETTLE_QUIET;
+      longint unsigned drain = 300 + 2 * sb.run_bytes;
+      bit settled;
+      if (drain > SETTLE_QUIET) drain = SETTLE_QUIET;
+      settled = source.idle() && tb_cycle - sb.last_record_cycle >= drain;
       if (addr == ADDR_TIMEOUT && data != 0) sb.unbound_closes("the age timeout was set");
       if (addr == ADDR_CTRL && data[2:1] == 2'd1) sb.unbound_closes("Q_POLICY 1 was set");
       if (addr == ADDR_CTRL && data[0]) drop_oldest_seen = 1;
