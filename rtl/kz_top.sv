@@ -44,9 +44,7 @@ module kz_top
     output logic                s_axi_rvalid_o,
     input  logic                s_axi_rready_i,
 
-    // Cold tier master, AXI4. Its read responses are for the cold fetch
-    // unit, which is not in this release.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Cold tier master, AXI4
     output logic [  M_ID_W-1:0] m_axi_awid_o,
     output logic [M_ADDR_W-1:0] m_axi_awaddr_o,
     output logic [         7:0] m_axi_awlen_o,
@@ -76,7 +74,6 @@ module kz_top
     input  logic                m_axi_rlast_i,
     input  logic                m_axi_rvalid_i,
     output logic                m_axi_rready_o,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Configuration, APB4
     input  logic                  psel_i,
@@ -226,9 +223,38 @@ module kz_top
   logic                                  tier_migrate_free_ready;
   kz_count_t                             migrate_regs_count;
   kz_irq_t                               migrate_regs_irq;
+  /* verilator lint_off UNUSEDSIGNAL */  // for the clock gate of the tier table
+  logic                                  tier_power_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // cold fetch
+  logic                                  cold_tier_pf_lookup_valid;
+  kz_frame_idx_t                         cold_tier_pf_lookup_idx;
+  logic                                  tier_cold_pf_lookup_ready;
+  logic                                  tier_cold_pf_lookup_rsp_valid;
+  kz_tier_entry_t                        tier_cold_pf_lookup_rsp;
+  logic                                  decomp_stage_req_valid;
+  kz_stage_req_t                         decomp_stage_req;
+  logic              [   STAGE_BUFS-1:0] decomp_stage_hold;
+  logic                                  decomp_stage_rd_valid;
+  kz_stage_rd_t                          decomp_stage_rd;
+  logic                                  stage_decomp_req_ready;
+  logic                                  stage_decomp_rsp_valid;
+  logic                                  stage_decomp_rsp_error;
+  logic                                  stage_decomp_rsp_buf;
+  logic              [       WORD_W-1:0] stage_decomp_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // the decompressor counts the read latency itself
+  logic                                  stage_decomp_rdata_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  cold_power_idle;
+  logic                                  read_path_idle;
+  kz_count_t                             cold_regs_count;
+  kz_irq_t                               cold_regs_irq;
   logic                                  power_migrate_hold;
   logic                                  migrate_power_idle;
   logic                                  migrate_power_bursts_idle;
+  logic                                  migrate_power_wake;
+  logic                                  migrate_power_free_pending;
 
   // read path
   logic                                  read_decomp_req_valid;
@@ -238,6 +264,9 @@ module kz_top
   logic              [              7:0] decomp_read_data;
   logic                                  decomp_read_error;
   logic                                  read_decomp_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // for the wake rule of the read path clock gate
+  logic                                  decomp_power_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // status views
   logic                                  regs_ingest_status_valid;
@@ -248,6 +277,10 @@ module kz_top
   // power
   logic                                  ingest_power_idle;
   logic                                  ingest_power_open;
+  // Waived until the ingest clock gate takes it as its enable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  ingest_power_wake;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                  build_power_idle;
   logic                                  ts_power_idle;
   logic                                  cam_power_idle;
@@ -257,31 +290,44 @@ module kz_top
   logic                                  power_ts_clk_en;
   logic                                  power_cam_clk_en;
   logic                                  power_build_clk_en;
+  logic                                  power_regs_clk_en;
+  logic                                  power_hot_clk_en;
+  logic                                  power_migrate_clk_en;
+  logic              [              6:0] hot_power_req_valid;
+  logic                                  regs_power_idle;
+  logic                                  regs_power_event;
+  logic                                  regs_power_cmd_valid;
+  logic                                  hot_power_idle;
   logic                                  ts_clk;
   logic                                  cam_clk;
   logic                                  build_clk;
+  logic                                  regs_clk;
+  logic                                  hot_clk;
+  logic                                  migrate_clk;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
-                          | power_regs_count | migrate_regs_count;
-  assign units_regs_irq = ingest_regs_irq | read_regs_irq | power_regs_irq | migrate_regs_irq;
+                          | power_regs_count | migrate_regs_count | cold_regs_count;
+  assign units_regs_irq = ingest_regs_irq | read_regs_irq | power_regs_irq | migrate_regs_irq
+                        | cold_regs_irq;
+  assign read_path_idle = read_power_idle && cold_power_idle;
 
-  // ==========================================================================
-  // BOUNDARY OF UNITS NOT IN THIS RELEASE
-  // ==========================================================================
-  // Cold fetch: the master's read channels stay idle.
-  assign m_axi_arid_o = '0;
-  assign m_axi_araddr_o = '0;
-  assign m_axi_arlen_o = '0;
-  assign m_axi_arsize_o = '0;
-  assign m_axi_arburst_o = '0;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_rready_o = 1'b1;
-
+  // Wake terms of the gated units
+  assign regs_power_event = (units_regs_count != '0) || (units_regs_irq != '0);
+  assign regs_power_cmd_valid = regs_cmd.op != CMD_NONE;
+  assign hot_power_req_valid = {
+    ingest_hot_resv_valid,
+    build_hot_release_valid,
+    build_hot_alloc_valid,
+    build_hot_wr_valid,
+    decomp_hot_rd_valid,
+    migrate_hot_rd_valid,
+    migrate_power_free_pending
+  };
 
   // ==========================================================================
   // CLOCK GATES
   // ==========================================================================
-  // The encode path units after the ingest run on gated clocks. There is no
+  // Every unit but the ingest and kz_power runs on a gated clock. There is no
   // scan yet, so the test enables are tied off.
   kz_icg u_ts_icg (
       .clk_i    (clk_i),
@@ -304,11 +350,32 @@ module kz_top
       .clk_o    (build_clk)
   );
 
+  kz_icg u_regs_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_regs_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (regs_clk)
+  );
+
+  kz_icg u_hot_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_hot_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (hot_clk)
+  );
+
+  kz_icg u_migrate_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_migrate_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (migrate_clk)
+  );
+
   // ==========================================================================
   // UNITS
   // ==========================================================================
   kz_regs u_regs (
-      .clk_i              (clk_i),
+      .clk_i              (regs_clk),
       .rst_ni             (rst_n),
       .init_done_i        (tier_init_done),
       .q_stopped_i        (power_regs_stopped),
@@ -337,7 +404,8 @@ module kz_top
       .dir_req_valid_o    (regs_tier_dir_valid),
       .dir_req_idx_o      (regs_tier_dir_idx),
       .dir_rsp_valid_i    (tier_regs_dir_rsp_valid),
-      .dir_rsp_i          (tier_regs_dir_rsp)
+      .dir_rsp_i          (tier_regs_dir_rsp),
+      .power_idle_o       (regs_power_idle)
   );
 
   kz_ingest u_ingest (
@@ -377,6 +445,7 @@ module kz_top
       .power_flush_i         (power_ingest_flush),
       .power_idle_o          (ingest_power_idle),
       .power_open_o          (ingest_power_open),
+      .power_wake_o          (ingest_power_wake),
       .count_o               (ingest_regs_count),
       .irq_o                 (ingest_regs_irq)
   );
@@ -431,7 +500,7 @@ module kz_top
   );
 
   kz_hot u_hot (
-      .clk_i                (clk_i),
+      .clk_i                (hot_clk),
       .rst_ni               (rst_n),
       .resv_valid_i         (ingest_hot_resv_valid),
       .resv_pages_i         (ingest_hot_resv_pages),
@@ -463,7 +532,8 @@ module kz_top
       .migrate_link_next_o  (hot_migrate_link_next),
       .free_valid_i         (migrate_hot_free_valid),
       .free_i               (migrate_hot_free),
-      .free_ready_o         (hot_migrate_free_ready)
+      .free_ready_o         (hot_migrate_free_ready),
+      .power_idle_o         (hot_power_idle)
   );
 
   kz_tier u_tier (
@@ -485,6 +555,11 @@ module kz_top
       .lookup_rsp_valid_o      (tier_read_lookup_rsp_valid),
       .lookup_rsp_o            (tier_read_lookup_rsp),
       .pins_i                  (read_pins),
+      .pf_lookup_valid_i       (cold_tier_pf_lookup_valid),
+      .pf_lookup_idx_i         (cold_tier_pf_lookup_idx),
+      .pf_lookup_ready_o       (tier_cold_pf_lookup_ready),
+      .pf_lookup_rsp_valid_o   (tier_cold_pf_lookup_rsp_valid),
+      .pf_lookup_rsp_o         (tier_cold_pf_lookup_rsp),
       .dir_valid_i             (regs_tier_dir_valid),
       .dir_idx_i               (regs_tier_dir_idx),
       .dir_rsp_valid_o         (tier_regs_dir_rsp_valid),
@@ -509,11 +584,12 @@ module kz_top
       .migrate_free_valid_i    (migrate_tier_free_valid),
       .migrate_free_idx_i      (migrate_tier_free_idx),
       .migrate_free_ready_o    (tier_migrate_free_ready),
-      .evt_o                   (tier_evt)
+      .evt_o                   (tier_evt),
+      .power_idle_o            (tier_power_idle)
   );
 
   kz_migrate u_migrate (
-      .clk_i                (clk_i),
+      .clk_i                (migrate_clk),
       .rst_ni               (rst_n),
       .cfg_i                (regs_cfg),
       .cmd_i                (regs_cmd),
@@ -571,6 +647,8 @@ module kz_top
       .m_axi_bvalid_i       (m_axi_bvalid_i),
       .m_axi_bready_o       (m_axi_bready_o),
       .power_idle_o         (migrate_power_idle),
+      .power_wake_o         (migrate_power_wake),
+      .power_free_pending_o (migrate_power_free_pending),
       .bursts_idle_o        (migrate_power_bursts_idle),
       .count_o              (migrate_regs_count),
       .irq_o                (migrate_regs_irq)
@@ -645,7 +723,57 @@ module kz_top
       .hot_rdata_i      (hot_decomp_rdata),
       .hot_link_page_o  (decomp_hot_link_page),
       .hot_link_next_i  (hot_decomp_link_next),
+      .stage_req_valid_o(decomp_stage_req_valid),
+      .stage_req_o      (decomp_stage_req),
+      .stage_req_ready_i(stage_decomp_req_ready),
+      .stage_rsp_valid_i(stage_decomp_rsp_valid),
+      .stage_rsp_error_i(stage_decomp_rsp_error),
+      .stage_rsp_buf_i  (stage_decomp_rsp_buf),
+      .stage_hold_o     (decomp_stage_hold),
+      .stage_rd_valid_o (decomp_stage_rd_valid),
+      .stage_rd_o       (decomp_stage_rd),
+      .stage_rdata_i    (stage_decomp_rdata),
+      .power_idle_o     (decomp_power_idle),
       .tier_evt_i       (tier_evt)
+  );
+
+  kz_cold_fetch u_cold_fetch (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .cfg_i                (regs_cfg),
+      .tier_evt_i           (tier_evt),
+      .stage_req_valid_i    (decomp_stage_req_valid),
+      .stage_req_i          (decomp_stage_req),
+      .stage_req_ready_o    (stage_decomp_req_ready),
+      .stage_rsp_valid_o    (stage_decomp_rsp_valid),
+      .stage_rsp_error_o    (stage_decomp_rsp_error),
+      .stage_rsp_buf_o      (stage_decomp_rsp_buf),
+      .stage_hold_i         (decomp_stage_hold),
+      .stage_rd_valid_i     (decomp_stage_rd_valid),
+      .stage_rd_i           (decomp_stage_rd),
+      .stage_rdata_valid_o  (stage_decomp_rdata_valid),
+      .stage_rdata_o        (stage_decomp_rdata),
+      .pf_lookup_valid_o    (cold_tier_pf_lookup_valid),
+      .pf_lookup_idx_o      (cold_tier_pf_lookup_idx),
+      .pf_lookup_ready_i    (tier_cold_pf_lookup_ready),
+      .pf_lookup_rsp_valid_i(tier_cold_pf_lookup_rsp_valid),
+      .pf_lookup_rsp_i      (tier_cold_pf_lookup_rsp),
+      .m_axi_arid_o         (m_axi_arid_o),
+      .m_axi_araddr_o       (m_axi_araddr_o),
+      .m_axi_arlen_o        (m_axi_arlen_o),
+      .m_axi_arsize_o       (m_axi_arsize_o),
+      .m_axi_arburst_o      (m_axi_arburst_o),
+      .m_axi_arvalid_o      (m_axi_arvalid_o),
+      .m_axi_arready_i      (m_axi_arready_i),
+      .m_axi_rid_i          (m_axi_rid_i),
+      .m_axi_rdata_i        (m_axi_rdata_i),
+      .m_axi_rresp_i        (m_axi_rresp_i),
+      .m_axi_rlast_i        (m_axi_rlast_i),
+      .m_axi_rvalid_i       (m_axi_rvalid_i),
+      .m_axi_rready_o       (m_axi_rready_o),
+      .power_idle_o         (cold_power_idle),
+      .count_o              (cold_regs_count),
+      .irq_o                (cold_regs_irq)
   );
 
   kz_power u_power (
@@ -668,14 +796,25 @@ module kz_top
       .build_idle_i      (build_power_idle),
       .migrate_idle_i    (migrate_power_idle),
       .bursts_idle_i     (migrate_power_bursts_idle),
-      .read_idle_i       (read_power_idle),
+      .read_idle_i       (read_path_idle),
       .announce_valid_i  (ingest_announce.valid),
       .ts_beat_valid_i   (ingest_ts_valid),
       .cam_beat_valid_i  (ts_cam_valid),
       .build_beat_valid_i(cam_build_valid),
+      .cmd_valid_i       (regs_power_cmd_valid),
+      .tier_evt_valid_i  (tier_evt.valid),
+      .regs_idle_i       (regs_power_idle),
+      .regs_event_i      (regs_power_event),
+      .hot_idle_i        (hot_power_idle),
+      .hot_req_valid_i   (hot_power_req_valid),
+      .migrate_wake_i    (migrate_power_wake),
+      .drain_valid_i     (ingest_migrate_drain_valid),
       .ts_clk_en_o       (power_ts_clk_en),
       .cam_clk_en_o      (power_cam_clk_en),
       .build_clk_en_o    (power_build_clk_en),
+      .regs_clk_en_o     (power_regs_clk_en),
+      .hot_clk_en_o      (power_hot_clk_en),
+      .migrate_clk_en_o  (power_migrate_clk_en),
       .ingest_flush_o    (power_ingest_flush),
       .migrate_hold_o    (power_migrate_hold),
       .port_block_o      (power_port_block),
