@@ -31,19 +31,19 @@ module kz_axis_slice #(
   logic              skid_valid_en;
   logic              skid_data_en;
 
-  assign in_ready_o  = !skid_valid_q;
-  assign out_valid_o = out_valid_q;
-  assign out_data_o  = out_data_q;
+  assign in_ready_o   = !skid_valid_q;
+  assign out_valid_o  = out_valid_q;
+  assign out_data_o   = out_data_q;
 
-  assign in_take     = in_valid_i && in_ready_o;
-  assign out_load    = !out_valid_q || out_ready_i;
+  assign in_take      = in_valid_i && in_ready_o;
+  assign out_load     = !out_valid_q || out_ready_i;
 
   // ==========================================================================
   // OUTPUT ENTRY
   // ==========================================================================
   // A held skid beat is older than any input beat, so it moves first.
-  assign out_data_d  = skid_valid_q ? skid_data_q : in_data_i;
-  assign out_data_en = out_load && (skid_valid_q || in_take);
+  assign out_data_d   = skid_valid_q ? skid_data_q : in_data_i;
+  assign out_data_en  = out_load && (skid_valid_q || in_take);
   assign out_valid_en = out_load && (out_valid_q || skid_valid_q || in_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -130,8 +130,8 @@ module kz_ingest
   // input delay leaves too little of the cycle for the receiver. The port is
   // closed in reset, in the init sweep and under a port block. A beat held in
   // the slice then waits there until the receiver opens again.
-  assign port_open       = init_done_i && !port_block_i;
-  assign slice_in_valid  = s_axis_tvalid_i && port_open;
+  assign port_open      = init_done_i && !port_block_i;
+  assign slice_in_valid = s_axis_tvalid_i && port_open;
 
   // The receiver follows the port a cycle later, which keeps the port
   // controls out of the chunk links. The slice is empty whenever the port

@@ -46,8 +46,8 @@ module kz_ingest_buf
   logic              desc_in_ready;
   logic              head_pop;
   logic              overflow_drop;
-  kz_ingest_splice_t splice_in[SOURCES];
-  kz_ingest_splice_t splice   [SOURCES];
+  kz_ingest_splice_t splice_in     [SOURCES];
+  kz_ingest_splice_t splice        [SOURCES];
   logic              returning;
 
   // Drop oldest frees the head record only for a beat that waits for room,
@@ -108,20 +108,20 @@ module kz_ingest_buf
   // ==========================================================================
   // CHUNK LINKS AND FREE LIST
   // ==========================================================================
-  kz_chunk_t                             link_q       [ CHUNKS];
-  kz_chunk_t                             free_head_q;
-  kz_chunk_t                             free_head_d;
-  kz_chunk_t                             free_tail_q;
-  kz_chunk_t                             free_tail_d;
-  logic              [CHUNK_COUNT_W-1:0] free_count_q;
-  logic              [CHUNK_COUNT_W-1:0] free_count_d;
-  logic                                  free_en;
+  kz_chunk_t                     link_q       [ CHUNKS];
+  kz_chunk_t                     free_head_q;
+  kz_chunk_t                     free_head_d;
+  kz_chunk_t                     free_tail_q;
+  kz_chunk_t                     free_tail_d;
+  logic      [CHUNK_COUNT_W-1:0] free_count_q;
+  logic      [CHUNK_COUNT_W-1:0] free_count_d;
+  logic                          free_en;
 
-  logic              [      SOURCES-1:0] chain_write;
-  kz_chunk_t                             chain_next   [SOURCES];
-  logic                                  chains_valid;
-  logic                                  tail_write;
-  kz_chunk_t                             tail_next;
+  logic      [      SOURCES-1:0] chain_write;
+  kz_chunk_t                     chain_next   [SOURCES];
+  logic                          chains_valid;
+  logic                          tail_write;
+  kz_chunk_t                     tail_next;
 
   assign buf_rx_alloc_ready_o = free_count_q != '0;
   assign buf_rx_alloc_chunk_o = free_head_q;

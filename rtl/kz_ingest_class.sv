@@ -215,16 +215,17 @@ module kz_ingest_class
   logic           [FRAME_PAGES_W-1:0] open_resv_q;
   logic                               open_mode_bad_q;
 
-  assign load_raw     = {1'b0, ctx_rdata.raw_len} + (RAW_LEN_W + 1)'(rec_q.len);
-  assign load_worst   = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
-  assign load_wc      = ctx_rdata.wc + load_worst;
-
-  // pages_of(load_wc) with the rounding added to the record's side, so that
-  // the late read data passes one adder
-  assign load_wc_rounded = {1'b0, ctx_rdata.wc} + ((WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1));
-  assign load_resv       = FRAME_PAGES_W'(load_wc_rounded >> $clog2(PAGE_BYTES));
-  assign load_cfg     = stream_cfg_i[stream];
+  assign load_raw = {1'b0, ctx_rdata.raw_len} + (RAW_LEN_W + 1)'(rec_q.len);
+  assign load_worst = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
+  assign load_wc = ctx_rdata.wc + load_worst;
+  assign load_cfg = stream_cfg_i[stream];
   assign load_open_wc = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(load_cfg.mode, rec_q.len));
+
+  // pages_of(load_wc) with the rounding moved to the record's side, so that
+  // the late read data passes one adder
+  assign load_wc_rounded = {1'b0, ctx_rdata.wc}
+                         + ((WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1));
+  assign load_resv = FRAME_PAGES_W'(load_wc_rounded >> $clog2(PAGE_BYTES));
 
   // Record appended to its stream's open frame
   always_ff @(posedge clk_i or negedge rst_ni) begin

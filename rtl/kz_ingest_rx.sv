@@ -116,7 +116,7 @@ module kz_ingest_rx
   assign need_chunk = !busy_q || (!bad_q && (beats_q[CHUNK_WORD_W-1:0] == '0));
 
   assign s_axis_tready_o = port_open_i && (buf_rx_alloc_ready_i || !need_chunk);
-  assign rx_buf_room_o   = s_axis_tvalid_i && port_open_i && need_chunk && !buf_rx_alloc_ready_i;
+  assign rx_buf_room_o = s_axis_tvalid_i && port_open_i && need_chunk && !buf_rx_alloc_ready_i;
 
   // ==========================================================================
   // BEAT ACTIONS

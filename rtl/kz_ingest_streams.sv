@@ -97,7 +97,7 @@ module kz_ingest_streams
   logic                      epoch_end;
 
   // A new timeout takes effect a cycle after it is written
-  logic [EPOCH_W-1:0] timeout_q;
+  logic [       EPOCH_W-1:0] timeout_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,9 +243,9 @@ module kz_ingest_streams
     end
   end
 
-  assign streams_class_pend_o         = pend_any_q || (power_flush_i && open_any_q);
-  assign streams_class_pend_late_o    = pend_any_q || (flush_q && open_any_q);
-  assign streams_class_pend_stream_o  = power_flush_i ? lowest64(open_q) : lowest64(open_pend);
+  assign streams_class_pend_o        = pend_any_q || (power_flush_i && open_any_q);
+  assign streams_class_pend_late_o   = pend_any_q || (flush_q && open_any_q);
+  assign streams_class_pend_stream_o = power_flush_i ? lowest64(open_q) : lowest64(open_pend);
 
   // ==========================================================================
   // STREAM STATUS
@@ -280,7 +280,7 @@ module kz_ingest_streams
   end
 
   assign status_rsp_valid_o = status_valid_q;
-  assign status_rsp_o       = status_q;
+  assign status_rsp_o = status_q;
 
   // ==========================================================================
   // POWER

@@ -191,9 +191,9 @@ module kz_ingest_chk
   assign read_chunk = out_ram_rd_addr[BUF_ADDR_W-1-:CHUNK_W];
 
   // Every chain given back joins the free list in the next cycle
-  kz_ingest_splice_t              head_splice;
-  kz_ingest_splice_t              returned_q   [SOURCES];
-  logic                           returning;
+  kz_ingest_splice_t head_splice;
+  kz_ingest_splice_t returned_q  [SOURCES];
+  logic              returning;
 
   always_comb begin
     head_splice       = '0;

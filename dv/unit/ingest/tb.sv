@@ -59,11 +59,30 @@ module tb;
   logic                                  power_flush;
   logic                                  power_idle;
   logic                                  power_open;
+  logic                                  power_wake;
   kz_count_t                             count;
   kz_irq_t                               irq;
 
+  // The unit runs on a gated clock as in the top, enabled by its wake output
+  // and the port requests, so that a flop that must move while the wake is
+  // low shows up as a mismatch against the model.
+  logic clk_enable;
+  logic clk_enable_latched;
+  logic dut_clk;
+
+  assign clk_enable = power_wake || s_axis_tvalid || (cmd.op != CMD_NONE) || status_req_valid
+                    || power_flush || check_rsp_valid || !rst_n;
+
+  always_latch begin
+    if (!clk) begin
+      clk_enable_latched = clk_enable;
+    end
+  end
+
+  assign dut_clk = clk && clk_enable_latched;
+
   kz_ingest u_dut (
-      .clk_i                 (clk),
+      .clk_i                 (dut_clk),
       .rst_ni                (rst_n),
       .init_done_i           (init_done),
       .port_block_i          (port_block),
@@ -99,6 +118,7 @@ module tb;
       .power_flush_i         (power_flush),
       .power_idle_o          (power_idle),
       .power_open_o          (power_open),
+      .power_wake_o          (power_wake),
       .count_o               (count),
       .irq_o                 (irq)
   );
@@ -109,6 +129,7 @@ module tb;
   end
 
   int unsigned cycle;
+  int unsigned gated_cycles;  // cycles in which the unit's clock was stopped
   int unsigned errors;
   int unsigned checks;
   string       test_name;
@@ -722,6 +743,9 @@ module tb;
     int unsigned next_avail;
     if (rst_n) begin
       cycle++;
+      if (!clk_enable_latched) begin
+        gated_cycles++;
+      end
       if (cycle > WATCHDOG) begin
         $fatal(1, "cycle watchdog expired in %s", test_name);
       end
@@ -1639,6 +1663,13 @@ module tb;
       for (int round = 0; round < 4; round++) begin
         test_random(round);
       end
+    end
+
+    // Idle stretches between the tests must stop the clock
+    $display("unit clock stopped in %0d of %0d cycles", gated_cycles, cycle);
+    checks++;
+    if (gated_cycles == 0) begin
+      fail("the unit clock never stopped");
     end
 
     $display("%0d checks, %0d errors", checks, errors);
