@@ -34,6 +34,7 @@ module kz_ingest
     input  logic           tier_check_rsp_valid_i,
     input  kz_tier_entry_t tier_check_rsp_i,
     input  logic           tier_hotq_nonempty_i,
+    input  kz_tier_evt_t   tier_evt_i,
 
     output logic          migrate_urgent_o,
     output logic          migrate_drain_valid_o,
@@ -128,15 +129,13 @@ module kz_ingest
   // ==========================================================================
   // Every AXI4-Stream input goes straight into the slice flops, because the
   // input delay leaves too little of the cycle for the receiver. The port is
-  // closed in reset, in the init sweep and under a port block. A beat held in
-  // the slice then waits there until the receiver opens again.
+  // closed in reset, in the init sweep and under a port block.
   assign port_open      = init_done_i && !port_block_i;
   assign slice_in_valid = s_axis_tvalid_i && port_open;
 
-  // The receiver follows the port a cycle later, which keeps the port
-  // controls out of the chunk links. The slice is empty whenever the port
-  // closes, because a block needs a quiescent unit and the init sweep follows
-  // reset.
+  // The receiver takes the port state a cycle late, which keeps the port
+  // controls out of the chunk links. The slice is empty when the port closes,
+  // since a port block follows a quiescent cycle with no valid at the port.
   logic rx_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,6 +261,7 @@ module kz_ingest
       .tier_check_rsp_valid_i(tier_check_rsp_valid_i),
       .tier_check_rsp_i      (tier_check_rsp_i),
       .tier_hotq_nonempty_i  (tier_hotq_nonempty_i),
+      .tier_evt_i            (tier_evt_i),
       .migrate_urgent_o      (migrate_urgent_o),
       .migrate_drain_valid_o (migrate_drain_valid_o),
       .migrate_drain_idx_o   (migrate_drain_idx_o),

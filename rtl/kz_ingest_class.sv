@@ -37,6 +37,7 @@ module kz_ingest_class
     input  logic           tier_check_rsp_valid_i,
     input  kz_tier_entry_t tier_check_rsp_i,
     input  logic           tier_hotq_nonempty_i,
+    input  kz_tier_evt_t   tier_evt_i,
 
     output logic          migrate_urgent_o,
     output logic          migrate_drain_valid_o,
@@ -55,9 +56,11 @@ module kz_ingest_class
     output logic class_drop_blocked_o
 );
 
-  // Cycles between two checks of an entry that is still HOT or MIGRATING, so
-  // that the waiting record leaves tier table slots to the read port.
-  localparam int unsigned RETRY_GAP = 16;
+  // A record waiting for its entry checks it again when a tier event names
+  // the entry, and otherwise after this many cycles. The entry of a frame
+  // that goes FAULTED changes without an event, so this bounds the wait for
+  // the drop of a blocked stream.
+  localparam int unsigned RETRY_GAP = 256;
   localparam int unsigned WAIT_W = $clog2(RETRY_GAP + 1);
 
   // Cycles after a CLOSE beat leaves before a pressure close may follow it.
@@ -339,6 +342,10 @@ module kz_ingest_class
   logic check_grant;
   logic entry_free;
   logic entry_busy;
+  logic entry_event;
+  logic entry_changed_q;
+  logic entry_changed_d;
+  logic entry_wait;
 
   assign select_close = (state_q == ST_SELECT) && open_pend_any && out_class_ready_i;
   assign select_record = (state_q == ST_SELECT) && !open_pend_any && out_class_ready_i
@@ -486,7 +493,7 @@ module kz_ingest_class
 
       ST_HOT_WAIT: begin
         retry_en = retry_q != '0;
-        if (open_pend_any || (retry_q == '0)) begin
+        if (open_pend_any || (retry_q == '0) || entry_changed_q || entry_event) begin
           state_next = ST_SELECT;
         end
       end
@@ -645,6 +652,21 @@ module kz_ingest_class
     end
   end
 
+  // An event of the checked entry is kept from the check request on, since
+  // the entry may change between the table read and the wait.
+  assign entry_event = tier_evt_i.valid && (tier_evt_i.idx == tier_check_idx_o);
+  assign entry_wait = (state_d == ST_CHECK_REQ) || (state_d == ST_CHECK_RSP)
+                    || (state_d == ST_HOT_WAIT);
+  assign entry_changed_d = entry_wait && (entry_changed_q || entry_event);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_changed_q <= 1'b0;
+    end else if (entry_changed_q || entry_event) begin
+      entry_changed_q <= entry_changed_d;
+    end
+  end
+
   // A frame takes its first timestamp from the first word of the record
   // that opens it. The word is read from the buffer in the cycle after the
   // evaluation, which keeps the context RAM out of the buffer's read path.
@@ -766,7 +788,7 @@ module kz_ingest_class
       class_out_work_o.stream = close_stream;
       class_out_work_o.info   = close_info;
     end else begin
-      class_out_work_o.open        = commit_open;
+      class_out_work_o.open        = (state_q == ST_RESERVE) && plan_open_q;
       class_out_work_o.info.stream = stream;
       class_out_work_o.info.mode   = plan_mode_q;
       class_out_work_o.info.window = plan_window_q;
@@ -848,7 +870,7 @@ module kz_ingest_class
 
   logic unused_rsp;
   assign unused_rsp = ^{announce_ready, announce_count, close_ctx.spare, close_ctx.wc, rec_q.last, tier_check_rsp_i.spare, tier_check_rsp_i.loc, tier_check_rsp_i.pages,
-                        tier_check_rsp_i.raw_len, tier_check_rsp_i.seq,                         cfg_i.ovf_drop, cfg_i.q_policy, cfg_i.hot_high, cfg_i.hot_low,
+                        tier_check_rsp_i.raw_len, tier_check_rsp_i.seq, tier_evt_i.kind,                         cfg_i.ovf_drop, cfg_i.q_policy, cfg_i.hot_high, cfg_i.hot_low,
                         cfg_i.cold_base, cfg_i.cold_blocks, cfg_i.retry_limit, cfg_i.q_timeout};
 
 endmodule

@@ -371,6 +371,7 @@ module kz_top
       .tier_check_rsp_valid_i(tier_ingest_check_rsp_valid),
       .tier_check_rsp_i      (tier_ingest_check_rsp),
       .tier_hotq_nonempty_i  (tier_ingest_hotq_nonempty),
+      .tier_evt_i            (tier_evt),
       .migrate_urgent_o      (ingest_migrate_urgent),
       .migrate_drain_valid_o (ingest_migrate_drain_valid),
       .migrate_drain_idx_o   (ingest_migrate_drain_idx),

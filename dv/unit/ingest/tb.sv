@@ -49,6 +49,7 @@ module tb;
   logic                                  check_rsp_valid;
   kz_tier_entry_t                        check_rsp;
   logic                                  hotq_nonempty;
+  kz_tier_evt_t                          tier_evt;
   logic                                  migrate_urgent;
   logic                                  drain_valid;
   kz_frame_idx_t                         drain_idx;
@@ -108,6 +109,7 @@ module tb;
       .tier_check_rsp_valid_i(check_rsp_valid),
       .tier_check_rsp_i      (check_rsp),
       .tier_hotq_nonempty_i  (hotq_nonempty),
+      .tier_evt_i            (tier_evt),
       .migrate_urgent_o      (migrate_urgent),
       .migrate_drain_valid_o (drain_valid),
       .migrate_drain_idx_o   (drain_idx),
@@ -1001,6 +1003,7 @@ module tb;
     rsp_pending         = 0;
     hot_avail           = PAGE_COUNT_W'(PAGES);
     hotq_nonempty       = 1'b0;
+    tier_evt            = '0;
     check_ready         = 1'b1;
     check_rsp_valid     = 1'b0;
     check_rsp           = '0;
@@ -1481,6 +1484,18 @@ module tb;
     finish_test();
   endtask
 
+  // Migration's last step: the entry goes COLD and the table names it in a
+  // SWAP event
+  task automatic tier_swap(input kz_frame_idx_t idx);
+    @(negedge clk);
+    tier_state[idx] = TIER_COLD;
+    tier_evt.valid  = 1'b1;
+    tier_evt.kind   = TIER_EVT_SWAP;
+    tier_evt.idx    = idx;
+    @(negedge clk);
+    tier_evt = '0;
+  endtask
+
   task automatic test_tier();
     kz_frame_idx_t idx;
     start_test("tier entry wait and block");
@@ -1500,9 +1515,11 @@ module tb;
     tier_state[idx] = TIER_MIGRATING;
     wait_cycles(200);
     expect_equal("records left while the entry is MIGRATING", exp_q.size(), 2);
-    tier_state[idx] = TIER_COLD;
+    // the event, not the periodic check, ends the wait
+    tier_swap(idx);
+    wait_cycles(120);
+    expect_equal("records left 120 cycles after the entry went COLD", exp_q.size(), 0);
     wait_idle();
-    expect_equal("records left after the entry went COLD", exp_q.size(), 0);
 
     // FAULTED entry: the stream is blocked and its records are dropped
     idx             = frame_idx(STREAM_W'(4), SEQ_W'(0));
