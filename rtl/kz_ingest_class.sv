@@ -200,6 +200,7 @@ module kz_ingest_class
   logic           [         WC_W-1:0] load_wc;
   logic           [           WC_W:0] load_wc_rounded;
   logic           [FRAME_PAGES_W-1:0] load_resv;
+  logic                               load_space_ok;
   kz_stream_cfg_t                     load_cfg;
   logic           [         WC_W-1:0] load_open_wc;
 
@@ -211,6 +212,7 @@ module kz_ingest_class
   logic           [FRAME_PAGES_W-1:0] eval_resv_q;
   logic           [FRAME_PAGES_W-1:0] eval_need_q;
   logic                               eval_mode_bad_q;
+  logic                               eval_space_ok_q;
   logic                               new_enable_q;
   kz_mode_e                           new_mode_q;
   kz_window_e                         new_window_q;
@@ -230,6 +232,13 @@ module kz_ingest_class
                          + ((WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1));
   assign load_resv = FRAME_PAGES_W'(load_wc_rounded >> $clog2(PAGE_BYTES));
 
+  // Room for the new reservation, compared as available plus held pages
+  // against the new total so that the sum runs beside the page adder. Only
+  // this unit's reservations lower the available pages, and the last one
+  // shows in the count by now, so the answer still holds in ST_EVAL.
+  assign load_space_ok = ({1'b0, hot_avail_pages_i} + (PAGE_COUNT_W + 1)'(ctx_rdata.resv))
+                       >= (PAGE_COUNT_W + 1)'(load_resv);
+
   // Record appended to its stream's open frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,6 +249,7 @@ module kz_ingest_class
       eval_resv_q     <= '0;
       eval_need_q     <= '0;
       eval_mode_bad_q <= 1'b0;
+      eval_space_ok_q <= 1'b0;
     end else if (ctx_en) begin
       eval_open_q     <= stream_open;
       eval_limit_ok_q <= load_raw <= (RAW_LEN_W + 1)'(cfg_i.frame_limit);
@@ -248,6 +258,7 @@ module kz_ingest_class
       eval_resv_q     <= load_resv;
       eval_need_q     <= load_resv - ctx_rdata.resv;
       eval_mode_bad_q <= !length_ok(rec_mode_q, rec_q.len);
+      eval_space_ok_q <= load_space_ok;
     end
   end
 
@@ -300,7 +311,7 @@ module kz_ingest_class
   logic          [       WAIT_W-1:0] retry_d;
   logic                              retry_en;
 
-  assign eval_space_ok = (eval_need_q == '0) || (hot_avail_pages_i >= PAGE_COUNT_W'(eval_need_q));
+  assign eval_space_ok = eval_space_ok_q;
   assign space_ok      = (plan_need_q == '0) || (hot_avail_pages_i >= PAGE_COUNT_W'(plan_need_q));
 
   // A waiting record is dispatched a cycle after the space shows, from a

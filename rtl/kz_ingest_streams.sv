@@ -65,13 +65,42 @@ module kz_ingest_streams
   assign close_set  = class_streams_close_i ? (STREAMS'(1) << class_streams_close_stream_i) : '0;
   assign open_pend  = pend_q & open_q;
 
-  // Flush commands mark the frames open at that moment
+  // Flush commands mark the frames open at that moment. A command is
+  // registered first, which keeps the command port out of the bitmap
+  // enables, and so marks the frames open a cycle after it.
+  logic                flush_all_q;
+  logic                flush_one_q;
+  logic [STREAM_W-1:0] flush_stream_q;
+  logic                flush_cmd;
+  logic                flush_cmd_en;
+
+  assign flush_cmd    = (cmd_i.op == CMD_FLUSH_ALL) || (cmd_i.op == CMD_FLUSH);
+  assign flush_cmd_en = flush_cmd || flush_all_q || flush_one_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_all_q <= 1'b0;
+      flush_one_q <= 1'b0;
+    end else if (flush_cmd_en) begin
+      flush_all_q <= cmd_i.op == CMD_FLUSH_ALL;
+      flush_one_q <= cmd_i.op == CMD_FLUSH;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_stream_q <= '0;
+    end else if (flush_cmd) begin
+      flush_stream_q <= cmd_i.arg[FRAME_IDX_W-1-:STREAM_W];
+    end
+  end
+
   always_comb begin
     flush_set = '0;
-    if (cmd_i.op == CMD_FLUSH_ALL) begin
+    if (flush_all_q) begin
       flush_set = '1;
-    end else if (cmd_i.op == CMD_FLUSH) begin
-      flush_set = STREAMS'(1) << cmd_i.arg[FRAME_IDX_W-1-:STREAM_W];
+    end else if (flush_one_q) begin
+      flush_set = STREAMS'(1) << flush_stream_q;
     end
   end
 
@@ -288,7 +317,7 @@ module kz_ingest_streams
   // Flops that move with no request at the ports
   assign streams_class_wake_o = (open_any_q && ((timeout_q != '0) || (epoch_left_q != '0)))
                               || epoch_end_q || status_valid_q || flush_q
-                              || (timeout_q != cfg_timeout_i);
+                              || flush_all_q || flush_one_q || (timeout_q != cfg_timeout_i);
 
   logic unused_cmd;
   assign unused_cmd = ^cmd_i.arg[SLOT_W-1:0];
