@@ -21,6 +21,16 @@ module kz_ingest_chk
     input kz_count_t                         count_o,
     input kz_irq_t                           irq_o,
     input logic                              power_idle_o,
+    input logic                              power_wake_o,
+    input kz_cmd_e                           cmd_op,
+    input logic                              status_req_valid_i,
+    input logic                              power_flush_i,
+    input logic                              tier_check_rsp_valid_i,
+    input logic                              migrate_urgent_o,
+    input logic                              migrate_drain_valid_o,
+    input logic                              status_rsp_valid_o,
+    input logic          [             31:0] epoch_left,
+    input logic                              epoch_end,
 
     input logic                                         rx_buf_alloc_valid,
     input logic                                         buf_rx_alloc_ready,
@@ -352,6 +362,35 @@ module kz_ingest_chk
     $error("kz_ingest: beat path freed chunk %0d of an undispatched record", out_buf_splice.first);
 
   // ==========================================================================
+  // CLOCK GATE WAKE
+  // ==========================================================================
+  // With the wake low and no request at the ports the unit's clock may stop,
+  // so nothing may change at the next edge.
+  logic ports_quiet;
+
+  assign ports_quiet = !s_axis_tvalid_i && (cmd_op == CMD_NONE) && !status_req_valid_i
+                     && !power_flush_i && !tier_check_rsp_valid_i;
+
+  a_sleep_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !power_wake_o && ports_quiet |=> $stable(
+      {
+        beat_valid_o,
+        hot_resv_valid_o,
+        migrate_urgent_o,
+        migrate_drain_valid_o,
+        status_rsp_valid_o,
+        count_o,
+        irq_o,
+        power_idle_o,
+        buf_free_count,
+        buf_desc_count,
+        epoch_left,
+        epoch_end
+      }
+  ))
+  else $error("kz_ingest: state moved in a cycle the clock could have stopped");
+
+  // ==========================================================================
   // BEAT ORDER
   // ==========================================================================
   logic [ STREAMS-1:0] open_q;
@@ -424,53 +463,63 @@ module kz_ingest_chk
 endmodule
 
 bind kz_ingest kz_ingest_chk u_ingest_chk (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .init_done_i         (init_done_i),
-    .port_block_i        (port_block_i),
-    .s_axis_tvalid_i     (s_axis_tvalid_i),
-    .s_axis_tready_o     (s_axis_tready_o),
-    .beat_o              (beat_o),
-    .beat_valid_o        (beat_valid_o),
-    .beat_ready_i        (beat_ready_i),
-    .tier_check_valid_o  (tier_check_valid_o),
-    .tier_check_idx_o    (tier_check_idx_o),
-    .tier_check_ready_i  (tier_check_ready_i),
-    .hot_resv_valid_o    (hot_resv_valid_o),
-    .hot_avail_pages_i   (hot_avail_pages_i),
-    .hot_resv_pages_o    (hot_resv_pages_o),
-    .count_o             (count_o),
-    .irq_o               (irq_o),
-    .power_idle_o        (power_idle_o),
-    .rx_buf_alloc_valid  (rx_buf_alloc_valid),
-    .buf_rx_alloc_ready  (buf_rx_alloc_ready),
-    .buf_rx_alloc_chunk  (buf_rx_alloc_chunk),
-    .rx_buf_link_valid   (rx_buf_link_valid),
-    .rx_buf_link_prev    (rx_buf_link_prev),
-    .rx_buf_splice       (rx_buf_splice),
-    .rx_buf_desc_valid   (rx_buf_desc_valid),
-    .rx_buf_desc         (rx_buf_desc),
-    .buf_class_head_valid(buf_class_head_valid),
-    .buf_class_head      (buf_class_head),
-    .class_buf_pop       (class_buf_pop),
-    .class_buf_drop      (class_buf_drop),
-    .class_buf_lock      (class_buf_lock),
-    .buf_class_overflow  (buf_class_overflow),
-    .class_out_valid     (class_out_valid),
-    .class_out_work      (class_out_work),
-    .out_class_ready     (out_class_ready),
-    .out_ram_rd_valid    (out_ram_rd_valid),
-    .out_ram_rd_addr     (out_ram_rd_addr),
-    .out_buf_splice      (out_buf_splice),
-    .buf_free_count      (buf_free_count),
-    .buf_desc_count      (buf_desc_count),
-    .rx_idle             (rx_idle),
-    .class_idle          (class_idle),
-    .out_idle            (out_idle),
-    .class_ram_rd_valid  (class_ram_rd_valid),
-    .class_ram_rd_chunk  (class_ram_rd_chunk),
-    .rx_ram_wr_valid     (rx_ram_wr_valid),
-    .rx_ram_wr_addr      (rx_ram_wr_addr),
-    .ram_rd_valid        (ram_rd_valid),
-    .ram_rd_addr         (ram_rd_addr)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .init_done_i           (init_done_i),
+    .port_block_i          (port_block_i),
+    .s_axis_tvalid_i       (s_axis_tvalid_i),
+    .s_axis_tready_o       (s_axis_tready_o),
+    .beat_o                (beat_o),
+    .beat_valid_o          (beat_valid_o),
+    .beat_ready_i          (beat_ready_i),
+    .tier_check_valid_o    (tier_check_valid_o),
+    .tier_check_idx_o      (tier_check_idx_o),
+    .tier_check_ready_i    (tier_check_ready_i),
+    .hot_resv_valid_o      (hot_resv_valid_o),
+    .hot_avail_pages_i     (hot_avail_pages_i),
+    .hot_resv_pages_o      (hot_resv_pages_o),
+    .count_o               (count_o),
+    .irq_o                 (irq_o),
+    .power_idle_o          (power_idle_o),
+    .power_wake_o          (power_wake_o),
+    .cmd_op                (cmd_i.op),
+    .status_req_valid_i    (status_req_valid_i),
+    .power_flush_i         (power_flush_i),
+    .tier_check_rsp_valid_i(tier_check_rsp_valid_i),
+    .migrate_urgent_o      (migrate_urgent_o),
+    .migrate_drain_valid_o (migrate_drain_valid_o),
+    .status_rsp_valid_o    (status_rsp_valid_o),
+    .epoch_left            (u_class.u_streams.epoch_left_q),
+    .epoch_end             (u_class.u_streams.epoch_end_q),
+    .rx_buf_alloc_valid    (rx_buf_alloc_valid),
+    .buf_rx_alloc_ready    (buf_rx_alloc_ready),
+    .buf_rx_alloc_chunk    (buf_rx_alloc_chunk),
+    .rx_buf_link_valid     (rx_buf_link_valid),
+    .rx_buf_link_prev      (rx_buf_link_prev),
+    .rx_buf_splice         (rx_buf_splice),
+    .rx_buf_desc_valid     (rx_buf_desc_valid),
+    .rx_buf_desc           (rx_buf_desc),
+    .buf_class_head_valid  (buf_class_head_valid),
+    .buf_class_head        (buf_class_head),
+    .class_buf_pop         (class_buf_pop),
+    .class_buf_drop        (class_buf_drop),
+    .class_buf_lock        (class_buf_lock),
+    .buf_class_overflow    (buf_class_overflow),
+    .class_out_valid       (class_out_valid),
+    .class_out_work        (class_out_work),
+    .out_class_ready       (out_class_ready),
+    .out_ram_rd_valid      (out_ram_rd_valid),
+    .out_ram_rd_addr       (out_ram_rd_addr),
+    .out_buf_splice        (out_buf_splice),
+    .buf_free_count        (buf_free_count),
+    .buf_desc_count        (buf_desc_count),
+    .rx_idle               (rx_idle),
+    .class_idle            (class_idle),
+    .out_idle              (out_idle),
+    .class_ram_rd_valid    (class_ram_rd_valid),
+    .class_ram_rd_chunk    (class_ram_rd_chunk),
+    .rx_ram_wr_valid       (rx_ram_wr_valid),
+    .rx_ram_wr_addr        (rx_ram_wr_addr),
+    .ram_rd_valid          (ram_rd_valid),
+    .ram_rd_addr           (ram_rd_addr)
 );
