@@ -100,9 +100,11 @@ module kz_migrate
   // TIER TABLE CLIENT
   // ==========================================================================
   // One request at a time goes to the table. The owner picked in a cycle is
-  // presented at once and kept until its request is granted, so the request is
-  // stable. A read keeps the client until its answer is registered and used, so
-  // no update of another owner falls between a read and its use.
+  // locked and presented from the next cycle until its request is granted,
+  // so the request is stable, and the table's grant and the owners' wants
+  // never meet in one path. A read keeps the client until its answer is
+  // registered and used, so no update of another owner falls between a read
+  // and its use.
   logic             [4:0] want;  // indexed by kz_mig_owner_e
   kz_mig_tier_req_t [4:0] offer;
   logic                   lock_q;
@@ -118,26 +120,22 @@ module kz_migrate
   kz_mig_tier_req_t       req;
   logic                   lock_release;
   logic             [4:0] owned;  // locked owner, one-hot
-  logic             [4:0] pick_owner;  // owner picked this cycle, one-hot
   logic             [4:0] grant;
   logic             [4:0] op_ready;
   logic             [4:0] ack_owner;
 
   always_comb begin
     owner_pick = OWNER_FRONT;
-    pick_owner = '0;
     for (int i = 4; i >= 0; i--) begin
       if (want[i]) begin
-        owner_pick    = kz_mig_owner_e'(i);
-        pick_owner    = '0;
-        pick_owner[i] = 1'b1;
+        owner_pick = kz_mig_owner_e'(i);
       end
     end
   end
 
   assign pick = !lock_q && (want != '0);
-  assign active = lock_q || pick;
-  assign owner = lock_q ? owner_q : owner_pick;
+  assign active = lock_q;
+  assign owner = owner_q;
   assign req = offer[owner];
 
   assign tier_read_valid_o = active && !read_wait_q && !rsp_valid_q && (req.op == TIER_OP_READ);
@@ -155,7 +153,7 @@ module kz_migrate
 
   // The acknowledgement is formed per owner from its own offer, not through
   // the multiplexed request, because the swap, free and take logic hangs on it.
-  assign grant = lock_q ? owned : pick_owner;
+  assign grant = owned;
 
   for (genvar i = 0; i < 5; i++) begin : g_ack
     assign op_ready[i] = ((offer[i].op == TIER_OP_UPD) && tier_upd_ready_i)
@@ -167,12 +165,11 @@ module kz_migrate
   assign ack = ack_owner != '0;
   assign lock_release = ack || rsp_valid_q;
 
-  // a request granted in the cycle it is picked takes no lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_q <= 1'b0;
     end else if (pick || lock_release) begin
-      lock_q <= pick && !ack;
+      lock_q <= pick;
     end
   end
 

@@ -278,7 +278,7 @@ module kz_migrate_ring
     if (!rst_ni) begin
       front_entry_q <= '0;
       front_idx_q   <= '0;
-    end else if (front_state_q == FRONT_IDLE) begin
+    end else if ((front_state_q == FRONT_IDLE) && start_i) begin
       front_idx_q <= head_idx_i;
     end else if (rsp_i && (front_state_q == FRONT_HEAD)) begin
       front_entry_q <= rsp_entry_i;
