@@ -233,8 +233,8 @@ policy 1, and blocks the ingest and slave ports after an accept.
 
 The units in the table below run on clocks gated by ``kz_icg`` in
 ``kz_top``, and ``kz_power`` forms the enables. ``kz_power`` itself, the
-reset synchronizer, the ingest, the tier table and the read path stay on
-the free clock. The latch of the
+reset synchronizer, the tier table and the read path stay on the free
+clock. The latch of the
 gate takes the enable during the low phase, so an enable formed from a valid
 in a cycle lets through the edge at the end of that cycle, and the unit
 takes the beat or command at that edge. No unit needs a warning ahead of its
@@ -251,6 +251,10 @@ clock runs for any of these reasons holds the flops that have nothing to do.
    ==================  =============================================================
    unit                its clock runs in a cycle with
    ==================  =============================================================
+   kz_ingest           a record beat, a command, a stream status request, a tier
+                       check answer, the Q-Channel flush, its own wake (busy, a
+                       frame open while the age epoch runs, a TIMEOUT write or port
+                       block change still to take, its pulses)
    kz_ts_enc           work in flight, a beat at its input, an announce in this
    kz_cam              cycle or the last one (the CAM acts on its registered copy
    kz_frame_build      of the announce)

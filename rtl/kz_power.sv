@@ -48,6 +48,9 @@ module kz_power
     input logic [HOT_REQS-1:0] hot_req_valid_i,
     input logic                migrate_wake_i,
     input logic                drain_valid_i,
+    input logic                ingest_wake_i,
+    input logic                status_req_valid_i,
+    input logic                check_rsp_valid_i,
 
     output logic      ts_clk_en_o,
     output logic      cam_clk_en_o,
@@ -55,6 +58,7 @@ module kz_power
     output logic      regs_clk_en_o,
     output logic      hot_clk_en_o,
     output logic      migrate_clk_en_o,
+    output logic      ingest_clk_en_o,
     output logic      ingest_flush_o,
     output logic      migrate_hold_o,
     output logic      port_block_o,
@@ -239,6 +243,13 @@ module kz_power
   // Its own wake covers a watermark change and pulses still to clear.
   assign migrate_clk_en_o = !migrate_idle_i || migrate_wake_i || cmd_valid_i || drain_valid_i
                          || tier_evt_valid_i;
+
+  // The ingest runs for a record beat, a command (FLUSH_ALL and the like), a
+  // stream status request, a tier check answer and the Q-Channel flush. Its
+  // own wake covers its busy state, the age epoch while a frame is open and
+  // its pulses.
+  assign ingest_clk_en_o = ingest_wake_i || axis_tvalid_i || cmd_valid_i || status_req_valid_i
+                        || check_rsp_valid_i || ingest_flush_o;
 
   // ==========================================================================
   // UNIT CONTROLS

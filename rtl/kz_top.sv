@@ -250,10 +250,7 @@ module kz_top
   // power
   logic                                  ingest_power_idle;
   logic                                  ingest_power_open;
-  // Waived until the ingest clock gate takes it as its enable
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                  ingest_power_wake;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                  build_power_idle;
   logic                                  ts_power_idle;
   logic                                  cam_power_idle;
@@ -266,6 +263,7 @@ module kz_top
   logic                                  power_regs_clk_en;
   logic                                  power_hot_clk_en;
   logic                                  power_migrate_clk_en;
+  logic                                  power_ingest_clk_en;
   logic              [              6:0] hot_power_req_valid;
   logic                                  regs_power_idle;
   logic                                  regs_power_event;
@@ -277,6 +275,7 @@ module kz_top
   logic                                  regs_clk;
   logic                                  hot_clk;
   logic                                  migrate_clk;
+  logic                                  ingest_clk;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
                           | power_regs_count | migrate_regs_count;
@@ -311,8 +310,9 @@ module kz_top
   // ==========================================================================
   // CLOCK GATES
   // ==========================================================================
-  // Every unit but the ingest and kz_power runs on a gated clock. There is no
-  // scan yet, so the test enables are tied off.
+  // kz_power, the tier table and the read path run on the free clock, every
+  // other unit on a gated one. There is no scan yet, so the test enables are
+  // tied off.
   kz_icg u_ts_icg (
       .clk_i    (clk_i),
       .en_i     (power_ts_clk_en),
@@ -355,6 +355,13 @@ module kz_top
       .clk_o    (migrate_clk)
   );
 
+  kz_icg u_ingest_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_ingest_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (ingest_clk)
+  );
+
   // ==========================================================================
   // UNITS
   // ==========================================================================
@@ -393,7 +400,7 @@ module kz_top
   );
 
   kz_ingest u_ingest (
-      .clk_i                 (clk_i),
+      .clk_i                 (ingest_clk),
       .rst_ni                (rst_n),
       .init_done_i           (tier_init_done),
       .port_block_i          (power_port_block),
@@ -737,12 +744,16 @@ module kz_top
       .hot_req_valid_i   (hot_power_req_valid),
       .migrate_wake_i    (migrate_power_wake),
       .drain_valid_i     (ingest_migrate_drain_valid),
+      .ingest_wake_i     (ingest_power_wake),
+      .status_req_valid_i(regs_ingest_status_valid),
+      .check_rsp_valid_i (tier_ingest_check_rsp_valid),
       .ts_clk_en_o       (power_ts_clk_en),
       .cam_clk_en_o      (power_cam_clk_en),
       .build_clk_en_o    (power_build_clk_en),
       .regs_clk_en_o     (power_regs_clk_en),
       .hot_clk_en_o      (power_hot_clk_en),
       .migrate_clk_en_o  (power_migrate_clk_en),
+      .ingest_clk_en_o   (power_ingest_clk_en),
       .ingest_flush_o    (power_ingest_flush),
       .migrate_hold_o    (power_migrate_hold),
       .port_block_o      (power_port_block),

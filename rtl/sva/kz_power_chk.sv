@@ -36,12 +36,16 @@ module kz_power_chk
     input logic      hot_req_valid_i,  // any of them
     input logic      migrate_wake_i,
     input logic      drain_valid_i,
+    input logic      ingest_wake_i,
+    input logic      status_req_valid_i,
+    input logic      check_rsp_valid_i,
     input logic      ts_clk_en_o,
     input logic      cam_clk_en_o,
     input logic      build_clk_en_o,
     input logic      regs_clk_en_o,
     input logic      hot_clk_en_o,
     input logic      migrate_clk_en_o,
+    input logic      ingest_clk_en_o,
     input logic      ingest_flush_o,
     input logic      migrate_hold_o,
     input logic      port_block_o,
@@ -289,6 +293,12 @@ module kz_power_chk
                                                          |-> migrate_clk_en_o)
   else $error("kz_power: migration clock off while it has work");
 
+  a_ingest_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingest_wake_i || axis_tvalid_i || cmd_valid_i
+                                                         || status_req_valid_i || check_rsp_valid_i
+                                                         || ingest_flush_o |-> ingest_clk_en_o)
+  else $error("kz_power: ingest clock off while it has work");
+
   a_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qactive_o == (port_active || !units_idle))
   else $error("kz_power: qactive_o differs from port and unit activity");
@@ -328,12 +338,16 @@ bind kz_power kz_power_chk u_power_chk (
     .hot_req_valid_i   (hot_req_valid_i != '0),
     .migrate_wake_i    (migrate_wake_i),
     .drain_valid_i     (drain_valid_i),
+    .ingest_wake_i     (ingest_wake_i),
+    .status_req_valid_i(status_req_valid_i),
+    .check_rsp_valid_i (check_rsp_valid_i),
     .ts_clk_en_o       (ts_clk_en_o),
     .cam_clk_en_o      (cam_clk_en_o),
     .build_clk_en_o    (build_clk_en_o),
     .regs_clk_en_o     (regs_clk_en_o),
     .hot_clk_en_o      (hot_clk_en_o),
     .migrate_clk_en_o  (migrate_clk_en_o),
+    .ingest_clk_en_o   (ingest_clk_en_o),
     .ingest_flush_o    (ingest_flush_o),
     .migrate_hold_o    (migrate_hold_o),
     .port_block_o      (port_block_o),

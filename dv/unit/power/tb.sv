@@ -47,9 +47,10 @@ module tb;
   logic                  ingest_open;
   logic      [      3:0] link_valid;  // announce, beats into ts_enc, cam and frame builder
   logic      [      2:0] clk_en;  // ts_enc, cam, frame builder
-  logic      [      6:0] wake;  // command, tier event, regs busy, unit event, hot busy, migrate wake, drain
+  logic      [      9:0] wake;  // command, tier event, regs busy, unit event, hot busy, migrate wake, drain,
+                                 // ingest wake, status request, check answer
   logic      [      6:0] hot_req;
-  logic      [      2:0] unit_clk_en;  // regs, hot, migration
+  logic      [      3:0] unit_clk_en;  // regs, hot, migration, ingest
   logic                  ingest_flush;
   logic                  migrate_hold;
   logic                  port_block;
@@ -90,12 +91,16 @@ module tb;
       .hot_req_valid_i   (hot_req),
       .migrate_wake_i    (wake[5]),
       .drain_valid_i     (wake[6]),
+      .ingest_wake_i     (wake[7]),
+      .status_req_valid_i(wake[8]),
+      .check_rsp_valid_i (wake[9]),
       .ts_clk_en_o       (clk_en[0]),
       .cam_clk_en_o      (clk_en[1]),
       .build_clk_en_o    (clk_en[2]),
       .regs_clk_en_o     (unit_clk_en[0]),
       .hot_clk_en_o      (unit_clk_en[1]),
       .migrate_clk_en_o  (unit_clk_en[2]),
+      .ingest_clk_en_o   (unit_clk_en[3]),
       .ingest_flush_o    (ingest_flush),
       .migrate_hold_o    (migrate_hold),
       .port_block_o      (port_block),
@@ -248,17 +253,18 @@ module tb;
   end
 
   // Clock enables of the other units, from their wake rules
-  int unsigned n_unit_gated[3];
+  int unsigned n_unit_gated[4];
 
   always @(negedge clk) begin
-    bit [2:0] expected;
+    bit [3:0] expected;
     #1;
     expected[0] = psel || wake[2] || wake[3];
     expected[1] = wake[4] || (hot_req != '0);
     expected[2] = !unit_idle[5] || wake[5] || wake[0] || wake[6] || wake[1];
+    expected[3] = wake[7] || axis_tvalid || wake[0] || wake[8] || wake[9] || ingest_flush;
     if (rst_n && unit_clk_en !== expected)
       fail($sformatf("unit clock enables %b, expected %b", unit_clk_en, expected));
-    for (int u = 0; u < 3; u++) if (rst_n && !expected[u]) n_unit_gated[u]++;
+    for (int u = 0; u < 4; u++) if (rst_n && !expected[u]) n_unit_gated[u]++;
   end
 
   // QACTIVE follows the inputs within the cycle, also in reset
@@ -527,10 +533,9 @@ module tb;
     $display("cycles with the clock gated: ts_enc %0d, cam %0d, frame builder %0d", n_gated[0],
              n_gated[1], n_gated[2]);
     if (n_gated[0] == 0 || n_gated[1] == 0 || n_gated[2] == 0) fail("a unit clock was never gated");
-    $display("cycles with the clock gated: regs %0d, hot tier %0d, migration %0d",
-             n_unit_gated[0], n_unit_gated[1], n_unit_gated[2]);
-    if (n_unit_gated[0] == 0 || n_unit_gated[1] == 0 || n_unit_gated[2] == 0)
-      fail("a unit clock was never gated");
+    $display("cycles with the clock gated: regs %0d, hot tier %0d, migration %0d, ingest %0d",
+             n_unit_gated[0], n_unit_gated[1], n_unit_gated[2], n_unit_gated[3]);
+    for (int u = 0; u < 4; u++) if (n_unit_gated[u] == 0) fail("a unit clock was never gated");
     if (errors == 0) $display("TEST power PASSED");
     else $display("TEST power FAILED with %0d errors", errors);
     $finish;
