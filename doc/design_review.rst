@@ -41,7 +41,7 @@ is not built.
                     tier with no port activity.                      drains run, deny after ``Q_TIMEOUT``.            ``q_bursts``
    DR-9   serious   Drop oldest behind a stalled dispatching record  Chunked buffer with a free list, dropped         ``overflow_drop``
                     leaves holes, so TREADY falls anyway.            records free their chain at once.
-   DR-10  serious   One staging buffer serializes cold fetch and     Two staging buffers with prefetch, RAW frames    *planned*: cold read rate test
+   DR-10  serious   One staging buffer serializes cold fetch and     Two staging buffers with prefetch, RAW frames    ``rate_cold``, ``cold_prefetch``
                     decode below 0.95 B/cycle.                       seek by page.
    DR-11  minor     A record checked at arrival against LZSS         Length and enable checks at dispatch, against    ``malformed``
                     reaches the TS encoder after a mode change.      the mode of the frame the record enters.
@@ -50,8 +50,8 @@ is not built.
    DR-13  minor     A waiting reservation does not start migration,  Waiting reservation raises an urgent request;    ``pressure``,
                     and legal register values can hang.              fields have legal ranges, illegal writes are     ``urgent_migration``, ``regs``
                                                                      ignored with CFG_ERROR.                          unit test
-   DR-14  minor     A sequence repeat or CRC failure leaves a stale  Staging tag of frame, sequence and block, set    *planned*: cold fetch tests
-                    staging tag.                                     only on a good fetch, cleared by events.
+   DR-14  minor     A sequence repeat or CRC failure leaves a stale  Staging tag of frame, sequence and block, set    ``cold_stale_tag``, ``cold_errors``,
+                    staging tag.                                     only on a good fetch, cleared by events.         ``cold_fetch`` unit test
    DR-15  minor     Reset in mid-burst leaves the interconnect       The specification resets the interconnect and    ``reset_traffic``,
                     waiting for W beats.                             cold memory with the block.                      ``reset_mid_frames``,
                                                                                                                       ``reset_migration``
