@@ -5,10 +5,10 @@ Kazachok-LZSS is checked at its ports against one transaction-level
 reference model. The model and the tests are written from the interface
 specification by engineers who do not read the RTL, and where the model and
 the RTL disagree, the specification decides which one is fixed. This
-release builds every coding mode, the hot tier, migration to the cold ring,
-the read port for frames held in the hot tier, the registers and the
-Q-Channel. Cold fetch and the measurement of idle flop activity follow, and
-each brings the tests marked *planned* below.
+release builds the whole block: every coding mode, the hot tier, migration
+to the cold ring, cold fetch, the read port for frames in either tier, the
+registers, the Q-Channel and the clock gates. Tests still marked *planned*
+below do not exist yet.
 
 Testbench
 ---------
