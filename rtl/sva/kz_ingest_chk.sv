@@ -31,6 +31,7 @@ module kz_ingest_chk
     input logic                              status_rsp_valid_o,
     input logic          [             31:0] epoch_left,
     input logic                              epoch_end,
+    input logic          [              2:0] class_state,
 
     input logic                                         rx_buf_alloc_valid,
     input logic                                         buf_rx_alloc_ready,
@@ -365,7 +366,8 @@ module kz_ingest_chk
   // CLOCK GATE WAKE
   // ==========================================================================
   // With the wake low and no request at the ports the unit's clock may stop,
-  // so nothing may change at the next edge.
+  // so no flop may change at the next edge. Signals that also follow the
+  // port inputs, such as power_idle_o, are left out.
   logic ports_quiet;
 
   assign ports_quiet = !s_axis_tvalid_i && (cmd_op == CMD_NONE) && !status_req_valid_i
@@ -381,7 +383,9 @@ module kz_ingest_chk
         status_rsp_valid_o,
         count_o,
         irq_o,
-        power_idle_o,
+        rx_idle,
+        out_idle,
+        class_state,
         buf_free_count,
         buf_desc_count,
         epoch_left,
@@ -491,6 +495,7 @@ bind kz_ingest kz_ingest_chk u_ingest_chk (
     .status_rsp_valid_o    (status_rsp_valid_o),
     .epoch_left            (u_class.u_streams.epoch_left_q),
     .epoch_end             (u_class.u_streams.epoch_end_q),
+    .class_state           (u_class.state_q),
     .rx_buf_alloc_valid    (rx_buf_alloc_valid),
     .buf_rx_alloc_ready    (buf_rx_alloc_ready),
     .buf_rx_alloc_chunk    (buf_rx_alloc_chunk),
