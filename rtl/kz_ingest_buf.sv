@@ -46,8 +46,8 @@ module kz_ingest_buf
   logic              desc_in_ready;
   logic              head_pop;
   logic              overflow_drop;
-  kz_ingest_splice_t splice_in     [SOURCES];
-  kz_ingest_splice_t splice        [SOURCES];
+  kz_ingest_splice_t splice_d      [SOURCES];
+  kz_ingest_splice_t splice_q      [SOURCES];
   logic              returning;
 
   // Drop oldest frees the head record only for a beat that waits for room,
@@ -83,27 +83,27 @@ module kz_ingest_buf
   // free list in the next cycle, from flops, because their valids settle too
   // late for the link table.
   always_comb begin
-    splice_in[DROP_SOURCE]       = '0;
-    splice_in[DROP_SOURCE].valid = class_buf_drop_i || overflow_drop;
-    splice_in[DROP_SOURCE].first = buf_class_head_o.first;
-    splice_in[DROP_SOURCE].last  = buf_class_head_o.last;
-    splice_in[DROP_SOURCE].count = REC_CHUNKS_W'(((buf_class_head_o.len - 1'b1) >> 5) + 1'b1);
-    splice_in[RX_SOURCE]         = rx_buf_splice_i;
-    splice_in[OUT_SOURCE]        = out_buf_splice_i;
+    splice_d[DROP_SOURCE]       = '0;
+    splice_d[DROP_SOURCE].valid = class_buf_drop_i || overflow_drop;
+    splice_d[DROP_SOURCE].first = buf_class_head_o.first;
+    splice_d[DROP_SOURCE].last  = buf_class_head_o.last;
+    splice_d[DROP_SOURCE].count = REC_CHUNKS_W'(((buf_class_head_o.len - 1'b1) >> 5) + 1'b1);
+    splice_d[RX_SOURCE]         = rx_buf_splice_i;
+    splice_d[OUT_SOURCE]        = out_buf_splice_i;
   end
 
   for (genvar k = 0; k < SOURCES; k++) begin : g_return
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        splice[k] <= '0;
-      end else if (splice_in[k].valid || splice[k].valid) begin
-        splice[k] <= splice_in[k];
+        splice_q[k] <= '0;
+      end else if (splice_d[k].valid || splice_q[k].valid) begin
+        splice_q[k] <= splice_d[k];
       end
     end
   end
 
-  assign returning = splice[DROP_SOURCE].valid || splice[RX_SOURCE].valid
-                   || splice[OUT_SOURCE].valid;
+  assign returning = splice_q[DROP_SOURCE].valid || splice_q[RX_SOURCE].valid
+                   || splice_q[OUT_SOURCE].valid;
 
   // ==========================================================================
   // CHUNK LINKS AND FREE LIST
@@ -136,11 +136,11 @@ module kz_ingest_buf
     chains_valid = 1'b0;
     tail_next    = '0;
     for (int k = SOURCES - 1; k >= 0; k--) begin
-      chain_write[k] = splice[k].valid && chains_valid;
+      chain_write[k] = splice_q[k].valid && chains_valid;
       chain_next[k]  = tail_next;
-      if (splice[k].valid) begin
+      if (splice_q[k].valid) begin
         chains_valid = 1'b1;
-        tail_next    = splice[k].first;
+        tail_next    = splice_q[k].first;
       end
     end
   end
@@ -157,8 +157,8 @@ module kz_ingest_buf
     end
     free_tail_d = free_tail_q;
     for (int unsigned k = 0; k < SOURCES; k++) begin
-      if (splice[k].valid) begin
-        free_tail_d = splice[k].last;
+      if (splice_q[k].valid) begin
+        free_tail_d = splice_q[k].last;
       end
     end
   end
@@ -167,14 +167,14 @@ module kz_ingest_buf
   always_comb begin
     free_count_d = free_count_q;
     for (int unsigned k = 0; k < SOURCES; k++) begin
-      if (splice[k].valid) begin
-        free_count_d = free_count_d + CHUNK_COUNT_W'(splice[k].count);
+      if (splice_q[k].valid) begin
+        free_count_d = free_count_d + CHUNK_COUNT_W'(splice_q[k].count);
       end
     end
     free_count_d = free_count_d - CHUNK_COUNT_W'(rx_buf_alloc_valid_i);
   end
 
-  assign free_en = rx_buf_alloc_valid_i || splice[0].valid || splice[1].valid || splice[2].valid;
+  assign free_en = rx_buf_alloc_valid_i || splice_q[0].valid || splice_q[1].valid || splice_q[2].valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,7 +205,7 @@ module kz_ingest_buf
         link_d  = tail_next;
       end
       for (int unsigned k = 0; k < SOURCES; k++) begin
-        if (chain_write[k] && (splice[k].last == kz_chunk_t'(i))) begin
+        if (chain_write[k] && (splice_q[k].last == kz_chunk_t'(i))) begin
           link_en = 1'b1;
           link_d  = chain_next[k];
         end
