@@ -5,10 +5,10 @@ Kazachok-LZSS is checked at its ports against one transaction-level
 reference model. The model and the tests are written from the interface
 specification by engineers who do not read the RTL, and where the model and
 the RTL disagree, the specification decides which one is fixed. This
-release builds every coding mode, the hot tier, migration to the cold ring,
-the read port for frames held in the hot tier, the registers and the
-Q-Channel. Cold fetch and the measurement of idle flop activity follow, and
-each brings the tests marked *planned* below.
+release builds the whole block: every coding mode, the hot tier, migration
+to the cold ring, cold fetch, the read port for frames in either tier, the
+registers, the Q-Channel and the clock gates. Tests still marked *planned*
+below do not exist yet.
 
 Testbench
 ---------
@@ -178,14 +178,18 @@ Tests
                            seed
    ======================  ====================================================  ==============================================
 
-The test below is planned. It joins the list when its measurement exists.
+``idle_activity`` has a testbench of its own, which drives the ports of a
+netlist copy of the design instead of ``kz_top`` itself, because it must see
+every flop bit and its enable (see Targets).
 
-.. table:: Planned test of the targets
+.. table:: Test of the idle activity target
 
    ======================  ====================================================  ==============================================
    test                    drives                                                checks
    ======================  ====================================================  ==============================================
-   idle_activity           traffic, then ingest idle with no migration due       enabled flop bits per cycle (Targets)
+   idle_activity           records in every mode, flushes, ``MIGRATE_ALL``       enabled flop bits per cycle in two idle
+                           against an OKAY memory, host reads, then idle with    windows (Targets), flop bits against
+                           frames open and again with every frame committed      synthesis, bytes of hot frames read back
    ======================  ====================================================  ==============================================
 
 .. table:: Tests of the tiers
@@ -262,8 +266,9 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
                            records presented while stopped                     frames go on and decode exactly
    q_accept_age            ``Q_POLICY`` 2 accept with the age timeout set and  frames closed and committed while stopped,      exists
                            the clock left running                              ``QACTIVE`` high meanwhile, ports closed
-   q_flush                 ``Q_POLICY`` 1 with 24 streams open, then records   every frame closed and committed before the      exists
-                           still in the buffer at the request                  accept, ``NEXT_SEQ`` kept
+   q_flush                 ``Q_POLICY`` 1 with 24 streams open, then records   every frame closed and committed before the     exists
+                           still in the buffer at the request, then a short    accept, ``NEXT_SEQ`` kept
+                           frame open on each of the 64 streams
    q_flush_deny            ``Q_POLICY`` 1 with 24 streams open, denied by an   frames open at the deny stay open, closed       exists
                            APB access while the flush runs                     ones stay closed, the next record opens a new
                                                                                frame only where one was closed
@@ -288,6 +293,15 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
    q_counters              accepts, denies, accesses around the answer's       ``Q_ACCEPTS``, ``Q_DENIES``, ``Q_DENY``         exists
                            cycle, ``IRQ_ENABLE`` and W1C writes                masked, set and cleared, read and clear in
                                                                                the answer's cycle
+   irq_sources             each source of ``IRQ_STATUS`` raised twice by its   status bits, ``irq_o`` with ``IRQ_ENABLE`` on   exists
+                           own event: drops, a deny, watermarks, a ring of     and off, cleared by one, kept by zero and by
+                           20 blocks wrapping, a corrupted cold fetch, a       the other bits, the counter of each event
+                           frame always failing, its stream blocked, illegal
+                           writes, reads of an empty entry
+   first_access            AXIS, AR, AW, APB and ``qreqn_i`` in the first      no transfer in the sweep, each access answered  exists
+                           cycle after reset, then ``qreqn_i`` alone, then     after it, deny for the waiting APB access on
+                           a quiet reset and traffic                           the block's edge 4, accept at the end of the
+                                                                               sweep, ``QACTIVE`` high through the sweep
    reset_random            reset at random cycles of tiering_random            as reset_traffic, in every unit                 planned
    netlist_reset           the synthesized netlist started from X              control outputs known, one test passes          planned
    ======================  ==================================================  ==============================================  ========
@@ -379,11 +393,31 @@ them print each figure with its make target and fail when it is missed.
 The text-like logs of ``rate_lzss`` are generated by the testbench from a
 fixed vocabulary of event words, numbers and timestamps on a fixed seed.
 
-A flop bit counts as enabled in a cycle when its clock gate is open and its
-register enable is asserted. A probe bound to each unit sums these widths
-per cycle, and the probe widths must add up to the flop count that synthesis
-reports, so that no register is left out. Comparators are counted from the
-CAM's bank enables.
+A flop bit counts as enabled in a cycle when its clock rises and its
+register enable is asserted. No probe sits in the design. The synthesis
+front end (yosys with its slang reader) reads the RTL as synthesis does,
+flattens it and turns each register's load condition into a flop enable.
+The SRAM macros and the clock gate cells stay black boxes, and the smaller
+arrays become flops. A script adds a counter beside each group of flops
+that shares a clock net and an enable, and the simulator runs this netlist
+with the PDK's SRAM models and a model of the clock gate cell, so a stopped
+gated clock counts nothing. An unknown enable counts as asserted. After the
+traffic, the testbench waits until ``qactive_o`` has been low for 64 cycles,
+and 256 cycles later it measures 4,096 cycles. It does so with frames open
+(``TIMEOUT`` is 0, so none closes) and again after a flush, with every frame
+committed. The figure is the worst cycle of either window, taken over the
+smaller of the counted and the synthesized flop bits. Each unit's share and
+the registers that were enabled are printed too.
+
+The flop bits counted are checked against a whole-design synthesis that the
+test runs beside the simulation. For each unit the count must lie between
+the flops that synthesis kept, less the bits that it merged, and the
+register bits that it read from the RTL. The front end removes constant,
+unread and duplicate bits less thoroughly than synthesis and may merge
+another choice of equal bits, so the counts differ a little, while a unit or
+an array left out falls below the lower bound. A failed synthesis, netlist
+build or simulation fails the test. Comparators are counted from the CAM's
+bank enables.
 
 Cover points
 ------------

@@ -21,6 +21,17 @@ module kz_ingest_chk
     input kz_count_t                         count_o,
     input kz_irq_t                           irq_o,
     input logic                              power_idle_o,
+    input logic                              power_wake_o,
+    input kz_cmd_e                           cmd_op,
+    input logic                              status_req_valid_i,
+    input logic                              power_flush_i,
+    input logic                              tier_check_rsp_valid_i,
+    input logic                              migrate_urgent_o,
+    input logic                              migrate_drain_valid_o,
+    input logic                              status_rsp_valid_o,
+    input logic          [             31:0] epoch_left,
+    input logic                              epoch_end,
+    input logic          [              2:0] class_state,
 
     input logic                                         rx_buf_alloc_valid,
     input logic                                         buf_rx_alloc_ready,
@@ -190,14 +201,37 @@ module kz_ingest_chk
 
   assign read_chunk = out_ram_rd_addr[BUF_ADDR_W-1-:CHUNK_W];
 
+  // Every chain given back joins the free list in the next cycle
+  kz_ingest_splice_t head_splice;
+  kz_ingest_splice_t returned_q  [SOURCES];
+  logic              returning;
+
   always_comb begin
-    splice[0]       = rx_buf_splice;
-    splice[1]       = '0;
-    splice[1].valid = class_buf_drop || buf_class_overflow;
-    splice[1].first = buf_class_head.first;
-    splice[1].last  = buf_class_head.last;
-    splice[1].count = REC_CHUNKS_W'(((buf_class_head.len - 1'b1) >> 5) + 1'b1);
-    splice[2]       = out_buf_splice;
+    head_splice       = '0;
+    head_splice.valid = class_buf_drop || buf_class_overflow;
+    head_splice.first = buf_class_head.first;
+    head_splice.last  = buf_class_head.last;
+    head_splice.count = REC_CHUNKS_W'(((buf_class_head.len - 1'b1) >> 5) + 1'b1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_q[0] <= '0;
+      returned_q[1] <= '0;
+      returned_q[2] <= '0;
+    end else begin
+      returned_q[0] <= rx_buf_splice;
+      returned_q[1] <= head_splice;
+      returned_q[2] <= out_buf_splice;
+    end
+  end
+
+  assign returning = returned_q[0].valid || returned_q[1].valid || returned_q[2].valid;
+
+  always_comb begin
+    for (int unsigned k = 0; k < SOURCES; k++) begin
+      splice[k] = returned_q[k];
+    end
   end
 
   always_comb begin
@@ -232,7 +266,7 @@ module kz_ingest_chk
     head_chain = '0;
     walk       = buf_class_head.first;
     for (int unsigned n = 0; n < CHUNKS; n++) begin
-      if (n < 32'(splice[1].count)) begin
+      if (n < 32'(head_splice.count)) begin
         head_chain[walk] = 1'b1;
         walk             = shadow_link_q[walk];
       end
@@ -279,7 +313,7 @@ module kz_ingest_chk
   // that no record holds any more cannot hide.
   a_no_leak :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rx_idle && class_idle && out_idle && buf_desc_count == '0
+    rx_idle && class_idle && out_idle && buf_desc_count == '0 && !returning
     |-> buf_free_count == CHUNK_COUNT_W'(CHUNKS))
   else
     $error("kz_ingest: %0d chunks held with no record in the unit", CHUNKS - 32'(buf_free_count));
@@ -327,6 +361,38 @@ module kz_ingest_chk
     out_buf_splice.valid |-> sent_q[out_buf_splice.first])
   else
     $error("kz_ingest: beat path freed chunk %0d of an undispatched record", out_buf_splice.first);
+
+  // ==========================================================================
+  // CLOCK GATE WAKE
+  // ==========================================================================
+  // With the wake low and no request at the ports the unit's clock may stop,
+  // so no flop may change at the next edge. Signals that also follow the
+  // port inputs, such as power_idle_o, are left out.
+  logic ports_quiet;
+
+  assign ports_quiet = !s_axis_tvalid_i && (cmd_op == CMD_NONE) && !status_req_valid_i
+                     && !power_flush_i && !tier_check_rsp_valid_i;
+
+  a_sleep_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !power_wake_o && ports_quiet |=> $stable(
+      {
+        beat_valid_o,
+        hot_resv_valid_o,
+        migrate_urgent_o,
+        migrate_drain_valid_o,
+        status_rsp_valid_o,
+        count_o,
+        irq_o,
+        rx_idle,
+        out_idle,
+        class_state,
+        buf_free_count,
+        buf_desc_count,
+        epoch_left,
+        epoch_end
+      }
+  ))
+  else $error("kz_ingest: state moved in a cycle the clock could have stopped");
 
   // ==========================================================================
   // BEAT ORDER
@@ -401,53 +467,64 @@ module kz_ingest_chk
 endmodule
 
 bind kz_ingest kz_ingest_chk u_ingest_chk (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .init_done_i         (init_done_i),
-    .port_block_i        (port_block_i),
-    .s_axis_tvalid_i     (s_axis_tvalid_i),
-    .s_axis_tready_o     (s_axis_tready_o),
-    .beat_o              (beat_o),
-    .beat_valid_o        (beat_valid_o),
-    .beat_ready_i        (beat_ready_i),
-    .tier_check_valid_o  (tier_check_valid_o),
-    .tier_check_idx_o    (tier_check_idx_o),
-    .tier_check_ready_i  (tier_check_ready_i),
-    .hot_resv_valid_o    (hot_resv_valid_o),
-    .hot_avail_pages_i   (hot_avail_pages_i),
-    .hot_resv_pages_o    (hot_resv_pages_o),
-    .count_o             (count_o),
-    .irq_o               (irq_o),
-    .power_idle_o        (power_idle_o),
-    .rx_buf_alloc_valid  (rx_buf_alloc_valid),
-    .buf_rx_alloc_ready  (buf_rx_alloc_ready),
-    .buf_rx_alloc_chunk  (buf_rx_alloc_chunk),
-    .rx_buf_link_valid   (rx_buf_link_valid),
-    .rx_buf_link_prev    (rx_buf_link_prev),
-    .rx_buf_splice       (rx_buf_splice),
-    .rx_buf_desc_valid   (rx_buf_desc_valid),
-    .rx_buf_desc         (rx_buf_desc),
-    .buf_class_head_valid(buf_class_head_valid),
-    .buf_class_head      (buf_class_head),
-    .class_buf_pop       (class_buf_pop),
-    .class_buf_drop      (class_buf_drop),
-    .class_buf_lock      (class_buf_lock),
-    .buf_class_overflow  (buf_class_overflow),
-    .class_out_valid     (class_out_valid),
-    .class_out_work      (class_out_work),
-    .out_class_ready     (out_class_ready),
-    .out_ram_rd_valid    (out_ram_rd_valid),
-    .out_ram_rd_addr     (out_ram_rd_addr),
-    .out_buf_splice      (out_buf_splice),
-    .buf_free_count      (buf_free_count),
-    .buf_desc_count      (buf_desc_count),
-    .rx_idle             (rx_idle),
-    .class_idle          (class_idle),
-    .out_idle            (out_idle),
-    .class_ram_rd_valid  (class_ram_rd_valid),
-    .class_ram_rd_chunk  (class_ram_rd_chunk),
-    .rx_ram_wr_valid     (rx_ram_wr_valid),
-    .rx_ram_wr_addr      (rx_ram_wr_addr),
-    .ram_rd_valid        (ram_rd_valid),
-    .ram_rd_addr         (ram_rd_addr)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .init_done_i           (init_done_i),
+    .port_block_i          (port_block_i),
+    .s_axis_tvalid_i       (s_axis_tvalid_i),
+    .s_axis_tready_o       (s_axis_tready_o),
+    .beat_o                (beat_o),
+    .beat_valid_o          (beat_valid_o),
+    .beat_ready_i          (beat_ready_i),
+    .tier_check_valid_o    (tier_check_valid_o),
+    .tier_check_idx_o      (tier_check_idx_o),
+    .tier_check_ready_i    (tier_check_ready_i),
+    .hot_resv_valid_o      (hot_resv_valid_o),
+    .hot_avail_pages_i     (hot_avail_pages_i),
+    .hot_resv_pages_o      (hot_resv_pages_o),
+    .count_o               (count_o),
+    .irq_o                 (irq_o),
+    .power_idle_o          (power_idle_o),
+    .power_wake_o          (power_wake_o),
+    .cmd_op                (cmd_i.op),
+    .status_req_valid_i    (status_req_valid_i),
+    .power_flush_i         (power_flush_i),
+    .tier_check_rsp_valid_i(tier_check_rsp_valid_i),
+    .migrate_urgent_o      (migrate_urgent_o),
+    .migrate_drain_valid_o (migrate_drain_valid_o),
+    .status_rsp_valid_o    (status_rsp_valid_o),
+    .epoch_left            (u_class.u_streams.epoch_left_q),
+    .epoch_end             (u_class.u_streams.epoch_end_q),
+    .class_state           (u_class.state_q),
+    .rx_buf_alloc_valid    (rx_buf_alloc_valid),
+    .buf_rx_alloc_ready    (buf_rx_alloc_ready),
+    .buf_rx_alloc_chunk    (buf_rx_alloc_chunk),
+    .rx_buf_link_valid     (rx_buf_link_valid),
+    .rx_buf_link_prev      (rx_buf_link_prev),
+    .rx_buf_splice         (rx_buf_splice),
+    .rx_buf_desc_valid     (rx_buf_desc_valid),
+    .rx_buf_desc           (rx_buf_desc),
+    .buf_class_head_valid  (buf_class_head_valid),
+    .buf_class_head        (buf_class_head),
+    .class_buf_pop         (class_buf_pop),
+    .class_buf_drop        (class_buf_drop),
+    .class_buf_lock        (class_buf_lock),
+    .buf_class_overflow    (buf_class_overflow),
+    .class_out_valid       (class_out_valid),
+    .class_out_work        (class_out_work),
+    .out_class_ready       (out_class_ready),
+    .out_ram_rd_valid      (out_ram_rd_valid),
+    .out_ram_rd_addr       (out_ram_rd_addr),
+    .out_buf_splice        (out_buf_splice),
+    .buf_free_count        (buf_free_count),
+    .buf_desc_count        (buf_desc_count),
+    .rx_idle               (rx_idle),
+    .class_idle            (class_idle),
+    .out_idle              (out_idle),
+    .class_ram_rd_valid    (class_ram_rd_valid),
+    .class_ram_rd_chunk    (class_ram_rd_chunk),
+    .rx_ram_wr_valid       (rx_ram_wr_valid),
+    .rx_ram_wr_addr        (rx_ram_wr_addr),
+    .ram_rd_valid          (ram_rd_valid),
+    .ram_rd_addr           (ram_rd_addr)
 );
