@@ -232,9 +232,8 @@ request is pending, asks the classifier to close the open frames under
 policy 1, and blocks the ingest and slave ports after an accept.
 
 The units in the table below run on clocks gated by ``kz_icg`` in
-``kz_top``, and ``kz_power`` forms the enables. ``kz_power`` itself, the
-reset synchronizer, the tier table and the read path stay on the free
-clock. The latch of the
+``kz_top``, and ``kz_power`` forms the enables. Only ``kz_power`` itself
+and the reset synchronizer stay on the free clock. The latch of the
 gate takes the enable during the low phase, so an enable formed from a valid
 in a cycle lets through the edge at the end of that cycle, and the unit
 takes the beat or command at that edge. No unit needs a warning ahead of its
@@ -269,7 +268,19 @@ clock runs for any of these reasons holds the flops that have nothing to do.
                        frames), a watermark or MIGRATE_ALL state change, a drain
                        target left over from an emptied hot queue, its own count
                        pulse
+   kz_tier             a request at any port (commit, check, the two lookups,
+                       directory, the four migration requests), the init sweep, a
+                       response or event pulse
+   kz_read_port,       the read port, the cold fetch or the decompressor busy, an
+   kz_decomp           AR, AW or W valid, a tier event (the decompressor keeps a
+                       short history of them), the read error pulse
+   kz_cold_fetch       work in flight or a staging hold change, a stage request or
+                       staging read, a tier event (it clears a staged frame's tag)
    ==================  =============================================================
+
+Every gated clock also runs while the block is in reset and in the first
+cycle after it, so each unit and its checker see clock edges while the
+reset holds them.
 
 Timers are kept off the idle path. The Q-Channel time-out counts only while
 a request is pending, and the ingest's age epoch counts only while a frame

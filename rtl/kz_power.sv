@@ -2,7 +2,8 @@
 module kz_power
   import kz_pkg::*;
 #(
-    parameter int unsigned HOT_REQS = 7  // request valids at the hot tier ports
+    parameter int unsigned HOT_REQS  = 7,  // request valids at the hot tier ports
+    parameter int unsigned TIER_REQS = 9   // request valids at the tier table ports
 ) (
     input logic    clk_i,
     input logic    rst_ni,
@@ -49,6 +50,13 @@ module kz_power
     input logic                migrate_wake_i,
     input logic                drain_valid_i,
     input logic                ingest_wake_i,
+    input logic                 tier_idle_i,
+    input logic [TIER_REQS-1:0] tier_req_valid_i,
+    input logic                 axi_wvalid_i,
+    input logic                 decomp_idle_i,
+    input logic                 read_event_i,
+    input logic                 cold_idle_i,
+    input logic                 stage_valid_i,
     input logic                status_req_valid_i,
     input logic                check_rsp_valid_i,
 
@@ -59,6 +67,9 @@ module kz_power
     output logic      hot_clk_en_o,
     output logic      migrate_clk_en_o,
     output logic      ingest_clk_en_o,
+    output logic      tier_clk_en_o,
+    output logic      read_clk_en_o,
+    output logic      cold_clk_en_o,
     output logic      ingest_flush_o,
     output logic      migrate_hold_o,
     output logic      port_block_o,
@@ -213,6 +224,15 @@ module kz_power
   // ==========================================================================
   // CLOCK ENABLES
   // ==========================================================================
+  // Every gated clock runs in reset and in the first cycle after it, so each
+  // unit and its checker see edges while the reset holds them.
+  logic reset_wake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_wake_q <= 1'b1;
+    else if (reset_wake_q) reset_wake_q <= 1'b0;
+  end
+
   // A unit of the encode path runs while it is busy, while a beat waits at
   // its input, and for the announce and the cycle after it, since the CAM
   // acts on its registered copy of the announce.
@@ -225,31 +245,45 @@ module kz_power
   end
 
   assign announce_recent = announce_valid_i || announce_valid_q;
-  assign ts_clk_en_o     = !ts_idle_i || ts_beat_valid_i || announce_recent;
-  assign cam_clk_en_o    = !cam_idle_i || cam_beat_valid_i || announce_recent;
-  assign build_clk_en_o  = !build_idle_i || build_beat_valid_i || announce_recent;
+  assign ts_clk_en_o     = !ts_idle_i || ts_beat_valid_i || announce_recent || reset_wake_q;
+  assign cam_clk_en_o    = !cam_idle_i || cam_beat_valid_i || announce_recent || reset_wake_q;
+  assign build_clk_en_o  = !build_idle_i || build_beat_valid_i || announce_recent || reset_wake_q;
 
   // The register block runs for an APB access, while it answers one or
   // forwards a command or view request, and for the count and interrupt
   // pulses of the units.
-  assign regs_clk_en_o = psel_i || !regs_idle_i || regs_event_i;
+  assign regs_clk_en_o = psel_i || !regs_idle_i || regs_event_i || reset_wake_q;
 
   // The hot tier runs for a request at any of its ports and while a read
   // returns.
-  assign hot_clk_en_o = !hot_idle_i || (hot_req_valid_i != '0);
+  assign hot_clk_en_o = !hot_idle_i || (hot_req_valid_i != '0) || reset_wake_q;
 
   // Migration runs while busy or due, for a command (MIGRATE_ALL, REQUEUE),
   // a drain request and a tier event, which the allocation list follows.
   // Its own wake covers a watermark change and pulses still to clear.
   assign migrate_clk_en_o = !migrate_idle_i || migrate_wake_i || cmd_valid_i || drain_valid_i
-                         || tier_evt_valid_i;
+                         || tier_evt_valid_i || reset_wake_q;
 
   // The ingest runs for a record beat, a command (FLUSH_ALL and the like), a
   // stream status request, a tier check answer and the Q-Channel flush. Its
   // own wake covers its busy state, the age epoch while a frame is open and
   // its pulses.
   assign ingest_clk_en_o = ingest_wake_i || axis_tvalid_i || cmd_valid_i || status_req_valid_i
-                        || check_rsp_valid_i || ingest_flush_o;
+                        || check_rsp_valid_i || ingest_flush_o || reset_wake_q;
+
+  // The tier table runs for a request at any of its ports, through its init
+  // sweep and while a response or event pulse is out.
+  assign tier_clk_en_o = !tier_idle_i || (tier_req_valid_i != '0) || reset_wake_q;
+
+  // The read port and the decompressor share a clock. It runs for an AXI
+  // request, while either is busy, for a tier event, which the
+  // decompressor's event history keeps, and for the read error pulse.
+  assign read_clk_en_o = !read_idle_i || !decomp_idle_i || axi_arvalid_i || axi_awvalid_i
+                      || axi_wvalid_i || tier_evt_valid_i || read_event_i || reset_wake_q;
+
+  // The cold fetch runs while busy, for a stage request or staging read and
+  // for a tier event, which clears a staged frame's tag.
+  assign cold_clk_en_o = !cold_idle_i || stage_valid_i || tier_evt_valid_i || reset_wake_q;
 
   // ==========================================================================
   // UNIT CONTROLS

@@ -223,9 +223,7 @@ module kz_top
   logic                                  tier_migrate_free_ready;
   kz_count_t                             migrate_regs_count;
   kz_irq_t                               migrate_regs_irq;
-  /* verilator lint_off UNUSEDSIGNAL */  // for the clock gate of the tier table
   logic                                  tier_power_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // cold fetch
   logic                                  cold_tier_pf_lookup_valid;
@@ -264,9 +262,7 @@ module kz_top
   logic              [              7:0] decomp_read_data;
   logic                                  decomp_read_error;
   logic                                  read_decomp_ready;
-  /* verilator lint_off UNUSEDSIGNAL */  // for the wake rule of the read path clock gate
   logic                                  decomp_power_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // status views
   logic                                  regs_ingest_status_valid;
@@ -291,6 +287,12 @@ module kz_top
   logic                                  power_hot_clk_en;
   logic                                  power_migrate_clk_en;
   logic                                  power_ingest_clk_en;
+  logic                                  power_tier_clk_en;
+  logic                                  power_read_clk_en;
+  logic                                  power_cold_clk_en;
+  logic              [              8:0] tier_power_req_valid;
+  logic                                  read_power_event;
+  logic                                  cold_power_stage_valid;
   logic              [              6:0] hot_power_req_valid;
   logic                                  regs_power_idle;
   logic                                  regs_power_event;
@@ -303,6 +305,9 @@ module kz_top
   logic                                  hot_clk;
   logic                                  migrate_clk;
   logic                                  ingest_clk;
+  logic                                  tier_clk;
+  logic                                  read_clk;
+  logic                                  cold_clk;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
                           | power_regs_count | migrate_regs_count | cold_regs_count;
@@ -322,13 +327,25 @@ module kz_top
     migrate_hot_rd_valid,
     migrate_power_free_pending
   };
+  assign tier_power_req_valid = {
+    build_tier_commit_valid,
+    ingest_tier_check_valid,
+    read_tier_lookup_valid,
+    cold_tier_pf_lookup_valid,
+    regs_tier_dir_valid,
+    migrate_tier_upd_valid,
+    migrate_tier_read_valid,
+    migrate_tier_evict_valid,
+    migrate_tier_free_valid
+  };
+  assign read_power_event = (read_regs_count != '0) || (read_regs_irq != '0);
+  assign cold_power_stage_valid = decomp_stage_req_valid || decomp_stage_rd_valid;
 
   // ==========================================================================
   // CLOCK GATES
   // ==========================================================================
-  // kz_power, the tier table and the read path run on the free clock, every
-  // other unit on a gated one. There is no scan yet, so the test enables are
-  // tied off.
+  // Every unit but kz_power runs on a gated clock. There is no scan yet, so
+  // the test enables are tied off.
   kz_icg u_ts_icg (
       .clk_i    (clk_i),
       .en_i     (power_ts_clk_en),
@@ -376,6 +393,27 @@ module kz_top
       .en_i     (power_ingest_clk_en),
       .test_en_i(1'b0),
       .clk_o    (ingest_clk)
+  );
+
+  kz_icg u_tier_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_tier_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (tier_clk)
+  );
+
+  kz_icg u_read_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_read_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (read_clk)
+  );
+
+  kz_icg u_cold_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_cold_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (cold_clk)
   );
 
   // ==========================================================================
@@ -544,7 +582,7 @@ module kz_top
   );
 
   kz_tier u_tier (
-      .clk_i                   (clk_i),
+      .clk_i                   (tier_clk),
       .rst_ni                  (rst_n),
       .init_done_o             (tier_init_done),
       .commit_valid_i          (build_tier_commit_valid),
@@ -662,7 +700,7 @@ module kz_top
   );
 
   kz_read_port u_read_port (
-      .clk_i             (clk_i),
+      .clk_i             (read_clk),
       .rst_ni            (rst_n),
       .init_done_i       (tier_init_done),
       .port_block_i      (power_port_block),
@@ -714,7 +752,7 @@ module kz_top
   );
 
   kz_decomp u_decomp (
-      .clk_i            (clk_i),
+      .clk_i            (read_clk),
       .rst_ni           (rst_n),
       .req_valid_i      (read_decomp_req_valid),
       .req_i            (read_decomp_req),
@@ -745,7 +783,7 @@ module kz_top
   );
 
   kz_cold_fetch u_cold_fetch (
-      .clk_i                (clk_i),
+      .clk_i                (cold_clk),
       .rst_ni               (rst_n),
       .cfg_i                (regs_cfg),
       .tier_evt_i           (tier_evt),
@@ -819,6 +857,13 @@ module kz_top
       .ingest_wake_i     (ingest_power_wake),
       .status_req_valid_i(regs_ingest_status_valid),
       .check_rsp_valid_i (tier_ingest_check_rsp_valid),
+      .tier_idle_i       (tier_power_idle),
+      .tier_req_valid_i  (tier_power_req_valid),
+      .axi_wvalid_i      (s_axi_wvalid_i),
+      .decomp_idle_i     (decomp_power_idle),
+      .read_event_i      (read_power_event),
+      .cold_idle_i       (cold_power_idle),
+      .stage_valid_i     (cold_power_stage_valid),
       .ts_clk_en_o       (power_ts_clk_en),
       .cam_clk_en_o      (power_cam_clk_en),
       .build_clk_en_o    (power_build_clk_en),
@@ -826,6 +871,9 @@ module kz_top
       .hot_clk_en_o      (power_hot_clk_en),
       .migrate_clk_en_o  (power_migrate_clk_en),
       .ingest_clk_en_o   (power_ingest_clk_en),
+      .tier_clk_en_o     (power_tier_clk_en),
+      .read_clk_en_o     (power_read_clk_en),
+      .cold_clk_en_o     (power_cold_clk_en),
       .ingest_flush_o    (power_ingest_flush),
       .migrate_hold_o    (power_migrate_hold),
       .port_block_o      (power_port_block),

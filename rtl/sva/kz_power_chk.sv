@@ -39,6 +39,13 @@ module kz_power_chk
     input logic      ingest_wake_i,
     input logic      status_req_valid_i,
     input logic      check_rsp_valid_i,
+    input logic      tier_idle_i,
+    input logic      tier_req_valid_i,  // any of them
+    input logic      axi_wvalid_i,
+    input logic      decomp_idle_i,
+    input logic      read_event_i,
+    input logic      cold_idle_i,
+    input logic      stage_valid_i,
     input logic      ts_clk_en_o,
     input logic      cam_clk_en_o,
     input logic      build_clk_en_o,
@@ -46,6 +53,9 @@ module kz_power_chk
     input logic      hot_clk_en_o,
     input logic      migrate_clk_en_o,
     input logic      ingest_clk_en_o,
+    input logic      tier_clk_en_o,
+    input logic      read_clk_en_o,
+    input logic      cold_clk_en_o,
     input logic      ingest_flush_o,
     input logic      migrate_hold_o,
     input logic      port_block_o,
@@ -299,6 +309,21 @@ module kz_power_chk
                                                          || ingest_flush_o |-> ingest_clk_en_o)
   else $error("kz_power: ingest clock off while it has work");
 
+  a_tier_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tier_idle_i || tier_req_valid_i |-> tier_clk_en_o)
+  else $error("kz_power: tier table clock off while it has work");
+
+  a_read_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_idle_i || !decomp_idle_i || axi_arvalid_i
+                                                         || axi_awvalid_i || axi_wvalid_i || tier_evt_valid_i
+                                                         || read_event_i |-> read_clk_en_o)
+  else $error("kz_power: read path clock off while it has work");
+
+  a_cold_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cold_idle_i || stage_valid_i || tier_evt_valid_i
+                                                         |-> cold_clk_en_o)
+  else $error("kz_power: cold fetch clock off while it has work");
+
   a_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) qactive_o == (port_active || !units_idle))
   else $error("kz_power: qactive_o differs from port and unit activity");
@@ -341,6 +366,13 @@ bind kz_power kz_power_chk u_power_chk (
     .ingest_wake_i     (ingest_wake_i),
     .status_req_valid_i(status_req_valid_i),
     .check_rsp_valid_i (check_rsp_valid_i),
+    .tier_idle_i       (tier_idle_i),
+    .tier_req_valid_i  (tier_req_valid_i != '0),
+    .axi_wvalid_i      (axi_wvalid_i),
+    .decomp_idle_i     (decomp_idle_i),
+    .read_event_i      (read_event_i),
+    .cold_idle_i       (cold_idle_i),
+    .stage_valid_i     (stage_valid_i),
     .ts_clk_en_o       (ts_clk_en_o),
     .cam_clk_en_o      (cam_clk_en_o),
     .build_clk_en_o    (build_clk_en_o),
@@ -348,6 +380,9 @@ bind kz_power kz_power_chk u_power_chk (
     .hot_clk_en_o      (hot_clk_en_o),
     .migrate_clk_en_o  (migrate_clk_en_o),
     .ingest_clk_en_o   (ingest_clk_en_o),
+    .tier_clk_en_o     (tier_clk_en_o),
+    .read_clk_en_o     (read_clk_en_o),
+    .cold_clk_en_o     (cold_clk_en_o),
     .ingest_flush_o    (ingest_flush_o),
     .migrate_hold_o    (migrate_hold_o),
     .port_block_o      (port_block_o),

@@ -47,10 +47,12 @@ module tb;
   logic                  ingest_open;
   logic      [      3:0] link_valid;  // announce, beats into ts_enc, cam and frame builder
   logic      [      2:0] clk_en;  // ts_enc, cam, frame builder
-  logic      [      9:0] wake;  // command, tier event, regs busy, unit event, hot busy, migrate wake, drain,
-                                 // ingest wake, status request, check answer
+  logic      [     15:0] wake;  // command, tier event, regs busy, unit event, hot busy, migrate wake, drain,
+                                 // ingest wake, status request, check answer, tier busy, W valid,
+                                 // decompressor busy, read event, cold fetch busy, stage valid
+  logic      [      8:0] tier_req;
   logic      [      6:0] hot_req;
-  logic      [      3:0] unit_clk_en;  // regs, hot, migration, ingest
+  logic      [      6:0] unit_clk_en;  // regs, hot, migration, ingest, tier, read path, cold fetch
   logic                  ingest_flush;
   logic                  migrate_hold;
   logic                  port_block;
@@ -94,6 +96,13 @@ module tb;
       .ingest_wake_i     (wake[7]),
       .status_req_valid_i(wake[8]),
       .check_rsp_valid_i (wake[9]),
+      .tier_idle_i       (!wake[10]),
+      .tier_req_valid_i  (tier_req),
+      .axi_wvalid_i      (wake[11]),
+      .decomp_idle_i     (!wake[12]),
+      .read_event_i      (wake[13]),
+      .cold_idle_i       (!wake[14]),
+      .stage_valid_i     (wake[15]),
       .ts_clk_en_o       (clk_en[0]),
       .cam_clk_en_o      (clk_en[1]),
       .build_clk_en_o    (clk_en[2]),
@@ -101,6 +110,9 @@ module tb;
       .hot_clk_en_o      (unit_clk_en[1]),
       .migrate_clk_en_o  (unit_clk_en[2]),
       .ingest_clk_en_o   (unit_clk_en[3]),
+      .tier_clk_en_o     (unit_clk_en[4]),
+      .read_clk_en_o     (unit_clk_en[5]),
+      .cold_clk_en_o     (unit_clk_en[6]),
       .ingest_flush_o    (ingest_flush),
       .migrate_hold_o    (migrate_hold),
       .port_block_o      (port_block),
@@ -236,35 +248,50 @@ module tb;
   logic        announce_last;
   int unsigned n_gated       [3];
 
+  // Every gated clock also runs in reset and in the first cycle after it
+  bit reset_last;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) announce_last <= 1'b0;
     else announce_last <= link_valid[0];
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_last <= 1'b1;
+    else reset_last <= 1'b0;
+  end
+
   always @(negedge clk) begin
     bit [2:0] expected;
     #1;
-    expected[0] = !unit_idle[2] || link_valid[1] || link_valid[0] || announce_last;
-    expected[1] = !unit_idle[3] || link_valid[2] || link_valid[0] || announce_last;
-    expected[2] = !unit_idle[4] || link_valid[3] || link_valid[0] || announce_last;
+    expected[0] = !unit_idle[2] || link_valid[1] || link_valid[0] || announce_last || reset_last;
+    expected[1] = !unit_idle[3] || link_valid[2] || link_valid[0] || announce_last || reset_last;
+    expected[2] = !unit_idle[4] || link_valid[3] || link_valid[0] || announce_last || reset_last;
+    if (!rst_n && clk_en !== '1) fail($sformatf("clock enables %b in reset", clk_en));
     if (rst_n && clk_en !== expected)
       fail($sformatf("clock enables %b, expected %b", clk_en, expected));
     for (int u = 0; u < 3; u++) if (rst_n && !expected[u]) n_gated[u]++;
   end
 
   // Clock enables of the other units, from their wake rules
-  int unsigned n_unit_gated[4];
+  int unsigned n_unit_gated[7];
 
   always @(negedge clk) begin
-    bit [3:0] expected;
+    bit [6:0] expected;
     #1;
     expected[0] = psel || wake[2] || wake[3];
     expected[1] = wake[4] || (hot_req != '0);
     expected[2] = !unit_idle[5] || wake[5] || wake[0] || wake[6] || wake[1];
     expected[3] = wake[7] || axis_tvalid || wake[0] || wake[8] || wake[9] || ingest_flush;
+    expected[4] = wake[10] || (tier_req != '0);
+    expected[5] = !unit_idle[7] || wake[12] || axi_arvalid || axi_awvalid || wake[11] || wake[1]
+               || wake[13];
+    expected[6] = wake[14] || wake[15] || wake[1];
+    expected    = expected | {7{reset_last}};
+    if (!rst_n && unit_clk_en !== '1) fail($sformatf("unit clock enables %b in reset", unit_clk_en));
     if (rst_n && unit_clk_en !== expected)
       fail($sformatf("unit clock enables %b, expected %b", unit_clk_en, expected));
-    for (int u = 0; u < 4; u++) if (rst_n && !expected[u]) n_unit_gated[u]++;
+    for (int u = 0; u < 7; u++) if (rst_n && !expected[u]) n_unit_gated[u]++;
   end
 
   // QACTIVE follows the inputs within the cycle, also in reset
@@ -340,6 +367,7 @@ module tb;
     for (int l = 0; l < 4; l++) link_valid[l] = $urandom_range(0, 9) == 0;
     for (int w = 0; w < $bits(wake); w++) wake[w] = $urandom_range(0, 19) == 0;
     for (int r = 0; r < $bits(hot_req); r++) hot_req[r] = $urandom_range(0, 49) == 0;
+    for (int r = 0; r < $bits(tier_req); r++) tier_req[r] = $urandom_range(0, 49) == 0;
 
     if (valid_window) begin
       axis_tvalid = $urandom_range(0, 999) < valid_permille;
@@ -501,6 +529,7 @@ module tb;
     link_valid = '0;
     wake = '0;
     hot_req = '0;
+    tier_req = '0;
     rst_n = 1'b0;
     init_left = 0;
     wait_cycles(3);
@@ -535,7 +564,9 @@ module tb;
     if (n_gated[0] == 0 || n_gated[1] == 0 || n_gated[2] == 0) fail("a unit clock was never gated");
     $display("cycles with the clock gated: regs %0d, hot tier %0d, migration %0d, ingest %0d",
              n_unit_gated[0], n_unit_gated[1], n_unit_gated[2], n_unit_gated[3]);
-    for (int u = 0; u < 4; u++) if (n_unit_gated[u] == 0) fail("a unit clock was never gated");
+    $display("cycles with the clock gated: tier table %0d, read path %0d, cold fetch %0d",
+             n_unit_gated[4], n_unit_gated[5], n_unit_gated[6]);
+    for (int u = 0; u < 7; u++) if (n_unit_gated[u] == 0) fail("a unit clock was never gated");
     if (errors == 0) $display("TEST power PASSED");
     else $display("TEST power FAILED with %0d errors", errors);
     $finish;
