@@ -37,6 +37,7 @@ module kz_ingest_class
     input  logic           tier_check_rsp_valid_i,
     input  kz_tier_entry_t tier_check_rsp_i,
     input  logic           tier_hotq_nonempty_i,
+    input  kz_tier_evt_t   tier_evt_i,
 
     output logic          migrate_urgent_o,
     output logic          migrate_drain_valid_o,
@@ -55,9 +56,11 @@ module kz_ingest_class
     output logic class_drop_blocked_o
 );
 
-  // Cycles between two checks of an entry that is still HOT or MIGRATING, so
-  // that the waiting record leaves tier table slots to the read port.
-  localparam int unsigned RETRY_GAP = 16;
+  // A record waiting for its entry checks it again when a tier event names
+  // the entry, and otherwise after this many cycles. The entry of a frame
+  // that goes FAULTED changes without an event, so this bounds the wait for
+  // the drop of a blocked stream.
+  localparam int unsigned RETRY_GAP = 256;
   localparam int unsigned WAIT_W = $clog2(RETRY_GAP + 1);
 
   // Cycles after a CLOSE beat leaves before a pressure close may follow it.
@@ -197,6 +200,7 @@ module kz_ingest_class
   logic           [         WC_W-1:0] load_wc;
   logic           [           WC_W:0] load_wc_rounded;
   logic           [FRAME_PAGES_W-1:0] load_resv;
+  logic                               load_space_ok;
   kz_stream_cfg_t                     load_cfg;
   logic           [         WC_W-1:0] load_open_wc;
 
@@ -208,6 +212,7 @@ module kz_ingest_class
   logic           [FRAME_PAGES_W-1:0] eval_resv_q;
   logic           [FRAME_PAGES_W-1:0] eval_need_q;
   logic                               eval_mode_bad_q;
+  logic                               eval_space_ok_q;
   logic                               new_enable_q;
   kz_mode_e                           new_mode_q;
   kz_window_e                         new_window_q;
@@ -215,16 +220,24 @@ module kz_ingest_class
   logic           [FRAME_PAGES_W-1:0] open_resv_q;
   logic                               open_mode_bad_q;
 
-  assign load_raw     = {1'b0, ctx_rdata.raw_len} + (RAW_LEN_W + 1)'(rec_q.len);
-  assign load_worst   = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
-  assign load_wc      = ctx_rdata.wc + load_worst;
-
-  // pages_of(load_wc) with the rounding added to the record's side, so that
-  // the late read data passes one adder
-  assign load_wc_rounded = {1'b0, ctx_rdata.wc} + ((WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1));
-  assign load_resv       = FRAME_PAGES_W'(load_wc_rounded >> $clog2(PAGE_BYTES));
-  assign load_cfg     = stream_cfg_i[stream];
+  assign load_raw = {1'b0, ctx_rdata.raw_len} + (RAW_LEN_W + 1)'(rec_q.len);
+  assign load_worst = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
+  assign load_wc = ctx_rdata.wc + load_worst;
+  assign load_cfg = stream_cfg_i[stream];
   assign load_open_wc = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(load_cfg.mode, rec_q.len));
+
+  // pages_of(load_wc) with the rounding moved to the record's side, so that
+  // the late read data passes one adder
+  assign load_wc_rounded = {1'b0, ctx_rdata.wc}
+                         + ((WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1));
+  assign load_resv = FRAME_PAGES_W'(load_wc_rounded >> $clog2(PAGE_BYTES));
+
+  // Room for the new reservation, compared as available plus held pages
+  // against the new total so that the sum runs beside the page adder. Only
+  // this unit's reservations lower the available pages, and the last one
+  // shows in the count by now, so the answer still holds in ST_EVAL.
+  assign load_space_ok = ({1'b0, hot_avail_pages_i} + (PAGE_COUNT_W + 1)'(ctx_rdata.resv))
+                       >= (PAGE_COUNT_W + 1)'(load_resv);
 
   // Record appended to its stream's open frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,6 +249,7 @@ module kz_ingest_class
       eval_resv_q     <= '0;
       eval_need_q     <= '0;
       eval_mode_bad_q <= 1'b0;
+      eval_space_ok_q <= 1'b0;
     end else if (ctx_en) begin
       eval_open_q     <= stream_open;
       eval_limit_ok_q <= load_raw <= (RAW_LEN_W + 1)'(cfg_i.frame_limit);
@@ -244,6 +258,7 @@ module kz_ingest_class
       eval_resv_q     <= load_resv;
       eval_need_q     <= load_resv - ctx_rdata.resv;
       eval_mode_bad_q <= !length_ok(rec_mode_q, rec_q.len);
+      eval_space_ok_q <= load_space_ok;
     end
   end
 
@@ -296,7 +311,7 @@ module kz_ingest_class
   logic          [       WAIT_W-1:0] retry_d;
   logic                              retry_en;
 
-  assign eval_space_ok = (eval_need_q == '0) || (hot_avail_pages_i >= PAGE_COUNT_W'(eval_need_q));
+  assign eval_space_ok = eval_space_ok_q;
   assign space_ok      = (plan_need_q == '0) || (hot_avail_pages_i >= PAGE_COUNT_W'(plan_need_q));
 
   // A waiting record is dispatched a cycle after the space shows, from a
@@ -338,6 +353,10 @@ module kz_ingest_class
   logic check_grant;
   logic entry_free;
   logic entry_busy;
+  logic entry_event;
+  logic entry_changed_q;
+  logic entry_changed_d;
+  logic entry_wait;
 
   assign select_close = (state_q == ST_SELECT) && open_pend_any && out_class_ready_i;
   assign select_record = (state_q == ST_SELECT) && !open_pend_any && out_class_ready_i
@@ -485,7 +504,7 @@ module kz_ingest_class
 
       ST_HOT_WAIT: begin
         retry_en = retry_q != '0;
-        if (open_pend_any || (retry_q == '0)) begin
+        if (open_pend_any || (retry_q == '0) || entry_changed_q || entry_event) begin
           state_next = ST_SELECT;
         end
       end
@@ -644,6 +663,21 @@ module kz_ingest_class
     end
   end
 
+  // An event of the checked entry is kept from the check request on, since
+  // the entry may change between the table read and the wait.
+  assign entry_event = tier_evt_i.valid && (tier_evt_i.idx == tier_check_idx_o);
+  assign entry_wait = (state_d == ST_CHECK_REQ) || (state_d == ST_CHECK_RSP)
+                    || (state_d == ST_HOT_WAIT);
+  assign entry_changed_d = entry_wait && (entry_changed_q || entry_event);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_changed_q <= 1'b0;
+    end else if (entry_changed_q || entry_event) begin
+      entry_changed_q <= entry_changed_d;
+    end
+  end
+
   // A frame takes its first timestamp from the first word of the record
   // that opens it. The word is read from the buffer in the cycle after the
   // evaluation, which keeps the context RAM out of the buffer's read path.
@@ -765,7 +799,7 @@ module kz_ingest_class
       class_out_work_o.stream = close_stream;
       class_out_work_o.info   = close_info;
     end else begin
-      class_out_work_o.open        = commit_open;
+      class_out_work_o.open        = (state_q == ST_RESERVE) && plan_open_q;
       class_out_work_o.info.stream = stream;
       class_out_work_o.info.mode   = plan_mode_q;
       class_out_work_o.info.window = plan_window_q;
@@ -847,7 +881,7 @@ module kz_ingest_class
 
   logic unused_rsp;
   assign unused_rsp = ^{announce_ready, announce_count, close_ctx.spare, close_ctx.wc, rec_q.last, tier_check_rsp_i.spare, tier_check_rsp_i.loc, tier_check_rsp_i.pages,
-                        tier_check_rsp_i.raw_len, tier_check_rsp_i.seq,                         cfg_i.ovf_drop, cfg_i.q_policy, cfg_i.hot_high, cfg_i.hot_low,
+                        tier_check_rsp_i.raw_len, tier_check_rsp_i.seq, tier_evt_i.kind,                         cfg_i.ovf_drop, cfg_i.q_policy, cfg_i.hot_high, cfg_i.hot_low,
                         cfg_i.cold_base, cfg_i.cold_blocks, cfg_i.retry_limit, cfg_i.q_timeout};
 
 endmodule
