@@ -860,8 +860,8 @@ module tb;
     int unsigned starts;
     fast_before = fast_answers;
     served = 0;
-    frame = pick_cold(0);
-    while (frame != null && frame.fault != FAULT_NONE) frame = next_of(frame);
+    // oldest of the twelve frames of stream 0
+    frame = table_frame[frame_idx(STREAM_W'(0), stream_seq[0]-11)];
     while (frame != null && frame.fault == FAULT_NONE && served < 8) begin
       starts = frame.fetch_starts;
       serve(frame, 0);
@@ -879,13 +879,17 @@ module tb;
 
     // A request right behind the answer waits for the prefetch, which is the
     // only fetch of that frame.
-    frame = pick_cold(1);
-    while (frame != null && (frame.fault != FAULT_NONE || next_of(
-        frame
-    ) == null || next_of(
-        frame
-    ).fault != FAULT_NONE)) begin
-      frame = next_of(frame);
+    frame = null;
+    for (int unsigned slot = 0; slot < 16 && frame == null; slot++) begin
+      frame_c candidate;
+      candidate = table_frame[16+slot];
+      if (candidate != null && candidate.fault == FAULT_NONE && next_of(
+              candidate
+          ) != null && next_of(
+              candidate
+          ).fault == FAULT_NONE) begin
+        frame = candidate;
+      end
     end
     if (frame != null) begin
       frame_c next;
