@@ -2,10 +2,11 @@
 module tb;
   import kz_pkg::*;
 
-  import "DPI-C" function int unsigned kz_zlib_crc32_buf(
+  // One byte a call, because Verilator passes no dynamic array to an open
+  // array argument.
+  import "DPI-C" function int unsigned kz_zlib_crc32_byte(
     input int unsigned  crc,
-    input byte unsigned data[],
-    input int           len
+    input byte unsigned data
   );
 
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
@@ -202,7 +203,8 @@ module tb;
     end
     payload = new[frame.payload_len];
     foreach (payload[i]) payload[i] = byte'($urandom);
-    crc = kz_zlib_crc32_buf(0, payload, frame.payload_len);
+    crc = 0;
+    foreach (payload[i]) crc = kz_zlib_crc32_byte(crc, payload[i]);
     raw_len = 16'($urandom_range(1, FRAME_LIMIT_MAX));
 
     bytes = HDR_BYTES + frame.payload_len;
