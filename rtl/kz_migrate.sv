@@ -66,6 +66,8 @@ module kz_migrate
     output logic                m_axi_bready_o,
 
     output logic      power_idle_o,
+    output logic      power_wake_o,
+    output logic      power_free_pending_o,
     output logic      bursts_idle_o,
     output kz_count_t count_o,
     output kz_irq_t   irq_o
@@ -98,9 +100,11 @@ module kz_migrate
   // TIER TABLE CLIENT
   // ==========================================================================
   // One request at a time goes to the table. The owner picked in a cycle is
-  // presented at once and kept until its request is granted, so the request is
-  // stable. A read keeps the client until its answer is registered and used, so
-  // no update of another owner falls between a read and its use.
+  // locked and presented from the next cycle until its request is granted,
+  // so the request is stable, and the table's grant and the owners' wants
+  // never meet in one path. A read keeps the client until its answer is
+  // registered and used, so no update of another owner falls between a read
+  // and its use.
   logic             [4:0] want;  // indexed by kz_mig_owner_e
   kz_mig_tier_req_t [4:0] offer;
   logic                   lock_q;
@@ -116,26 +120,22 @@ module kz_migrate
   kz_mig_tier_req_t       req;
   logic                   lock_release;
   logic             [4:0] owned;  // locked owner, one-hot
-  logic             [4:0] pick_owner;  // owner picked this cycle, one-hot
   logic             [4:0] grant;
   logic             [4:0] op_ready;
   logic             [4:0] ack_owner;
 
   always_comb begin
     owner_pick = OWNER_FRONT;
-    pick_owner = '0;
     for (int i = 4; i >= 0; i--) begin
       if (want[i]) begin
-        owner_pick    = kz_mig_owner_e'(i);
-        pick_owner    = '0;
-        pick_owner[i] = 1'b1;
+        owner_pick = kz_mig_owner_e'(i);
       end
     end
   end
 
   assign pick = !lock_q && (want != '0);
-  assign active = lock_q || pick;
-  assign owner = lock_q ? owner_q : owner_pick;
+  assign active = lock_q;
+  assign owner = owner_q;
   assign req = offer[owner];
 
   assign tier_read_valid_o = active && !read_wait_q && !rsp_valid_q && (req.op == TIER_OP_READ);
@@ -153,7 +153,7 @@ module kz_migrate
 
   // The acknowledgement is formed per owner from its own offer, not through
   // the multiplexed request, because the swap, free and take logic hangs on it.
-  assign grant = lock_q ? owned : pick_owner;
+  assign grant = owned;
 
   for (genvar i = 0; i < 5; i++) begin : g_ack
     assign op_ready[i] = ((offer[i].op == TIER_OP_UPD) && tier_upd_ready_i)
@@ -165,12 +165,11 @@ module kz_migrate
   assign ack = ack_owner != '0;
   assign lock_release = ack || rsp_valid_q;
 
-  // a request granted in the cycle it is picked takes no lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_q <= 1'b0;
     end else if (pick || lock_release) begin
-      lock_q <= pick && !ack;
+      lock_q <= pick;
     end
   end
 
@@ -322,8 +321,8 @@ module kz_migrate
   for (genvar i = 0; i < DRAIN_SLOTS; i++) begin : g_target
     assign target_hit[i] = target_valid_q[i] && (target_idx_q[i] == drain_fifo_idx);
     assign target_free[i] = !target_valid_q[i];
-    assign target_clear[i] = !tier_head_valid_i
-                          || (take_done && target_valid_q[i] && (target_idx_q[i] == take_idx));
+    assign target_clear[i] = target_valid_q[i]
+                          && (!tier_head_valid_i || (take_done && (target_idx_q[i] == take_idx)));
   end
 
   // first free slot takes the new target; a full set drops it
@@ -875,6 +874,14 @@ module kz_migrate
                      && list_idle && !free_valid && !free_head_valid_q && !requeue_fifo_valid
                      && !drain_fifo_valid
                      && (requeue_state_q == REQUEUE_IDLE) && !lock_q;
+
+  // State that moves while the unit is idle: a watermark or MIGRATE_ALL
+  // change, a drain target left by an emptied queue, and the event pulses.
+  assign power_wake_o = (wm_d != wm_q) || (all_d != all_q) || drain_active || (count_o != '0);
+
+  // The hot tier wakes on a chain waiting for its free rather than on the
+  // free itself, which comes late through the table's grant.
+  assign power_free_pending_o = free_head_valid_q;
 
   logic unused_migrate;
   assign unused_migrate = ^{drain_fifo_count, drain_fifo_ready, requeue_fifo_count,

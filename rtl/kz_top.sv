@@ -253,6 +253,8 @@ module kz_top
   logic                                  power_migrate_hold;
   logic                                  migrate_power_idle;
   logic                                  migrate_power_bursts_idle;
+  logic                                  migrate_power_wake;
+  logic                                  migrate_power_free_pending;
 
   // read path
   logic                                  read_decomp_req_valid;
@@ -275,6 +277,7 @@ module kz_top
   // power
   logic                                  ingest_power_idle;
   logic                                  ingest_power_open;
+  logic                                  ingest_power_wake;
   logic                                  build_power_idle;
   logic                                  ts_power_idle;
   logic                                  cam_power_idle;
@@ -284,9 +287,22 @@ module kz_top
   logic                                  power_ts_clk_en;
   logic                                  power_cam_clk_en;
   logic                                  power_build_clk_en;
+  logic                                  power_regs_clk_en;
+  logic                                  power_hot_clk_en;
+  logic                                  power_migrate_clk_en;
+  logic                                  power_ingest_clk_en;
+  logic              [              6:0] hot_power_req_valid;
+  logic                                  regs_power_idle;
+  logic                                  regs_power_event;
+  logic                                  regs_power_cmd_valid;
+  logic                                  hot_power_idle;
   logic                                  ts_clk;
   logic                                  cam_clk;
   logic                                  build_clk;
+  logic                                  regs_clk;
+  logic                                  hot_clk;
+  logic                                  migrate_clk;
+  logic                                  ingest_clk;
 
   assign units_regs_count = ingest_regs_count | build_regs_count | read_regs_count
                           | power_regs_count | migrate_regs_count | cold_regs_count;
@@ -294,11 +310,25 @@ module kz_top
                         | cold_regs_irq;
   assign read_path_idle = read_power_idle && cold_power_idle;
 
+  // Wake terms of the gated units
+  assign regs_power_event = (units_regs_count != '0) || (units_regs_irq != '0);
+  assign regs_power_cmd_valid = regs_cmd.op != CMD_NONE;
+  assign hot_power_req_valid = {
+    ingest_hot_resv_valid,
+    build_hot_release_valid,
+    build_hot_alloc_valid,
+    build_hot_wr_valid,
+    decomp_hot_rd_valid,
+    migrate_hot_rd_valid,
+    migrate_power_free_pending
+  };
+
   // ==========================================================================
   // CLOCK GATES
   // ==========================================================================
-  // The encode path units after the ingest run on gated clocks. There is no
-  // scan yet, so the test enables are tied off.
+  // kz_power, the tier table and the read path run on the free clock, every
+  // other unit on a gated one. There is no scan yet, so the test enables are
+  // tied off.
   kz_icg u_ts_icg (
       .clk_i    (clk_i),
       .en_i     (power_ts_clk_en),
@@ -320,11 +350,39 @@ module kz_top
       .clk_o    (build_clk)
   );
 
+  kz_icg u_regs_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_regs_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (regs_clk)
+  );
+
+  kz_icg u_hot_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_hot_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (hot_clk)
+  );
+
+  kz_icg u_migrate_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_migrate_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (migrate_clk)
+  );
+
+  kz_icg u_ingest_icg (
+      .clk_i    (clk_i),
+      .en_i     (power_ingest_clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (ingest_clk)
+  );
+
   // ==========================================================================
   // UNITS
   // ==========================================================================
   kz_regs u_regs (
-      .clk_i              (clk_i),
+      .clk_i              (regs_clk),
       .rst_ni             (rst_n),
       .init_done_i        (tier_init_done),
       .q_stopped_i        (power_regs_stopped),
@@ -353,11 +411,12 @@ module kz_top
       .dir_req_valid_o    (regs_tier_dir_valid),
       .dir_req_idx_o      (regs_tier_dir_idx),
       .dir_rsp_valid_i    (tier_regs_dir_rsp_valid),
-      .dir_rsp_i          (tier_regs_dir_rsp)
+      .dir_rsp_i          (tier_regs_dir_rsp),
+      .power_idle_o       (regs_power_idle)
   );
 
   kz_ingest u_ingest (
-      .clk_i                 (clk_i),
+      .clk_i                 (ingest_clk),
       .rst_ni                (rst_n),
       .init_done_i           (tier_init_done),
       .port_block_i          (power_port_block),
@@ -383,6 +442,7 @@ module kz_top
       .tier_check_rsp_valid_i(tier_ingest_check_rsp_valid),
       .tier_check_rsp_i      (tier_ingest_check_rsp),
       .tier_hotq_nonempty_i  (tier_ingest_hotq_nonempty),
+      .tier_evt_i            (tier_evt),
       .migrate_urgent_o      (ingest_migrate_urgent),
       .migrate_drain_valid_o (ingest_migrate_drain_valid),
       .migrate_drain_idx_o   (ingest_migrate_drain_idx),
@@ -393,6 +453,7 @@ module kz_top
       .power_flush_i         (power_ingest_flush),
       .power_idle_o          (ingest_power_idle),
       .power_open_o          (ingest_power_open),
+      .power_wake_o          (ingest_power_wake),
       .count_o               (ingest_regs_count),
       .irq_o                 (ingest_regs_irq)
   );
@@ -447,7 +508,7 @@ module kz_top
   );
 
   kz_hot u_hot (
-      .clk_i                (clk_i),
+      .clk_i                (hot_clk),
       .rst_ni               (rst_n),
       .resv_valid_i         (ingest_hot_resv_valid),
       .resv_pages_i         (ingest_hot_resv_pages),
@@ -479,7 +540,8 @@ module kz_top
       .migrate_link_next_o  (hot_migrate_link_next),
       .free_valid_i         (migrate_hot_free_valid),
       .free_i               (migrate_hot_free),
-      .free_ready_o         (hot_migrate_free_ready)
+      .free_ready_o         (hot_migrate_free_ready),
+      .power_idle_o         (hot_power_idle)
   );
 
   kz_tier u_tier (
@@ -535,7 +597,7 @@ module kz_top
   );
 
   kz_migrate u_migrate (
-      .clk_i                (clk_i),
+      .clk_i                (migrate_clk),
       .rst_ni               (rst_n),
       .cfg_i                (regs_cfg),
       .cmd_i                (regs_cmd),
@@ -593,6 +655,8 @@ module kz_top
       .m_axi_bvalid_i       (m_axi_bvalid_i),
       .m_axi_bready_o       (m_axi_bready_o),
       .power_idle_o         (migrate_power_idle),
+      .power_wake_o         (migrate_power_wake),
+      .power_free_pending_o (migrate_power_free_pending),
       .bursts_idle_o        (migrate_power_bursts_idle),
       .count_o              (migrate_regs_count),
       .irq_o                (migrate_regs_irq)
@@ -745,9 +809,24 @@ module kz_top
       .ts_beat_valid_i   (ingest_ts_valid),
       .cam_beat_valid_i  (ts_cam_valid),
       .build_beat_valid_i(cam_build_valid),
+      .cmd_valid_i       (regs_power_cmd_valid),
+      .tier_evt_valid_i  (tier_evt.valid),
+      .regs_idle_i       (regs_power_idle),
+      .regs_event_i      (regs_power_event),
+      .hot_idle_i        (hot_power_idle),
+      .hot_req_valid_i   (hot_power_req_valid),
+      .migrate_wake_i    (migrate_power_wake),
+      .drain_valid_i     (ingest_migrate_drain_valid),
+      .ingest_wake_i     (ingest_power_wake),
+      .status_req_valid_i(regs_ingest_status_valid),
+      .check_rsp_valid_i (tier_ingest_check_rsp_valid),
       .ts_clk_en_o       (power_ts_clk_en),
       .cam_clk_en_o      (power_cam_clk_en),
       .build_clk_en_o    (power_build_clk_en),
+      .regs_clk_en_o     (power_regs_clk_en),
+      .hot_clk_en_o      (power_hot_clk_en),
+      .migrate_clk_en_o  (power_migrate_clk_en),
+      .ingest_clk_en_o   (power_ingest_clk_en),
       .ingest_flush_o    (power_ingest_flush),
       .migrate_hold_o    (power_migrate_hold),
       .port_block_o      (power_port_block),
