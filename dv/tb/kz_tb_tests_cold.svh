@@ -180,6 +180,7 @@
   // staged frame read again without a fetch, and reads that race the migration of other frames
   class kz_test_cold_read extends kz_cold_test;
     bit racing;
+    bit reader_done;
 
     function new(string name, kz_env env);
       super.new(name, env);
@@ -215,6 +216,7 @@
         read_whole(stream, seq, $urandom_range(1) ? READ_RANDOM : READ_SEQUENTIAL, "", fetches);
         env.cycles($urandom_range(0, 300));
       end
+      reader_done = 1;
     endtask
 
     virtual task body();
@@ -250,6 +252,7 @@
       env.cold.valid_percent = 85;
 
       fill_streams(sources, frames);
+      tb_note($sformatf("%0d frames COLD, reading them in stream order", env.cold.tracker.migrated));
 
       // every frame once in stream order, through the tier scoreboard
       foreach (streams[i]) board.check_stream_frames(streams[i], 0);
@@ -262,9 +265,11 @@
       for (int s = 0; s < streams.size(); s++)
         for (int f = 0; f < int'(frames); f++) order.push_back('{streams[s], 14'(f)});
       order.shuffle();
+      tb_note("reading in random order");
       foreach (order[i]) read_whole(order[i].stream, order[i].seq, READ_RANDOM, "", fetches);
 
       // sizes 0 to 2 around the end and at unaligned starts
+      tb_note("short bursts around the raw length");
       foreach (streams[i]) edge_bursts(streams[i], 14'($urandom_range(frames - 1)));
 
       // a staged frame is read again without a fetch
@@ -278,6 +283,7 @@
       tb_check_equal(fetches, 0, "fetches for a second read of an LZSS frame just staged");
 
       // reads race the migration of other frames
+      tb_note("reads racing migration");
       filler = mode_stream(50, MODEL_LZSS, 2);
       configure('{filler});
       set_watermarks(20, 40);
@@ -291,9 +297,8 @@
       end
       env.settle();
       racing = 0;
-      wait fork;
+      wait (reader_done);
       board.final_check();
-      tb_note($sformatf("cold fetch: most read bursts outstanding %0d", env.cold.max_reads_outstanding));
     endtask
   endclass
 
@@ -344,8 +349,10 @@
       else rule.enabled = 0;
       wait_reads_idle();
       board.clear_irq();
-      fault = predicted_fault(stream, seq);
-      tb_check(fault == "", $sformatf("model after %s predicts a fault on %s", what, fault));
+      begin
+        string left = predicted_fault(stream, seq);
+        tb_check(left == "", $sformatf("model after %s predicts a fault on %s", what, left));
+      end
       read_whole(stream, seq, READ_RANDOM, "", fetches);
       tb_check_equal(fetches, 1, $sformatf("fetches of the read after %s", what));
       board.check_counter(CNT_CRC_ERRORS, $sformatf("after the good read that followed %s", what));
@@ -470,7 +477,57 @@
       end
       board.check_counter(CNT_CRC_ERRORS, "after a single read error");
       board.check_irq("after a single read error");
+
+      // random faults: one burst at a time, each judged by the latest fetch of its frame before
+      // its first beat
+      random_faults('{stream, other, lzss});
       board.final_check();
+    endtask
+
+    task random_faults(int unsigned streams[$]);
+      int unsigned failed = 0, served = 0;
+      wait_reads_idle();
+      env.cold.read_slverr_per_mille = 30;
+      env.cold.read_decerr_per_mille = 20;
+      env.cold.corrupt_per_mille = 60;
+      env.cold.valid_percent = 80;
+      for (int n = 0; n < 150; n++) begin
+        int unsigned stream = streams[$urandom_range(streams.size() - 1)];
+        bit [31:0] status;
+        bit [13:0] seq;
+        kz_cold_attempt attempt;
+        kz_bytes_t content;
+        kz_read_burst burst;
+        int unsigned offset, beats;
+        int fault;
+        env.stream_status(stream, status);
+        seq = 14'($urandom_range(status[21:8] - 1));
+        attempt = cold_copy(stream, seq);
+        content = content_of(stream, seq);
+        offset = 4 * $urandom_range(0, content.size() / 4 - 1);
+        beats = $urandom_range(1, (content.size() - offset) / 4);
+        if (beats > 256) beats = 256;
+        burst = kz_read_burst::make(read_address(stream, seq, offset), 8'(beats - 1));
+        env.host.read(burst);
+        env.host.wait_burst(burst);
+        fault = env.cold.last_fetch_fault(attempt, burst.first_data_cycle);
+        if (fault < 0) begin
+          tb_fail($sformatf("%s answered with no fetch of its frame", burst.to_string()));
+          continue;
+        end
+        check_bursts(stream, seq, '{burst}, fault ? "a random read fault" : "");
+        if (fault) failed++;
+        else served++;
+        if ($urandom_range(3) == 0) env.cycles($urandom_range(1, 2000));
+      end
+      env.cold.read_slverr_per_mille = 0;
+      env.cold.read_decerr_per_mille = 0;
+      env.cold.corrupt_per_mille = 0;
+      wait_reads_idle();
+      board.check_counter(CNT_CRC_ERRORS, "after random read faults");
+      board.check_counter(CNT_READ_ERRORS, "after random read faults");
+      tb_note($sformatf("random read faults: %0d bursts failed their fetch, %0d served, %0d faulty read bursts",
+                        failed, served, env.cold.read_faults));
     endtask
   endclass
 
@@ -538,12 +595,12 @@
       read_whole(victim, victim_seqs[0], READ_SEQUENTIAL, "", fetches);
       read_whole(victim, victim_seqs[0], READ_SEQUENTIAL, "", fetches);
       tb_check_equal(fetches, 0, "fetches for the frame to be evicted, read again while staged");
-      while (!attempt.evicted) begin
+      for (int step = 0; step < 40 && !attempt.evicted; step++) begin
         bit [13:0] filler_seqs[$];
         cold_frames(filler, '{$urandom_range(1, 6)}, filler_seqs);
         board.check_counter(CNT_EVICTIONS, "while the ring runs over the staged frame");
       end
-      expect_entry(victim, victim_seqs[0], MODEL_EMPTY, "after its eviction");
+      tb_check(attempt.evicted, "the ring never ran over the staged frame");
       env.dir_entry(victim, victim_seqs[0], entry);
       tb_check(entry[2:0] == MODEL_EMPTY, $sformatf("evicted frame entry 0x%016h, expected EMPTY",
                                                     entry));
@@ -592,9 +649,11 @@
       string fault;
       bit [31:0] value;
 
+      kz_mode_stream random_lzss = new(22, MODEL_LZSS, 2, 1, rng.next());
+      kz_mode_stream text_lzss = new(23, MODEL_LZSS, 0, 0, rng.next());
       sources.push_back(mode_stream(21, MODEL_RAW, 2));
-      sources.push_back(mode_stream(22, MODEL_LZSS, 2));
-      sources.push_back(mode_stream(23, MODEL_LZSS, 0));
+      sources.push_back(random_lzss);
+      sources.push_back(text_lzss);
       streams = numbers(sources);
       configure(sources);
       set_ring(32'h0C00_0000, 2048);
@@ -667,7 +726,8 @@
   endclass
 
   // rate_cold: sequential 1 KiB bursts over COLD frames of RAW and LZSS streams, with the cold
-  // memory's latency of a busy interconnect
+  // memory's latency of a busy interconnect. Random bytes code LZSS frames to more than their
+  // raw size, the case that one staging buffer could not keep up with.
   class kz_test_rate_cold extends kz_cold_test;
     function new(string name, kz_env env);
       super.new(name, env);
@@ -687,8 +747,9 @@
 
       foreach (modes[m]) begin
         int unsigned stream = 40 + m;
-        kz_mode_stream source = mode_stream(stream, modes[m], 2);
+        kz_mode_stream source = new(stream, modes[m], 2, 1, rng.next());
         int unsigned bytes = 0;
+        int unsigned coded = 0;
         env.set_mode(stream, 1, modes[m], 2);
         // whole 4 KiB frames: the record that would pass 4096 bytes is cut to fit
         while (bytes < frames * 4096) begin
@@ -709,7 +770,13 @@
         end
         env.close_all();
         migrate_everything();
-        for (int f = 0; f < int'(frames); f++) expect_entry(stream, f, MODEL_COLD, "before reads");
+        for (int f = 0; f < int'(frames); f++) begin
+          kz_frame_seen written = env.frames.find(stream, f);
+          expect_entry(stream, f, MODEL_COLD, "before reads");
+          if (written != null && written.model != null) coded += written.model.payload.size();
+        end
+        tb_note($sformatf("%s frames coded to %0.1f%% of their raw bytes", modes[m].name(),
+                          100.0 * real'(coded) / real'(frames * 4096)));
         wait_reads_idle();
 
         begin
@@ -813,6 +880,7 @@
       watch.start();
       enable_streams('{stream, other, third});
       set_policy(2);
+      set_q_timeout(0);
       set_ring(32'h0E00_0000, 256);
       set_watermarks(189, 190);
       env.set_frame_limit(4096);
