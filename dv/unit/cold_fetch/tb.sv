@@ -554,14 +554,19 @@ module tb;
           want.mask[8*lane+:8]  = 8'hFF;
         end
       end
-      while ($urandom_range(0, 3) == 0) @(posedge clk);
+      // One assignment of the valid per cycle, so that no simulator has to
+      // order two of them in one time step.
+      while ($urandom_range(0, 3) == 0) begin
+        rd_valid <= 1'b0;
+        @(posedge clk);
+      end
       read_queue.push_back(want);
       rd_valid <= 1'b1;
       rd.buf_sel <= buf_sel;
       rd.word <= STAGE_WORD_W'(word);
       @(posedge clk);
-      rd_valid <= 1'b0;
     end
+    rd_valid <= 1'b0;
     repeat (3) @(posedge clk);
     expect_true(read_queue.size() == 0, "staged reads left without data");
   endtask
