@@ -518,6 +518,16 @@
     endfunction
   endclass
 
+  // Outcome of a fetch, for the cold_fetch cover point
+  typedef enum int unsigned {
+    FETCH_GOOD,
+    FETCH_CRC,
+    FETCH_HEADER,
+    FETCH_SLVERR,
+    FETCH_DECERR,
+    FETCH_PREFETCH_USED
+  } kz_fetch_outcome_e;
+
   // AXI4 SLAVE MODEL
   // Answers the master port with a latency and a stall rate per channel, checks every burst
   // against the migration rules, and writes the image that the tracker and the tests compare.
@@ -584,9 +594,15 @@
     longint unsigned first_active_cycle;
     longint unsigned last_b_cycle;
 
+    covergroup cold_fetch with function sample (kz_fetch_outcome_e outcome);
+      coverpoint outcome;
+    endgroup
+    int unsigned fetch_outcomes[6];
+
     function new(virtual kz_cold_axi_if vif);
       this.vif = vif;
       tracker = new();
+      cold_fetch = new();
     endfunction
 
     function bit [31:0] block_address(int unsigned block);
@@ -692,6 +708,7 @@
       max_in_flight = 0;
       max_reads_outstanding = 0;
       read_faults = 0;
+      foreach (fetch_outcomes[i]) fetch_outcomes[i] = 0;
       foreach (responses[i]) responses[i] = 0;
     endfunction
 
@@ -938,6 +955,9 @@
         if (read.beat == int'(read.len) + 1) begin
           read.last_cycle = tb_cycle;
           void'(r_pending.pop_front());
+          if (read.attempt != null &&
+              read.block == read.attempt.start_block + read.attempt.pages - 1)
+            fetch_ended(read);
         end
       end
 
@@ -1085,9 +1105,6 @@
     function string fetch_fault(int unsigned block, int unsigned pages, bit [5:0] stream,
                                 bit [13:0] seq, int unsigned raw_len);
       byte unsigned image[$];
-      byte unsigned payload[$];
-      int unsigned payload_len;
-      bit [31:0] crc;
       read_image(block, COLD_BLOCK_BYTES * pages, image);
       for (int unsigned i = 0; i < pages; i++)
       foreach (rules[r]) begin
@@ -1099,6 +1116,16 @@
           image[COLD_BLOCK_BYTES*i+8*rule.corrupt_beat+lane] ^= rule.corrupt_mask[8*lane+:8];
         break;
       end
+      return image_fault(image, pages, stream, seq, raw_len);
+    endfunction
+
+    // The header and CRC checks of a fetch on the image it brought in
+    function string image_fault(const ref byte unsigned image[$], input int unsigned pages,
+                                input bit [5:0] stream, input bit [13:0] seq,
+                                input int unsigned raw_len);
+      byte unsigned payload[$];
+      int unsigned payload_len;
+      bit [31:0] crc;
       if ({image[1], image[0]} != MODEL_MAGIC) return "magic";
       if (image[2][5:0] != stream) return "stream";
       if ({image[5][5:0], image[4]} != seq || image[5][7:6] != 0) return "sequence";
@@ -1111,6 +1138,53 @@
       crc = kz_crc::zlib(payload);
       if (crc != {image[23], image[22], image[21], image[20]}) return "CRC";
       return "";
+    endfunction
+
+    // The last block of a fetch has arrived: its outcome for the cover point, from the bursts
+    // of this fetch and the image they carried
+    function void fetch_ended(kz_cold_read last);
+      kz_cold_attempt attempt = last.attempt;
+      kz_fetch_outcome_e outcome = FETCH_GOOD;
+      byte unsigned image[$];
+      int first = -1;
+      for (int i = read_log.size() - 1; i >= 0; i--)
+      if (read_log[i].attempt == attempt && read_log[i].block == attempt.start_block) begin
+        first = i;
+        break;
+      end
+      if (first < 0 || attempt.image.size() < MODEL_HEADER_BYTES) return;
+      read_image(attempt.start_block, COLD_BLOCK_BYTES * attempt.pages, image);
+      for (int i = first; i < read_log.size(); i++) begin
+        kz_cold_read read = read_log[i];
+        if (read.attempt != attempt) continue;
+        if (read.resp == RESP_SLVERR) outcome = FETCH_SLVERR;
+        else if (read.resp == RESP_DECERR && outcome != FETCH_SLVERR) outcome = FETCH_DECERR;
+        if (read.corrupt)
+          for (int lane = 0; lane < 8; lane++)
+          image[COLD_BLOCK_BYTES*(read.block-attempt.start_block)+8*read.corrupt_beat+lane] ^=
+              read.corrupt_mask[8*lane+:8];
+      end
+      if (outcome == FETCH_GOOD) begin
+        string fault = image_fault(image, attempt.pages, attempt.stream, attempt.seq,
+                                   32'({attempt.image[7], attempt.image[6]}));
+        if (fault == "CRC") outcome = FETCH_CRC;
+        else if (fault != "") outcome = FETCH_HEADER;
+      end
+      fetch_outcomes[outcome]++;
+      cold_fetch.sample(outcome);
+    endfunction
+
+    // A frame that a prefetch brought in, read without a fetch of its own
+    function void prefetch_used();
+      fetch_outcomes[FETCH_PREFETCH_USED]++;
+      cold_fetch.sample(FETCH_PREFETCH_USED);
+    endfunction
+
+    function string outcome_summary();
+      return $sformatf("good %0d, CRC %0d, header %0d, SLVERR %0d, DECERR %0d, prefetch used %0d",
+                       fetch_outcomes[FETCH_GOOD], fetch_outcomes[FETCH_CRC],
+                       fetch_outcomes[FETCH_HEADER], fetch_outcomes[FETCH_SLVERR],
+                       fetch_outcomes[FETCH_DECERR], fetch_outcomes[FETCH_PREFETCH_USED]);
     endfunction
 
     // A read burst that breaks a fetch of its frame: an error response, or a flipped bit inside

@@ -672,6 +672,7 @@
           kz_bytes_t content = content_of(streams[i], f);
           env.plan_reads(streams[i], f, content.size(), READ_SEQUENTIAL, bursts);
           read_bursts(streams[i], f, bursts, "", fetches);
+          if (f > 0 && fetches == 0) env.cold.prefetch_used();
           env.cycles(1500);
           if (f + 1 < int'(frames)) begin
             attempt = cold_copy(streams[i], f + 1);
@@ -928,6 +929,7 @@
       q_raise("after a prefetch");
       read_whole(other, other_seqs[1], READ_SEQUENTIAL, "", fetches);
       tb_check_equal(fetches, 0, "fetches for a frame prefetched before the stop");
+      if (fetches == 0) env.cold.prefetch_used();
 
       // the time-out denies a request while a long fetch runs, and the read completes
       wait_reads_idle();

@@ -663,6 +663,7 @@
               ));
       tb_note($sformatf("cold fetch: %0d read bursts, %0d with an injected fault, most outstanding %0d",
                         cold.reads, cold.read_faults, cold.max_reads_outstanding));
+      tb_note($sformatf("cold fetch outcomes: %s", cold.outcome_summary()));
     endtask
   endclass
 
