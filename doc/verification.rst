@@ -237,7 +237,9 @@ every flop bit and its enable (see Targets).
                                                                                of its frame before its first beat
    cold_stale_tag          a staged frame retired by sequence + 16, which      old sequence SLVERR with no fetch, new one    exists
                            then goes COLD in the same block, a staged frame    fetched and exact, evicted entry EMPTY and
-                           evicted, repeated reads of a corrupted frame        SLVERR, a fetch on every read after a failure
+                           evicted, repeated reads of a corrupted frame, a     SLVERR, a fetch on every read after a
+                           prefetch whose frame is evicted and overwritten     failure, the racing prefetch counts nothing
+                           while it runs
    cold_prefetch           sequential cold reads of RAW and LZSS streams, a    next frame fetched before its first burst, a  exists
                            corrupted next frame, back-to-back frames           failed prefetch counts nothing, same answers
    rate_cold               sequential 1 KiB bursts over COLD RAW and LZSS      cold decode rate against 0.95 bytes per       exists

@@ -33,6 +33,7 @@
     longint unsigned end_cycle;
     int unsigned fetch_next;  // block of the fetch in progress that the next AR must read
     bit fetch_error;  // an AR of the fetch in progress was given an error response
+    longint unsigned fetch_cycle;  // its last AR
     int unsigned fetches;  // AR bursts of its first block
 
     function string name();
@@ -1076,6 +1077,14 @@
     function void follow_fetch(kz_cold_read read);
       kz_cold_attempt attempt = tracker.owner(read.block);
       int unsigned offset;
+      // a prefetch that goes on after its frame was evicted reads blocks that a later frame owns
+      foreach (tracker.completed[i]) begin
+        kz_cold_attempt other = tracker.completed[i];
+        if ((other.evicted || other.retired) && other.fetch_next != 0 &&
+            tb_cycle - other.fetch_cycle < 2000 &&
+            read.block == other.start_block + other.fetch_next)
+          attempt = other;
+      end
       read.attempt = attempt;
       if (attempt == null) begin
         tb_fail($sformatf(
@@ -1096,6 +1105,7 @@
         attempt.fetch_error = 0;
       end
       attempt.fetch_next = offset + 1 == attempt.pages ? 0 : offset + 1;
+      attempt.fetch_cycle = tb_cycle;
     endfunction
 
     // PREDICTION OF A FETCH

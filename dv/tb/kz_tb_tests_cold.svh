@@ -538,7 +538,7 @@
     endfunction
 
     virtual task body();
-      int unsigned stream = 8, side = 9, victim = 10, filler = 11, bad = 12;
+      int unsigned stream = 8, side = 9, victim = 10, filler = 11, bad = 12, racer = 13;
       bit [13:0] seqs[$], side_seqs[$], victim_seqs[$], bad_seqs[$];
       bit [13:0] seq;
       bit [63:0] entry;
@@ -547,7 +547,7 @@
       int unsigned fetches;
       string fault;
 
-      enable_streams('{stream, side, victim, filler, bad});
+      enable_streams('{stream, side, victim, filler, bad, racer});
       set_ring(32'h0B00_0000, 20);
       set_watermarks(189, 190);
       env.set_frame_limit(4096);
@@ -627,7 +627,71 @@
       tb_check_equal(fetches, 0, "fetches for the frame staged after a failed fetch");
       board.check_counter(CNT_CRC_ERRORS, "after the good reads");
 
+      // a prefetch whose frame the ring evicts and overwrites while it runs counts nothing
+      prefetch_meets_eviction(racer, filler);
       board.final_check();
+    endtask
+
+    // Would a frame of `pages` placed next evict `attempt`
+    function bit next_evicts(int unsigned pages, kz_cold_attempt attempt);
+      kz_cold_tracker tracker = env.cold.tracker;
+      int unsigned start = tracker.pointer + pages > tracker.ring_blocks ? 0 : tracker.pointer;
+      if (attempt.evicted || attempt.retired) return 0;
+      foreach (tracker.alloc_list[i])
+      if (tracker.alloc_list[i] == attempt)
+        return tracker.passed_over(tracker.pointer, start, pages, attempt);
+      return 0;
+    endfunction
+
+    task prefetch_meets_eviction(int unsigned racer, int unsigned filler);
+      bit [13:0] racer_seqs[$];
+      bit [13:0] seq;
+      kz_cold_attempt first, second;
+      int unsigned pages = 0;
+      int unsigned fetches;
+      longint unsigned start;
+      int unsigned crc_before;
+      bit [63:0] entry_seen;
+
+      // the racer's two frames, then the ring runs up to them
+      cold_frames(racer, '{1, 4}, racer_seqs);
+      first = cold_copy(racer, racer_seqs[0]);
+      second = cold_copy(racer, racer_seqs[1]);
+      for (int step = 0; step < 40 && pages == 0; step++) begin
+        bit [13:0] filler_seqs[$];
+        for (int p = 1; p <= 6 && pages == 0; p++) if (next_evicts(p, second)) pages = p;
+        if (pages == 0) cold_frames(filler, '{1}, filler_seqs);
+      end
+      if (pages == 0 || first.evicted) begin
+        tb_fail("the ring never came round to the frames of the prefetch race");
+        return;
+      end
+
+      // a frame that evicts both is committed and held back while the first is read
+      commit_frame(filler, lengths_for_pages(pages), seq);
+      if (seq >= SLOTS) env.cold.tracker.retire(6'(filler), seq - SLOTS);
+      wait_reads_idle();
+      board.clear_irq();
+      crc_before = env.sb.crc_error_bursts;
+      env.cold.read_latency = 300;
+      env.cold.read_latency_max = 400;
+      start = tb_cycle;
+      read_whole(racer, racer_seqs[0], READ_SEQUENTIAL, "", fetches);
+      migrate_everything();
+      wait_state(filler, seq, MODEL_COLD, 30000, entry_seen);
+      wait_reads_idle();
+      tb_check(second.evicted, "the frame being prefetched was not evicted");
+      tb_check(fetched_before(second, start, tb_cycle), "no prefetch of the frame to be evicted");
+      tb_note($sformatf("prefetch of %s: first AR on or after cycle %0d, migration of the evicting frame from cycle %0d",
+                        second.name(), start, env.cold.tracker.find(6'(filler), seq, ATTEMPT_DONE) == null ?
+                        0 : env.cold.tracker.find(6'(filler), seq, ATTEMPT_DONE).first_cycle));
+      board.check_counter(CNT_CRC_ERRORS, "after a prefetch that met an eviction");
+      board.check_counter(CNT_EVICTIONS, "after a prefetch that met an eviction");
+      tb_check_equal(env.sb.crc_error_bursts, crc_before, "failed fetches expected in the race");
+      read_missing(racer, racer_seqs[1], "evicted while it was prefetched");
+      read_missing(racer, racer_seqs[0], "evicted after it was read");
+      env.cold.read_latency = 20;
+      env.cold.read_latency_max = 40;
     endtask
   endclass
 
