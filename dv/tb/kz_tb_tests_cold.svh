@@ -282,6 +282,26 @@
       read_whole(streams[3], 0, READ_SEQUENTIAL, "", fetches);
       tb_check_equal(fetches, 0, "fetches for a second read of an LZSS frame just staged");
 
+      // bursts of three frames interleaved, more frames than staging buffers
+      tb_note("three frames interleaved");
+      wait_reads_idle();
+      begin
+        kz_read_burst bursts[3][$];
+        int unsigned picks[3] = '{streams[1], streams[4], streams[6]};
+        for (int k = 0; k < 3; k++) begin
+          kz_bytes_t content = content_of(picks[k], 0);
+          for (int offset = 0; offset + 64 <= content.size(); offset += 64)
+            bursts[k].push_back(kz_read_burst::make(read_address(picks[k], 0, offset), 8'(15)));
+        end
+        for (int n = 0; n < 64; n++)
+          for (int k = 0; k < 3; k++)
+            if (n < bursts[k].size()) env.host.read(bursts[k][n]);
+        for (int k = 0; k < 3; k++) begin
+          foreach (bursts[k][n]) env.host.wait_burst(bursts[k][n]);
+          check_bursts(picks[k], 0, bursts[k], "");
+        end
+      end
+
       // reads race the migration of other frames
       tb_note("reads racing migration");
       filler = mode_stream(50, MODEL_LZSS, 2);
