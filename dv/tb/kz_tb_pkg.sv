@@ -1104,7 +1104,8 @@ package kz_tb_pkg;
         end
         if (model_entry.pack() != entry)
           tb_fail($sformatf("%s: entry 0x%016h, model 0x%016h", where, entry, model_entry.pack()));
-        if (seen.pages == 1 && seen.first_page() != seen.last_page())
+        // a COLD entry holds its first cold block instead of a page pair
+        if (hot_pages(seen.state) && seen.pages == 1 && seen.first_page() != seen.last_page())
           tb_fail($sformatf(
                   "%s: one page but first %0d and last %0d differ",
                   where,
