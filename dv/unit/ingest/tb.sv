@@ -49,6 +49,7 @@ module tb;
   logic                                  check_rsp_valid;
   kz_tier_entry_t                        check_rsp;
   logic                                  hotq_nonempty;
+  kz_tier_evt_t                          tier_evt;
   logic                                  migrate_urgent;
   logic                                  drain_valid;
   kz_frame_idx_t                         drain_idx;
@@ -59,11 +60,30 @@ module tb;
   logic                                  power_flush;
   logic                                  power_idle;
   logic                                  power_open;
+  logic                                  power_wake;
   kz_count_t                             count;
   kz_irq_t                               irq;
 
+  // The unit runs on a gated clock as in the top, enabled by its wake output
+  // and the port requests, so that a flop that must move while the wake is
+  // low shows up as a mismatch against the model.
+  logic clk_enable;
+  logic clk_enable_latched;
+  logic dut_clk;
+
+  assign clk_enable = power_wake || s_axis_tvalid || (cmd.op != CMD_NONE) || status_req_valid
+                    || power_flush || check_rsp_valid || !rst_n;
+
+  always_latch begin
+    if (!clk) begin
+      clk_enable_latched = clk_enable;
+    end
+  end
+
+  assign dut_clk = clk && clk_enable_latched;
+
   kz_ingest u_dut (
-      .clk_i                 (clk),
+      .clk_i                 (dut_clk),
       .rst_ni                (rst_n),
       .init_done_i           (init_done),
       .port_block_i          (port_block),
@@ -89,6 +109,7 @@ module tb;
       .tier_check_rsp_valid_i(check_rsp_valid),
       .tier_check_rsp_i      (check_rsp),
       .tier_hotq_nonempty_i  (hotq_nonempty),
+      .tier_evt_i            (tier_evt),
       .migrate_urgent_o      (migrate_urgent),
       .migrate_drain_valid_o (drain_valid),
       .migrate_drain_idx_o   (drain_idx),
@@ -99,6 +120,7 @@ module tb;
       .power_flush_i         (power_flush),
       .power_idle_o          (power_idle),
       .power_open_o          (power_open),
+      .power_wake_o          (power_wake),
       .count_o               (count),
       .irq_o                 (irq)
   );
@@ -109,6 +131,7 @@ module tb;
   end
 
   int unsigned cycle;
+  int unsigned gated_cycles;  // cycles in which the unit's clock was stopped
   int unsigned errors;
   int unsigned checks;
   string       test_name;
@@ -722,6 +745,9 @@ module tb;
     int unsigned next_avail;
     if (rst_n) begin
       cycle++;
+      if (!clk_enable_latched) begin
+        gated_cycles++;
+      end
       if (cycle > WATCHDOG) begin
         $fatal(1, "cycle watchdog expired in %s", test_name);
       end
@@ -977,6 +1003,7 @@ module tb;
     rsp_pending         = 0;
     hot_avail           = PAGE_COUNT_W'(PAGES);
     hotq_nonempty       = 1'b0;
+    tier_evt            = '0;
     check_ready         = 1'b1;
     check_rsp_valid     = 1'b0;
     check_rsp           = '0;
@@ -1457,6 +1484,18 @@ module tb;
     finish_test();
   endtask
 
+  // Migration's last step: the entry goes COLD and the table names it in a
+  // SWAP event
+  task automatic tier_swap(input kz_frame_idx_t idx);
+    @(negedge clk);
+    tier_state[idx] = TIER_COLD;
+    tier_evt.valid  = 1'b1;
+    tier_evt.kind   = TIER_EVT_SWAP;
+    tier_evt.idx    = idx;
+    @(negedge clk);
+    tier_evt = '0;
+  endtask
+
   task automatic test_tier();
     kz_frame_idx_t idx;
     start_test("tier entry wait and block");
@@ -1476,9 +1515,11 @@ module tb;
     tier_state[idx] = TIER_MIGRATING;
     wait_cycles(200);
     expect_equal("records left while the entry is MIGRATING", exp_q.size(), 2);
-    tier_state[idx] = TIER_COLD;
+    // the event, not the periodic check, ends the wait
+    tier_swap(idx);
+    wait_cycles(120);
+    expect_equal("records left 120 cycles after the entry went COLD", exp_q.size(), 0);
     wait_idle();
-    expect_equal("records left after the entry went COLD", exp_q.size(), 0);
 
     // FAULTED entry: the stream is blocked and its records are dropped
     idx             = frame_idx(STREAM_W'(4), SEQ_W'(0));
@@ -1639,6 +1680,13 @@ module tb;
       for (int round = 0; round < 4; round++) begin
         test_random(round);
       end
+    end
+
+    // Idle stretches between the tests must stop the clock
+    $display("unit clock stopped in %0d of %0d cycles", gated_cycles, cycle);
+    checks++;
+    if (gated_cycles == 0) begin
+      fail("the unit clock never stopped");
     end
 
     $display("%0d checks, %0d errors", checks, errors);
