@@ -237,7 +237,9 @@ every flop bit and its enable (see Targets).
                                                                                of its frame before its first beat
    cold_stale_tag          a staged frame retired by sequence + 16, which      old sequence SLVERR with no fetch, new one    exists
                            then goes COLD in the same block, a staged frame    fetched and exact, evicted entry EMPTY and
-                           evicted, repeated reads of a corrupted frame        SLVERR, a fetch on every read after a failure
+                           evicted, repeated reads of a corrupted frame, a     SLVERR, a fetch on every read after a
+                           prefetch whose frame is evicted and overwritten     failure, the racing prefetch counts nothing
+                           while it runs
    cold_prefetch           sequential cold reads of RAW and LZSS streams, a    next frame fetched before its first burst, a  exists
                            corrupted next frame, back-to-back frames           failed prefetch counts nothing, same answers
    rate_cold               sequential 1 KiB bursts over COLD RAW and LZSS      cold decode rate against 0.95 bytes per       exists
@@ -544,7 +546,7 @@ Sign-off
    lint            Verilator ``-Wall`` and slang, with and without the checkers        CI, now
    elab            no unintended latch, loop, undriven or multiply driven net          CI, now
    test            unit and top-level tests, assertions on, targets measured           CI, now
-   test-verilator  six top-level tests built and run in Verilator from a random start  CI, now
+   test-verilator  seven top-level tests run in Verilator from a random start          CI, now
    coverage        90% of lines and branches, required cover point bins hit            CI, planned
    formal          the SymbiYosys proofs above (the CAM choice proof exists)           outside CI, now
    mutants         every fault of the table killed, proved equivalent or waived        CI, now
