@@ -224,7 +224,8 @@ every flop bit and its enable (see Targets).
                            memory reset with the block                         block 0, fresh run exact
    tiering_random          long random traffic on 24 streams in every mode     all three invariants, every eviction, every   exists
                            and window, with write errors, faults, requeues,    frame read back from the cold ring at the
-                           hot and cold reads and a ring of 40 to 200 blocks,  end
+                           hot and cold reads, random read faults on the cold  end, each burst of a failed fetch SLVERR and
+                           port and a ring of 40 to 200 blocks,                counted in ``CRC_ERRORS``
                            ``MIGRATE_ALL`` at the end
    cold_read               COLD frames of every mode and window read in        bytes, beat answers past the raw length, a    exists
                            stream order and at random, beat sizes 0 to 2,      staged frame read again without a fetch,

@@ -1210,14 +1210,15 @@
       return 0;
     endfunction
 
-    // Outcome of the latest fetch of a frame that started before a cycle: -1 when there was
-    // none, 1 when one of its bursts broke it, else 0
-    function int last_fetch_fault(kz_cold_attempt attempt, longint unsigned until_cycle);
+    // Outcome of the latest fetch of a frame that started in [from_cycle, until_cycle): -1 when
+    // there was none, 1 when one of its bursts broke it, else 0
+    function int last_fetch_fault(kz_cold_attempt attempt, longint unsigned from_cycle,
+                                  longint unsigned until_cycle);
       int start = -1;
       int fault = 0;
       for (int i = read_log.size() - 1; i >= 0; i--)
       if (read_log[i].attempt == attempt && read_log[i].block == attempt.start_block &&
-          read_log[i].ar_cycle < until_cycle) begin
+          read_log[i].ar_cycle >= from_cycle && read_log[i].ar_cycle < until_cycle) begin
         start = i;
         break;
       end

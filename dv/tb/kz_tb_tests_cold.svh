@@ -530,12 +530,12 @@
         burst = kz_read_burst::make(read_address(stream, seq, offset), 8'(beats - 1));
         env.host.read(burst);
         env.host.wait_burst(burst);
-        fault = env.cold.last_fetch_fault(attempt, burst.first_data_cycle);
+        fault = env.cold.last_fetch_fault(attempt, 0, burst.first_data_cycle);
         if (fault < 0) begin
           tb_fail($sformatf("%s answered with no fetch of its frame", burst.to_string()));
           continue;
         end
-        check_bursts(stream, seq, '{burst}, fault ? "a random read fault" : "");
+        check_bursts(stream, seq, '{burst}, fault == 1 ? "a random read fault" : "");
         if (fault) failed++;
         else served++;
         if ($urandom_range(3) == 0) env.cycles($urandom_range(1, 2000));

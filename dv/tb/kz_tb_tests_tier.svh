@@ -218,6 +218,27 @@
       end
     endfunction
 
+    // A burst of a COLD frame whose own fetch met a read fault: every beat SLVERR, counted as a
+    // failed fetch. Jobs run in burst order, so the fetch of a burst starts after the first beat
+    // of the burst before it (`from`) and ends before its own first beat.
+    function bit failed_fetch(int unsigned stream, bit [13:0] seq, kz_read_burst burst,
+                              longint unsigned from);
+      kz_cold_attempt attempt;
+      if (cold.read_faults == 0 || burst.data.size() == 0) return 0;
+      attempt = tracker.find(6'(stream), seq, ATTEMPT_DONE);
+      if (attempt == null || cold.last_fetch_fault(attempt, from, burst.first_data_cycle) != 1)
+        return 0;
+      foreach (burst.resp[beat])
+      if (burst.resp[beat] != RESP_SLVERR || burst.data[beat] != 0) begin
+        tb_fail($sformatf("beat %0d of %s: RRESP %0d data 0x%08h after a fetch that met a read fault",
+                          beat, burst.to_string(), burst.resp[beat], burst.data[beat]));
+        break;
+      end
+      env.sb.read_error_bursts++;
+      env.sb.crc_error_bursts++;
+      return 1;
+    endfunction
+
     // Raw bytes of a frame read whole through the slave, from whichever tier holds it. A frame
     // that the ring evicted or a commit retired during the read answers SLVERR from then on: ok
     // is 0, and the error bursts are counted.
@@ -239,6 +260,9 @@
       foreach (bursts[i]) begin
         bit all_error = 1;
         foreach (bursts[i].resp[beat]) all_error &= bursts[i].resp[beat] == RESP_SLVERR;
+        if (failed_fetch(stream, seq, bursts[i],
+                         i == 0 ? bursts[i].accept_cycle : bursts[i-1].first_data_cycle))
+          continue;
         if (!ok && all_error) begin
           env.sb.read_error_bursts++;
           continue;
@@ -247,21 +271,28 @@
       end
       if (!ok) return;
 
-      // bytes that a random plan skipped
-      bursts.delete();
-      for (int offset = 0; offset < raw_len; offset++)
-      if (!have[offset]) bursts.push_back(kz_read_burst::make(read_address(stream, seq, offset), 0, 0));
-      env.issue_and_wait(bursts);
-      env.dir_entry(stream, seq, entry);
-      ok = entry_holds(entry, seq);
-      foreach (bursts[i]) begin
-        if (!ok && bursts[i].resp[0] == RESP_SLVERR) begin
-          env.sb.read_error_bursts++;
-          continue;
+      // bytes that a random plan skipped or a failed fetch left out
+      for (int round = 0; round < 6; round++) begin
+        bursts.delete();
+        for (int offset = 0; offset < raw_len; offset++)
+        if (!have[offset])
+          bursts.push_back(kz_read_burst::make(read_address(stream, seq, offset), 0, 0));
+        if (bursts.size() == 0) break;
+        env.issue_and_wait(bursts);
+        env.dir_entry(stream, seq, entry);
+        ok = entry_holds(entry, seq);
+        foreach (bursts[i]) begin
+          if (failed_fetch(stream, seq, bursts[i],
+                           i == 0 ? bursts[i].accept_cycle : bursts[i-1].first_data_cycle))
+            continue;
+          if (!ok && bursts[i].resp[0] == RESP_SLVERR) begin
+            env.sb.read_error_bursts++;
+            continue;
+          end
+          env.check_burst(bursts[i], 1, raw_len, bytes, have);
         end
-        env.check_burst(bursts[i], 1, raw_len, bytes, have);
+        if (!ok) return;
       end
-      if (!ok) return;
       for (int offset = 0; offset < raw_len; offset++)
       if (!have[offset]) begin
         tb_fail($sformatf("stream %0d frame %0d: byte %0d never read back", stream, seq, offset));
@@ -1725,6 +1756,9 @@
       random_latency(2, 80);
       env.cold.slverr_per_mille = 20;
       env.cold.decerr_per_mille = 10;
+      env.cold.read_slverr_per_mille = 10;
+      env.cold.read_decerr_per_mille = 8;
+      env.cold.corrupt_per_mille = 20;
       env.source.idle_percent = 10;
 
       // streams whose frames fault may lose records to the block until a requeue
@@ -1750,6 +1784,9 @@
       // faults end requeued, with the errors off
       env.cold.slverr_per_mille = 0;
       env.cold.decerr_per_mille = 0;
+      env.cold.read_slverr_per_mille = 0;
+      env.cold.read_decerr_per_mille = 0;
+      env.cold.corrupt_per_mille = 0;
       foreach (env.cold.tracker.attempts[i]) begin
         kz_cold_attempt attempt = env.cold.tracker.attempts[i];
         bit [63:0] entry;
