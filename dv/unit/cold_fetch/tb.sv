@@ -2,10 +2,11 @@
 module tb;
   import kz_pkg::*;
 
-  import "DPI-C" function int unsigned kz_zlib_crc32_buf(
+  // One byte a call, because Verilator passes no dynamic array to an open
+  // array argument.
+  import "DPI-C" function int unsigned kz_zlib_crc32_byte(
     input int unsigned  crc,
-    input byte unsigned data[],
-    input int           len
+    input byte unsigned data
   );
 
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
@@ -202,7 +203,8 @@ module tb;
     end
     payload = new[frame.payload_len];
     foreach (payload[i]) payload[i] = byte'($urandom);
-    crc = kz_zlib_crc32_buf(0, payload, frame.payload_len);
+    crc = 0;
+    foreach (payload[i]) crc = kz_zlib_crc32_byte(crc, payload[i]);
     raw_len = 16'($urandom_range(1, FRAME_LIMIT_MAX));
 
     bytes = HDR_BYTES + frame.payload_len;
@@ -552,14 +554,19 @@ module tb;
           want.mask[8*lane+:8]  = 8'hFF;
         end
       end
-      while ($urandom_range(0, 3) == 0) @(posedge clk);
+      // One assignment of the valid per cycle, so that no simulator has to
+      // order two of them in one time step.
+      while ($urandom_range(0, 3) == 0) begin
+        rd_valid <= 1'b0;
+        @(posedge clk);
+      end
       read_queue.push_back(want);
       rd_valid <= 1'b1;
       rd.buf_sel <= buf_sel;
       rd.word <= STAGE_WORD_W'(word);
       @(posedge clk);
-      rd_valid <= 1'b0;
     end
+    rd_valid <= 1'b0;
     repeat (3) @(posedge clk);
     expect_true(read_queue.size() == 0, "staged reads left without data");
   endtask
@@ -860,8 +867,8 @@ module tb;
     int unsigned starts;
     fast_before = fast_answers;
     served = 0;
-    frame = pick_cold(0);
-    while (frame != null && frame.fault != FAULT_NONE) frame = next_of(frame);
+    // oldest of the twelve frames of stream 0
+    frame = table_frame[frame_idx(STREAM_W'(0), stream_seq[0]-11)];
     while (frame != null && frame.fault == FAULT_NONE && served < 8) begin
       starts = frame.fetch_starts;
       serve(frame, 0);
@@ -879,13 +886,17 @@ module tb;
 
     // A request right behind the answer waits for the prefetch, which is the
     // only fetch of that frame.
-    frame = pick_cold(1);
-    while (frame != null && (frame.fault != FAULT_NONE || next_of(
-        frame
-    ) == null || next_of(
-        frame
-    ).fault != FAULT_NONE)) begin
-      frame = next_of(frame);
+    frame = null;
+    for (int unsigned slot = 0; slot < 16 && frame == null; slot++) begin
+      frame_c candidate;
+      candidate = table_frame[16+slot];
+      if (candidate != null && candidate.fault == FAULT_NONE && next_of(
+              candidate
+          ) != null && next_of(
+              candidate
+          ).fault == FAULT_NONE) begin
+        frame = candidate;
+      end
     end
     if (frame != null) begin
       frame_c next;
