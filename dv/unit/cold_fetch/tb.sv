@@ -351,6 +351,9 @@ module tb;
     frame_c      frame;
     int unsigned bursts;
     bit          tainted;
+    bit          slverr;
+    bit          decerr;
+    bit          flipped;
   endclass
 
   typedef struct {
@@ -439,11 +442,16 @@ module tb;
           burst.error_beat = $urandom_range(0, PAGE_WORDS - 1);
           burst.error_code = $urandom_range(0, 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
           issue_fetch.tainted = 1'b1;
+          if (burst.error_code == AXI_RESP_SLVERR) issue_fetch.slverr = 1'b1;
+          else issue_fetch.decerr = 1'b1;
         end
         if (issue_fetch.frame != null && $urandom_range(0, 999) < flip_permille) begin
           draw_flip(issue_fetch.frame, block - issue_fetch.frame.entry.loc, burst.flip_beat,
                     burst.flip_bit);
-          if (burst.flip_beat >= 0) issue_fetch.tainted = 1'b1;
+          if (burst.flip_beat >= 0) begin
+            issue_fetch.tainted = 1'b1;
+            issue_fetch.flipped = 1'b1;
+          end
         end
         burst_queue.push_back(burst);
         issue_left--;
@@ -556,7 +564,9 @@ module tb;
       end
       // One assignment of the valid per cycle, so that no simulator has to
       // order two of them in one time step.
-      while ($urandom_range(0, 3) == 0) begin
+      while ($urandom_range(
+          0, 3
+      ) == 0) begin
         rd_valid <= 1'b0;
         @(posedge clk);
       end
@@ -580,11 +590,15 @@ module tb;
   int unsigned crc_irqs;
   int unsigned fast_answers;
   int unsigned late_releases;
+  int unsigned error_causes[8];  // error answers by frame fault
+  int unsigned bus_slverr_errors;  // error answers of good frames by bus fault
+  int unsigned bus_decerr_errors;
+  int unsigned bus_flip_errors;
   int unsigned resets_done;
   int unsigned stale_repeats;
-  logic        held_buf;
-  bit          holding;
-  frame_c      held_frame;
+  logic held_buf;
+  bit holding;
+  frame_c held_frame;
 
   always @(posedge clk) begin
     if (rst_n && count.crc_error) crc_counts++;
@@ -625,6 +639,12 @@ module tb;
                   ));
     end else begin
       answers_error++;
+      if (last_completed != null) begin
+        error_causes[int'(frame.fault)]++;
+        if (frame.fault == FAULT_NONE && last_completed.slverr) bus_slverr_errors++;
+        if (frame.fault == FAULT_NONE && last_completed.decerr) bus_decerr_errors++;
+        if (frame.fault == FAULT_NONE && last_completed.flipped) bus_flip_errors++;
+      end
       expect_true(
           last_completed != null && last_completed.frame == frame
                   && (frame.fault != FAULT_NONE || last_completed.tainted),
@@ -714,8 +734,8 @@ module tb;
 
   // Commits a new frame into the entry after the stream's newest one. The old
   // occupant retires and the new frame is COLD at once in fresh blocks.
-  function automatic frame_c advance_stream(input int unsigned stream,
-                                            input int unsigned bad_percent);
+  function automatic frame_c advance_stream(
+      input int unsigned stream, input int unsigned bad_percent, input fault_e fault = FAULT_NONE);
     logic          [SEQ_W-1:0] seq;
     kz_frame_idx_t             idx;
     frame_c                    frame;
@@ -724,7 +744,7 @@ module tb;
     seq   = stream_seq[stream] + 1'b1;
     idx   = frame_idx(STREAM_W'(stream), seq);
     block = alloc_blocks(21);
-    frame = make_frame(idx, seq, block, draw_fault(bad_percent));
+    frame = make_frame(idx, seq, block, fault != FAULT_NONE ? fault : draw_fault(bad_percent));
     place_frame(frame);
     stream_seq[stream] = seq;
     change.idx = idx;
@@ -947,6 +967,23 @@ module tb;
     settle();
   endtask
 
+  // One frame of every fault kind, each read twice on a quiet bus: every
+  // read answers an error and counts.
+  task automatic test_faults();
+    for (int kind = int'(FAULT_MAGIC); kind <= int'(FAULT_CRC); kind++) begin
+      frame_c      frame;
+      int unsigned errors_before;
+      frame = advance_stream(STREAMS_USED - 1, 0, fault_e'(kind));
+      settle();
+      errors_before = answers_error;
+      serve(frame, 0);
+      serve(frame, 0);
+      expect_true(answers_error == errors_before + 2, $sformatf(
+                  "fault %0d: %0d error answers for two reads", kind, answers_error - errors_before
+                  ));
+    end
+  endtask
+
   // Random requests, holds and tier events under memory errors
   task automatic test_random(input int unsigned requests);
     frame_c frame;
@@ -1044,6 +1081,10 @@ module tb;
     crc_irqs = 0;
     fast_answers = 0;
     late_releases = 0;
+    foreach (error_causes[i]) error_causes[i] = 0;
+    bus_slverr_errors = 0;
+    bus_decerr_errors = 0;
+    bus_flip_errors = 0;
     resets_done = 0;
     stale_repeats = 0;
     words_checked = 0;
@@ -1066,6 +1107,7 @@ module tb;
     reset_all();
     fill_streams(12, 0);
     test_prefetch();
+    test_faults();
 
     // then faults in frames and on the bus, slow memory, events
     ar_percent = 50;
@@ -1075,7 +1117,7 @@ module tb;
     flip_permille = 15;
     lookup_percent = 30;
     event_percent = 20;
-    fill_streams(4, 25);
+    fill_streams(4, 35);
     test_random(600);
     event_percent = 0;
     test_stale_prefetch(80);
@@ -1099,6 +1141,20 @@ module tb;
                 events_sent
                 ));
 
+    // every kind of failed check answered at least once
+    for (int kind = int'(FAULT_MAGIC); kind <= int'(FAULT_CRC); kind++) begin
+      fault_e fault;
+      fault = fault_e'(kind);
+      expect_true(error_causes[kind] != 0, $sformatf(
+                  "no error answer for a frame with fault %s", fault.name()));
+    end
+    expect_true(bus_slverr_errors != 0 && bus_decerr_errors != 0 && bus_flip_errors != 0, $sformatf(
+                "error answers by bus fault: SLVERR %0d, DECERR %0d, corrupted data %0d",
+                bus_slverr_errors,
+                bus_decerr_errors,
+                bus_flip_errors
+                ));
+
     $display("tb: %0d fetches, %0d bursts, %0d tainted fetches, %0d events", fetches_seen,
              bursts_seen, tainted_fetches, events_sent);
     $display("tb: %0d good answers (%0d fast), %0d error answers, %0d staged words checked",
@@ -1106,6 +1162,8 @@ module tb;
     $display(
         "tb: %0d holds dropped after the next request, %0d frames replaced in their blocks, %0d resets",
         late_releases, stale_repeats, resets_done);
+    $display("tb: error answers by frame fault %p, by bus fault SLVERR %0d DECERR %0d data %0d",
+             error_causes, bus_slverr_errors, bus_decerr_errors, bus_flip_errors);
     $display("tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("tb: PASS");
     else $error("tb: FAIL");
