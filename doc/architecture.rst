@@ -201,6 +201,41 @@ tagged with the frame index, sequence and first page, so a sequential burst
 continues where the last one stopped. RAW frames seek straight to the page
 that holds the first wanted byte. Tier events for the frame clear the
 resume state, also while a request waits on its way from the lookup.
+A COLD frame is decoded the same way from its staging buffer, where cold
+page i is buffer words 32i to 32i + 31. The decompressor's staging client
+(``kz_decomp_stage``) sends the stage request before the first read and
+turns an error answer into error bytes for the whole job.
+
+Cold fetch
+----------
+
+``kz_cold_fetch`` has one fetch engine (``kz_cold_fetch_axi``) and two
+staging buffers, each a 1024x64 macro that holds a whole frame image at
+word w of the image. The engine issues one 32-beat read burst per cold
+block, at most every other cycle and at most four outstanding, keeps RREADY
+high and registers every beat before it looks at it. The header is checked
+on the first beat against the request's entry, and the payload words go
+through the 64-bit CRC network as they arrive, with the tail bytes through
+the 8-bit network two per cycle after the last beat. The result is known a
+few cycles after the last beat of the last block.
+
+The decompressor asks for a frame with one stage request at a time. The
+request is compared with both tags in its first cycle. A hit answers at
+once, and a miss waits for the engine and a buffer that the decompressor
+does not hold, so a demand miss also waits behind a prefetch that is still
+running. The answer names the buffer, and the decompressor holds that
+buffer from the cycle after the answer until it starts a job of another
+frame. Because the hold is registered on both sides, the unit keeps an
+answered buffer from reuse for two cycles by itself.
+
+Each good answer starts a lookup of the stream's next sequence through the
+tier table's prefetch client, which pins nothing. A COLD answer that is not
+staged starts a fetch into the buffer that is not held. A retirement or
+eviction of that frame index, from the lookup on, leaves the result
+untagged, and a demand request takes the engine first. The staging read
+port takes one read per cycle from the decompressor, and the data come two
+cycles later from a register behind the macro, because the macro's read
+time leaves no room for logic.
 
 Migration
 ---------
