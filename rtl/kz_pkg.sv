@@ -171,11 +171,12 @@ package kz_pkg;
   } kz_pin_t;
 
   // Frame events broadcast by the tier table so that cached state is dropped
-  typedef enum logic [1:0] {
-    TIER_EVT_RETIRE = 2'd0,  // entry overwritten by a commit
-    TIER_EVT_FREE   = 2'd1,  // hot pages of the frame freed
-    TIER_EVT_EVICT  = 2'd2,  // COLD entry emptied by the ring
-    TIER_EVT_SWAP   = 2'd3   // entry went COLD
+  typedef enum logic [2:0] {
+    TIER_EVT_RETIRE = 3'd0,  // entry overwritten by a commit
+    TIER_EVT_FREE   = 3'd1,  // hot pages of the frame freed
+    TIER_EVT_EVICT  = 3'd2,  // COLD entry emptied by the ring
+    TIER_EVT_SWAP   = 3'd3,  // entry went COLD
+    TIER_EVT_FAULT  = 3'd4   // entry went FAULTED
   } kz_tier_evt_e;
 
   typedef struct packed {

@@ -361,6 +361,10 @@ module kz_tier
       evt_d.valid = 1'b1;
       evt_d.kind  = TIER_EVT_SWAP;
       evt_d.idx   = migrate_upd_idx_i;
+    end else if (upd_grant && migrate_upd_entry_i.state == TIER_FAULTED) begin
+      evt_d.valid = 1'b1;
+      evt_d.kind  = TIER_EVT_FAULT;
+      evt_d.idx   = migrate_upd_idx_i;
     end else if (upd_grant && migrate_upd_entry_i.state == TIER_EMPTY) begin
       evt_d.valid = 1'b1;
       evt_d.kind  = TIER_EVT_EVICT;

@@ -288,6 +288,19 @@ module kz_tier_chk
     evt_o.valid && evt_o.kind == TIER_EVT_SWAP |-> last_upd_write && last_upd_idx == evt_o.idx)
   else $error("kz_tier: SWAP of index %0d without its update", evt_o.idx);
 
+  a_fault_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    evt_o.valid && evt_o.kind == TIER_EVT_FAULT |-> last_upd_write && last_upd_idx == evt_o.idx)
+  else $error("kz_tier: FAULT of index %0d without its update", evt_o.idx);
+
+  // A waiting record re-checks its entry only on an event, so a FAULTED
+  // write must never go unannounced.
+  a_fault_announced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    migrate_upd_ready_o && migrate_upd_entry_i.state == TIER_FAULTED
+    |=> evt_o.valid && evt_o.kind == TIER_EVT_FAULT && evt_o.idx == last_upd_idx)
+  else $error("kz_tier: FAULTED write of entry %0d without its event", last_upd_idx);
+
   a_evict_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     evt_o.valid && evt_o.kind == TIER_EVT_EVICT
