@@ -161,6 +161,7 @@ module tb;
   int unsigned    evict_misses;
   int unsigned    evicts_cas_waited;
   int unsigned    frees_evt;
+  int unsigned    faults;
   int unsigned    frees_waited;
   bit             read_outstanding;
   kz_frame_idx_t  read_outstanding_idx;
@@ -420,6 +421,10 @@ module tb;
           events_due.push_back('{TIER_EVT_SWAP, upd_idx, cycle + EVENT_LATENCY});
           swaps++;
         end
+        if (upd_entry.state == TIER_FAULTED) begin
+          events_due.push_back('{TIER_EVT_FAULT, upd_idx, cycle + EVENT_LATENCY});
+          faults++;
+        end
         if (upd_entry.state == TIER_EMPTY) begin
           events_due.push_back('{TIER_EVT_EVICT, upd_idx, cycle + EVENT_LATENCY});
           evicts++;
@@ -658,6 +663,7 @@ module tb;
     evict_misses = 0;
     evicts_cas_waited = 0;
     frees_evt = 0;
+    faults = 0;
     frees_waited = 0;
     read_percent = 0;
     evict_percent = 0;
@@ -717,15 +723,16 @@ module tb;
     for (int round = 0; round < 3; round++) traffic(20000);
 
     $display(
-        "tb: %0d commits (%0d waited on a pin), %0d retires, %0d swaps, %0d evicts (%0d waited on a pin), %0d lookups, %0d directory reads, %0d cycles with the queue full",
-        commits, commits_waited_on_pin, retires, swaps, evicts, evicts_waited_on_pin,
+        "tb: %0d commits (%0d waited on a pin), %0d retires, %0d swaps, %0d faults, %0d evicts (%0d waited on a pin), %0d lookups, %0d directory reads, %0d cycles with the queue full",
+        commits, commits_waited_on_pin, retires, swaps, faults, evicts, evicts_waited_on_pin,
         lookups_granted, dir_answers, queue_full_cycles);
     $display(
         "tb: %0d requeues, %0d migration reads, %0d evictions hit and %0d missed (%0d waited on a pin), %0d frees (%0d waited on a pin)",
         requeues, reads_answered, evict_hits, evict_misses, evicts_cas_waited, frees_evt,
         frees_waited);
     if (commits_waited_on_pin == 0 || evicts_waited_on_pin == 0 || retires == 0 || swaps == 0
-        || evicts == 0 || queue_full_cycles == 0 || requeues == 0 || reads_answered == 0
+        || faults == 0 || evicts == 0 || queue_full_cycles == 0 || requeues == 0
+        || reads_answered == 0
         || evict_hits == 0 || evict_misses == 0 || evicts_cas_waited == 0 || frees_evt == 0
         || frees_waited == 0) begin
       fail("a rule was not reached");
