@@ -11,6 +11,8 @@ module tb;
   localparam int unsigned PRESSURE_WINDOW = 400;
   localparam int unsigned WATCHDOG = 4_000_000;
   localparam time CLK_PERIOD = 10ns;
+  localparam int unsigned RETRY_CYCLES = 256;  // periodic re-check of a waiting record
+  localparam int unsigned FAULT_DROP_CYCLES = 40;  // event to drop of a record on a FAULTED entry
   localparam real RATE_TARGET = 0.95;  // LZSS input rate of the requirements
 
   typedef enum int {
@@ -1496,8 +1498,22 @@ module tb;
     tier_evt = '0;
   endtask
 
+  // Migration gives up on the entry: it goes FAULTED and the table names it
+  // in a FAULT event
+  task automatic tier_fault(input kz_frame_idx_t idx);
+    @(negedge clk);
+    tier_state[idx] = TIER_FAULTED;
+    tier_evt.valid  = 1'b1;
+    tier_evt.kind   = TIER_EVT_FAULT;
+    tier_evt.idx    = idx;
+    @(negedge clk);
+    tier_evt = '0;
+  endtask
+
   task automatic test_tier();
     kz_frame_idx_t idx;
+    int unsigned   blocked_before;
+    int unsigned   fault_cycle;
     start_test("tier entry wait and block");
     check_ready_percent = 50;
 
@@ -1520,6 +1536,37 @@ module tb;
     wait_cycles(120);
     expect_equal("records left 120 cycles after the entry went COLD", exp_q.size(), 0);
     wait_idle();
+
+    // The entry of a waiting record goes FAULTED. The event, not the periodic
+    // check, must drop the record and block the stream.
+    idx             = frame_idx(STREAM_W'(6), SEQ_W'(m_next_seq[6]));
+    tier_state[idx] = TIER_HOT;
+    send(6, 20);
+    wait_cycles(60);
+    expect_equal("records left while the entry is HOT before its fault", exp_q.size(), 1);
+    blocked_before = dut_irq_blocked;
+    tier_fault(idx);
+    fault_cycle = cycle;
+    while (dut_irq_blocked == blocked_before && cycle < fault_cycle + 2 * RETRY_CYCLES) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (dut_irq_blocked == blocked_before) begin
+      fail("waiting record on a FAULTED entry was never dropped");
+    end else if (cycle - fault_cycle > FAULT_DROP_CYCLES) begin
+      fail($sformatf("waiting record dropped %0d cycles after its entry went FAULTED, limit %0d",
+                     cycle - fault_cycle, FAULT_DROP_CYCLES));
+    end else begin
+      $display("[%0d] record on a FAULTED entry dropped %0d cycles after the event", cycle,
+               cycle - fault_cycle);
+    end
+    wait_idle();
+    read_status(6);
+    checks++;
+    if (!m_blocked[6]) begin
+      fail("model did not block stream 6");
+    end
+    tier_state[idx] = TIER_EMPTY;
 
     // FAULTED entry: the stream is blocked and its records are dropped
     idx             = frame_idx(STREAM_W'(4), SEQ_W'(0));
