@@ -171,9 +171,12 @@ arbiter serializes, in this order, commits, migration updates, the
 classifier's entry checks, the read port's lookups and the APB directory
 view. After reset a sweep writes EMPTY into every entry and every port
 waits until it ends. Commits push their frame index onto a 256-entry hot
-queue that gives migration its order. Retirement, swaps, frees and
-evictions are broadcast as events, so that the decompressor and the cold
-fetch unit drop any state they hold for that frame.
+queue that gives migration its order. Retirement, swaps, frees, evictions
+and an entry going FAULTED are broadcast as events. The decompressor drops
+any state it holds for that frame, the cold fetch unit drops a staged copy
+on a retirement or eviction, and a record waiting in the classifier on that
+entry checks it again, so a FAULTED entry drops its record within a few
+cycles.
 
 Read path
 ---------

@@ -872,8 +872,8 @@ block makes progress. It fixed these rules:
 - A stream that waits for its entry checks again whenever the entry
   changes or its drain ends, and asks for a new drain while the entry is
   HOT.
-- The decoder's resume state is cleared by every retire, free, swap and
-  eviction of its frame. Its location tag alone does not protect a frame
+- The decoder's resume state is cleared by every retire, free, swap,
+  eviction and fault of its frame. Its location tag alone does not protect a frame
   whose sequence has wrapped.
 - Free and eviction wait for both pins, and eviction compares the start
   block.
