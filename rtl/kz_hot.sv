@@ -111,29 +111,59 @@ module kz_hot
   // ==========================================================================
   // LINK TABLE
   // ==========================================================================
-  // An allocation links its page behind the previous page of the frame, and a
-  // splice links the freed chain behind the tail. The two never write one
-  // entry in a cycle. The previous page was already in use, while the tail is
-  // free, is the page taken in that cycle, or is stale in an empty list, when
-  // nothing can be taken.
+  // An allocation links its page behind the previous page of the frame one
+  // cycle later, from registers, because the allocation comes late from the
+  // frame builder's packer and the link write decodes all 256 entries. A
+  // splice links the freed chain behind the tail at once. The two never write
+  // one entry in a cycle: the previous page is in use, while the tail is
+  // free, is the page taken in the cycle before, or is stale in an empty list.
+  logic              chain_valid_q;
+  logic [PAGE_W-1:0] chain_page_q;
+  logic [PAGE_W-1:0] chain_next_q;
+  logic              chain_take;
+
+  assign chain_take = alloc_fire && alloc_has_prev_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_valid_q <= 1'b0;
+    end else if (chain_take || chain_valid_q) begin
+      chain_valid_q <= chain_take;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_page_q <= '0;
+      chain_next_q <= '0;
+    end else if (chain_take) begin
+      chain_page_q <= alloc_prev_i;
+      chain_next_q <= head_q;
+    end
+  end
+
   for (genvar page = 0; page < PAGES; page++) begin : g_link
     logic chain_en;
     logic splice_en;
 
-    assign chain_en  = alloc_fire && alloc_has_prev_i && (alloc_prev_i == PAGE_W'(page));
+    assign chain_en  = chain_valid_q && (chain_page_q == PAGE_W'(page));
     assign splice_en = free_fire && (tail_q == PAGE_W'(page));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         link_q[page] <= PAGE_W'(page + 1);
       end else if (chain_en || splice_en) begin
-        link_q[page] <= chain_en ? head_q : free_i.first_page;
+        link_q[page] <= chain_en ? chain_next_q : free_i.first_page;
       end
     end
   end
 
-  assign decomp_link_next_o  = link_q[decomp_link_page_i];
-  assign migrate_link_next_o = link_q[migrate_link_page_i];
+  // The link owed to the last allocation is passed on to the readers, so
+  // they see it in the cycle after the allocation as before.
+  assign decomp_link_next_o = (chain_valid_q && (chain_page_q == decomp_link_page_i)) ? chain_next_q
+                            : link_q[decomp_link_page_i];
+  assign migrate_link_next_o = (chain_valid_q && (chain_page_q == migrate_link_page_i)) ? chain_next_q
+                             : link_q[migrate_link_page_i];
 
   // ==========================================================================
   // RESERVATIONS
@@ -279,6 +309,6 @@ module kz_hot
   assign migrate_rdata_valid_o = migrate_valid_q;
   assign migrate_rdata_o       = bank_rdata[migrate_bank_q];
 
-  assign power_idle_o          = !decomp_valid_q && !migrate_valid_q;
+  assign power_idle_o          = !decomp_valid_q && !migrate_valid_q && !chain_valid_q;
 
 endmodule

@@ -34,6 +34,9 @@ module kz_hot_chk
     input logic                                         free_ready_o,
     input logic         [        PAGES-1:0][PAGE_W-1:0] link_q,
     input logic         [       PAGE_W-1:0]             tail_q,
+    input logic                                         chain_valid_q,
+    input logic         [       PAGE_W-1:0]             chain_page_q,
+    input logic         [       PAGE_W-1:0]             chain_next_q,
     input logic         [    HOT_BANKS-1:0]             bank_cs
 );
 
@@ -54,7 +57,7 @@ module kz_hot_chk
   // ==========================================================================
   // A page is marked in use when it is allocated and free again when its
   // chain is freed. The chain is walked through the link table as it stands
-  // in the cycle of the free.
+  // in the cycle of the free, with the link still owed to the last allocation.
   logic        [PAGES-1:0] shadow_used_q;
   int unsigned             shadow_free;
 
@@ -84,7 +87,7 @@ module kz_hot_chk
           else $error("kz_hot: freed page %0d is not in use", page);
           used[page] = 1'b0;
           if (step + 1 < 32'(free_i.pages)) begin
-            page = link_q[page];
+            page = (chain_valid_q && (chain_page_q == page)) ? chain_next_q : link_q[page];
           end
         end
         a_free_chain_end :
@@ -148,7 +151,7 @@ module kz_hot_chk
 
   a_links_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_fire && alloc_has_prev_i && free_fire |-> alloc_prev_i != tail_q)
+    chain_valid_q && free_fire |-> chain_page_q != tail_q)
   else $error("kz_hot: allocation and splice link page %0d in one cycle", tail_q);
 
   a_free_pages_range :
@@ -295,5 +298,8 @@ bind kz_hot kz_hot_chk u_hot_chk (
     .free_ready_o         (free_ready_o),
     .link_q               (link_q),
     .tail_q               (tail_q),
+    .chain_valid_q        (chain_valid_q),
+    .chain_page_q         (chain_page_q),
+    .chain_next_q         (chain_next_q),
     .bank_cs              (bank_cs)
 );
