@@ -143,32 +143,61 @@ module kz_regs
   logic                              hit_mode;
   logic                              hit_stream_status;
 
-  // One access is taken in the first access-phase cycle after init and
-  // answered in a later cycle, so the response comes from flops.
-  assign apb_start = psel_i && penable_i && init_done_i && (apb_state_q == APB_IDLE);
-  assign apb_write = apb_start && pwrite_i;
-  assign apb_read = apb_start && !pwrite_i;
-  assign apb_aligned = paddr_i[1:0] == 2'b00;
-  assign apb_stream = paddr_i[2+:STREAM_W];
-  assign apb_counter = paddr_i[2+:$clog2(COUNTERS)];
+  // The address, data and direction are registered while the select waits,
+  // which is the setup phase in the normal case, so that the decode and the
+  // write enables start from flops. An access is taken in the first
+  // access-phase cycle after init whose bus values are registered, and
+  // answered in a later cycle, so the response comes from flops too.
+  logic [APB_ADDR_W-1:0] paddr_q;
+  logic [APB_DATA_W-1:0] pwdata_q;
+  logic                  pwrite_q;
+  logic                  apb_capture;
+  logic                  apb_captured_q;
 
-  assign hit_ctrl = paddr_i == REG_CTRL;
-  assign hit_frame_limit = paddr_i == REG_FRAME_LIMIT;
-  assign hit_timeout = paddr_i == REG_TIMEOUT;
-  assign hit_hot_wm = paddr_i == REG_HOT_WM;
-  assign hit_cold_base = paddr_i == REG_COLD_BASE;
-  assign hit_cold_blocks = paddr_i == REG_COLD_BLOCKS;
-  assign hit_retry_limit = paddr_i == REG_RETRY_LIMIT;
-  assign hit_q_timeout = paddr_i == REG_Q_TIMEOUT;
-  assign hit_cmd = paddr_i == REG_CMD;
-  assign hit_irq_status = paddr_i == REG_IRQ_STATUS;
-  assign hit_irq_enable = paddr_i == REG_IRQ_ENABLE;
-  assign hit_dir_index = paddr_i == REG_DIR_INDEX;
+  assign apb_capture = psel_i && (apb_state_q == APB_IDLE);
 
-  assign hit_counter = apb_aligned && paddr_i[APB_ADDR_W-1:6] == REG_COUNTER_BASE[APB_ADDR_W-1:6];
-  assign hit_mode = apb_aligned && paddr_i[APB_ADDR_W-1:8] == REG_MODE_BASE[APB_ADDR_W-1:8];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      paddr_q  <= '0;
+      pwdata_q <= '0;
+      pwrite_q <= 1'b0;
+    end else if (apb_capture) begin
+      paddr_q  <= paddr_i;
+      pwdata_q <= pwdata_i;
+      pwrite_q <= pwrite_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) apb_captured_q <= 1'b0;
+    else if (apb_captured_q != apb_capture) apb_captured_q <= apb_capture;
+  end
+
+  assign apb_start = psel_i && penable_i && init_done_i && (apb_state_q == APB_IDLE)
+                  && apb_captured_q;
+  assign apb_write = apb_start && pwrite_q;
+  assign apb_read = apb_start && !pwrite_q;
+  assign apb_aligned = paddr_q[1:0] == 2'b00;
+  assign apb_stream = paddr_q[2+:STREAM_W];
+  assign apb_counter = paddr_q[2+:$clog2(COUNTERS)];
+
+  assign hit_ctrl = paddr_q == REG_CTRL;
+  assign hit_frame_limit = paddr_q == REG_FRAME_LIMIT;
+  assign hit_timeout = paddr_q == REG_TIMEOUT;
+  assign hit_hot_wm = paddr_q == REG_HOT_WM;
+  assign hit_cold_base = paddr_q == REG_COLD_BASE;
+  assign hit_cold_blocks = paddr_q == REG_COLD_BLOCKS;
+  assign hit_retry_limit = paddr_q == REG_RETRY_LIMIT;
+  assign hit_q_timeout = paddr_q == REG_Q_TIMEOUT;
+  assign hit_cmd = paddr_q == REG_CMD;
+  assign hit_irq_status = paddr_q == REG_IRQ_STATUS;
+  assign hit_irq_enable = paddr_q == REG_IRQ_ENABLE;
+  assign hit_dir_index = paddr_q == REG_DIR_INDEX;
+
+  assign hit_counter = apb_aligned && paddr_q[APB_ADDR_W-1:6] == REG_COUNTER_BASE[APB_ADDR_W-1:6];
+  assign hit_mode = apb_aligned && paddr_q[APB_ADDR_W-1:8] == REG_MODE_BASE[APB_ADDR_W-1:8];
   assign hit_stream_status = apb_aligned
-                          && paddr_i[APB_ADDR_W-1:8] == REG_STREAM_STATUS_BASE[APB_ADDR_W-1:8];
+                          && paddr_q[APB_ADDR_W-1:8] == REG_STREAM_STATUS_BASE[APB_ADDR_W-1:8];
 
   // ==========================================================================
   // WRITE DATA AND LEGAL RANGES
@@ -189,16 +218,16 @@ module kz_regs
   logic                              legal_mode;
   logic                              cfg_error_set;
 
-  assign wdata_q_policy = kz_q_policy_e'(pwdata_i[CTRL_Q_POLICY_LSB+:2]);
-  assign wdata_frame_limit = pwdata_i[RAW_LEN_W-1:0];
-  assign wdata_hot_low = pwdata_i[PAGE_COUNT_W-1:0];
-  assign wdata_hot_high = pwdata_i[HOT_WM_HIGH_LSB+:PAGE_COUNT_W];
-  assign wdata_cold_blocks = pwdata_i[COLD_BLOCK_W:0];
-  assign wdata_cmd_op = kz_cmd_e'(pwdata_i[2:0]);
+  assign wdata_q_policy = kz_q_policy_e'(pwdata_q[CTRL_Q_POLICY_LSB+:2]);
+  assign wdata_frame_limit = pwdata_q[RAW_LEN_W-1:0];
+  assign wdata_hot_low = pwdata_q[PAGE_COUNT_W-1:0];
+  assign wdata_hot_high = pwdata_q[HOT_WM_HIGH_LSB+:PAGE_COUNT_W];
+  assign wdata_cold_blocks = pwdata_q[COLD_BLOCK_W:0];
+  assign wdata_cmd_op = kz_cmd_e'(pwdata_q[2:0]);
 
-  assign wdata_mode.enable = pwdata_i[MODE_ENABLE];
-  assign wdata_mode.mode = kz_mode_e'(pwdata_i[MODE_MODE_LSB+:2]);
-  assign wdata_mode.window = kz_window_e'(pwdata_i[MODE_WINDOW_LSB+:2]);
+  assign wdata_mode.enable = pwdata_q[MODE_ENABLE];
+  assign wdata_mode.mode = kz_mode_e'(pwdata_q[MODE_MODE_LSB+:2]);
+  assign wdata_mode.window = kz_window_e'(pwdata_q[MODE_WINDOW_LSB+:2]);
 
   assign legal_ctrl = wdata_q_policy <= Q_POLICY_RETAIN;
   assign legal_frame_limit = wdata_frame_limit >= RAW_LEN_W'(FRAME_LIMIT_MIN)
@@ -255,7 +284,7 @@ module kz_regs
       ovf_drop_q <= 1'b0;
       q_policy_q <= Q_POLICY_DENY;
     end else if (ctrl_en) begin
-      ovf_drop_q <= pwdata_i[CTRL_OVF_DROP];
+      ovf_drop_q <= pwdata_q[CTRL_OVF_DROP];
       q_policy_q <= wdata_q_policy;
     end
   end
@@ -267,7 +296,7 @@ module kz_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) timeout_q <= '0;
-    else if (timeout_en) timeout_q <= pwdata_i;
+    else if (timeout_en) timeout_q <= pwdata_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -282,7 +311,7 @@ module kz_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cold_base_q <= '0;
-    else if (cold_base_en) cold_base_q <= pwdata_i[COLD_BASE_LSB+:24];
+    else if (cold_base_en) cold_base_q <= pwdata_q[COLD_BASE_LSB+:24];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -292,12 +321,12 @@ module kz_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) retry_limit_q <= RETRY_W'(RETRY_RESET);
-    else if (retry_limit_en) retry_limit_q <= pwdata_i[RETRY_W-1:0];
+    else if (retry_limit_en) retry_limit_q <= pwdata_q[RETRY_W-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) q_timeout_q <= Q_TIMEOUT_RESET;
-    else if (q_timeout_en) q_timeout_q <= pwdata_i;
+    else if (q_timeout_en) q_timeout_q <= pwdata_q;
   end
 
   assign cfg_o.ovf_drop    = ovf_drop_q;
@@ -346,7 +375,7 @@ module kz_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cmd_arg_q <= '0;
-    else if (cmd_take) cmd_arg_q <= pwdata_i[CMD_ARG_LSB+:FRAME_IDX_W];
+    else if (cmd_take) cmd_arg_q <= pwdata_q[CMD_ARG_LSB+:FRAME_IDX_W];
   end
 
   assign cmd_o.op  = cmd_op_q;
@@ -424,12 +453,12 @@ module kz_regs
   assign irq_set[IRQ_Q_DENY]         = irq_src_i.q_deny;
 
   // A new event wins over a clear of the same bit in the same cycle
-  assign irq_clear                   = (apb_write && hit_irq_status) ? pwdata_i[IRQS-1:0] : '0;
+  assign irq_clear                   = (apb_write && hit_irq_status) ? pwdata_q[IRQS-1:0] : '0;
   assign irq_status_d                = (irq_status_q & ~irq_clear) | irq_set;
   assign irq_status_en               = (|irq_set) || (|irq_clear);
 
   assign irq_enable_en               = apb_write && hit_irq_enable;
-  assign irq_enable_d                = irq_enable_en ? pwdata_i[IRQS-1:0] : irq_enable_q;
+  assign irq_enable_d                = irq_enable_en ? pwdata_q[IRQS-1:0] : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) irq_status_q <= '0;
@@ -475,7 +504,7 @@ module kz_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) dir_index_q <= '0;
-    else if (dir_index_en) dir_index_q <= pwdata_i[FRAME_IDX_W-1:0];
+    else if (dir_index_en) dir_index_q <= pwdata_q[FRAME_IDX_W-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -539,7 +568,7 @@ module kz_regs
       read_word[MODE_MODE_LSB+:2]   = mode_q[apb_stream].mode;
       read_word[MODE_WINDOW_LSB+:2] = mode_q[apb_stream].window;
     end else if (!hit_stream_status) begin
-      unique case (paddr_i)
+      unique case (paddr_q)
         REG_ID:          read_word = KZ_ID;
         REG_CTRL: begin
           read_word[CTRL_OVF_DROP]        = ovf_drop_q;
@@ -624,9 +653,9 @@ module kz_regs
   // ==========================================================================
   // POWER
   // ==========================================================================
-  // No access in progress, no request pulse out and no HOT_HIGH crossing
-  // still to register
-  assign power_idle_o = (apb_state_q == APB_IDLE) && !dir_req_q && !status_req_q
+  // No access in progress or registered, no request pulse out and no
+  // HOT_HIGH crossing still to register
+  assign power_idle_o = (apb_state_q == APB_IDLE) && !apb_captured_q && !dir_req_q && !status_req_q
                      && (cmd_op_q == CMD_NONE) && (hot_above == hot_above_q);
 
 endmodule
