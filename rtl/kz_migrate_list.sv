@@ -58,9 +58,33 @@ module kz_migrate_list
   logic        [  OP_PTR_W-1:0] wr_ptr_d;
   kz_list_op_t                  op_head;
 
-  assign local_push = link_valid_i || unlink_valid_i;
-  assign local_op.link = link_valid_i;
-  assign local_op.idx = link_valid_i ? link_idx_i : unlink_idx_i;
+  // A local operation is registered before it joins the queue, because the
+  // swap and the eviction come late through the table's grant and compare.
+  logic        local_in;
+  logic        local_valid_q;
+  kz_list_op_t local_op_q;
+
+  assign local_in = link_valid_i || unlink_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_valid_q <= 1'b0;
+    end else if (local_in || local_valid_q) begin
+      local_valid_q <= local_in;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_op_q <= '0;
+    end else if (local_in) begin
+      local_op_q.link <= link_valid_i;
+      local_op_q.idx  <= link_valid_i ? link_idx_i : unlink_idx_i;
+    end
+  end
+
+  assign local_push = local_valid_q;
+  assign local_op = local_op_q;
   assign retire_push = evt_i.valid && (evt_i.kind == TIER_EVT_RETIRE);
   assign retire_op.link = 1'b0;
   assign retire_op.idx = evt_i.idx;
@@ -327,7 +351,7 @@ module kz_migrate_list
   assign head_valid_o = head_valid_q;
   assign head_moved_o = head_en;
   assign head_o       = head_q;
-  assign idle_o       = (state_q == ST_IDLE) && (count_q == '0);
+  assign idle_o       = (state_q == ST_IDLE) && (count_q == '0) && !local_valid_q;
 
   logic unused_list;
   assign unused_list = ^node_q.spare;

@@ -105,8 +105,11 @@ module kz_migrate_ring
 
   // A frame that does not fit before the end starts at block 0, and the
   // blocks it skips count as passed over. The placement takes two cycles,
-  // first the wrap test, then the first block, the end and the span.
-  logic                     wrap_q;
+  // first the end as if the frame did not wrap, then the wrap test, the
+  // first block, the end and the span, so the adder and the compare fall in
+  // different cycles.
+  logic [BLOCK_COUNT_W-1:0] sum_q;  // pointer plus pages
+  logic                     wrap;
   logic                     past_q;  // pointer at or past the end of a shrunk ring
   logic [BLOCK_COUNT_W-1:0] to_end_q;  // blocks from the pointer to the end
   logic [BLOCK_COUNT_W-1:0] alloc_end_q;
@@ -119,15 +122,17 @@ module kz_migrate_ring
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wrap_q   <= 1'b0;
+      sum_q    <= '0;
       past_q   <= 1'b0;
       to_end_q <= '0;
     end else if (alloc_en) begin
-      wrap_q   <= (ptr_wide + pages_wide) > cold_blocks;
+      sum_q    <= ptr_wide + pages_wide;
       past_q   <= ptr_wide >= cold_blocks;
       to_end_q <= cold_blocks - ptr_wide;
     end
   end
+
+  assign wrap = sum_q > cold_blocks;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,9 +140,9 @@ module kz_migrate_ring
       alloc_end_q   <= '0;
       alloc_span_q  <= '0;
     end else if (place_en) begin
-      alloc_block_q <= wrap_q ? '0 : ring_ptr_q;
-      alloc_end_q   <= (wrap_q ? '0 : ptr_wide) + pages_wide;
-      alloc_span_q  <= (wrap_q && !past_q) ? to_end_q + pages_wide : pages_wide;
+      alloc_block_q <= wrap ? '0 : ring_ptr_q;
+      alloc_end_q   <= wrap ? pages_wide : sum_q;
+      alloc_span_q  <= (wrap && !past_q) ? to_end_q + pages_wide : pages_wide;
     end
   end
 
