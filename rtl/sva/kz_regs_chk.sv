@@ -227,14 +227,25 @@ module kz_regs_chk
   // ==========================================================================
   // COUNTERS AND INTERRUPTS
   // ==========================================================================
+  // Each counter's next value is kept in a flop of the checker rather than
+  // taken with $past, so no comparison reaches across an asynchronous reset.
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    logic        step_valid_q;
+    logic [31:0] step_value_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        step_valid_q <= 1'b0;
+        step_value_q <= '0;
+      end else begin
+        step_valid_q <= 1'b1;
+        step_value_q <= counter_value[index] + 32'(count_pulse[index]);
+      end
+    end
+
     a_counter_step :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rst_ni |=> counter_value[index] == $past(
-        counter_value[index]
-    ) + 32'($past(
-        count_pulse[index]
-    )))
+      step_valid_q |-> counter_value[index] == step_value_q)
     else $error("kz_regs: counter %0d did not follow its increments", index);
   end
 
