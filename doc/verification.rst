@@ -224,7 +224,8 @@ every flop bit and its enable (see Targets).
                            memory reset with the block                         block 0, fresh run exact
    tiering_random          long random traffic on 24 streams in every mode     all three invariants, every eviction, every   exists
                            and window, with write errors, faults, requeues,    frame read back from the cold ring at the
-                           hot and cold reads and a ring of 40 to 200 blocks,  end
+                           hot and cold reads, random read faults on the cold  end, each burst of a failed fetch SLVERR and
+                           port and a ring of 40 to 200 blocks,                counted in ``CRC_ERRORS``
                            ``MIGRATE_ALL`` at the end
    cold_read               COLD frames of every mode and window read in        bytes, beat answers past the raw length, a    exists
                            stream order and at random, beat sizes 0 to 2,      staged frame read again without a fetch,
@@ -237,7 +238,9 @@ every flop bit and its enable (see Targets).
                                                                                of its frame before its first beat
    cold_stale_tag          a staged frame retired by sequence + 16, which      old sequence SLVERR with no fetch, new one    exists
                            then goes COLD in the same block, a staged frame    fetched and exact, evicted entry EMPTY and
-                           evicted, repeated reads of a corrupted frame        SLVERR, a fetch on every read after a failure
+                           evicted, repeated reads of a corrupted frame, a     SLVERR, a fetch on every read after a
+                           prefetch whose frame is evicted and overwritten     failure, the racing prefetch counts nothing
+                           while it runs
    cold_prefetch           sequential cold reads of RAW and LZSS streams, a    next frame fetched before its first burst, a  exists
                            corrupted next frame, back-to-back frames           failed prefetch counts nothing, same answers
    rate_cold               sequential 1 KiB bursts over COLD RAW and LZSS      cold decode rate against 0.95 bytes per       exists
@@ -544,7 +547,7 @@ Sign-off
    lint            Verilator ``-Wall`` and slang, with and without the checkers        CI, now
    elab            no unintended latch, loop, undriven or multiply driven net          CI, now
    test            unit and top-level tests, assertions on, targets measured           CI, now
-   test-verilator  six top-level tests built and run in Verilator from a random start  CI, now
+   test-verilator  seven top-level tests run in Verilator from a random start          CI, now
    coverage        90% of lines and branches, required cover point bins hit            CI, planned
    formal          the SymbiYosys proofs above (the CAM choice proof exists)           outside CI, now
    mutants         every fault of the table killed, proved equivalent or waived        CI, now
