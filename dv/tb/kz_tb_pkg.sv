@@ -1121,9 +1121,9 @@ package kz_tb_pkg;
       next_seq[stream]++;
     endfunction
 
-    // A flush written with every record long dispatched closes the open frame at that point of the
-    // record log. Otherwise buffered records may fall on either side, and it adds one close at most,
-    // and none when no record of the stream came since the last placed flush.
+    // A flush written with every record long dispatched closes the open frame at that point of
+    // the record log. Otherwise buffered records may fall on either side, and it adds one close at
+    // most, and none when no record of the stream came since the last placed flush.
     function void flush(int unsigned stream, bit settled);
       if (settled) begin
         plan_length[stream].push_back(0);
@@ -1210,6 +1210,10 @@ package kz_tb_pkg;
     int unsigned hot_high_least = 160;  // lowest HOT_HIGH in force since reset
     longint unsigned all_closed_cycle;  // end of the last close_all that left no frame open
     bit drop_oldest_seen;  // CTRL.OVF_DROP was set since reset
+    bit [31:0] timeout_value;  // TIMEOUT now
+    bit [31:0] timeout_least;  // smallest nonzero TIMEOUT since reset
+    longint unsigned timeout_since;  // cycle of the last TIMEOUT write
+    longint unsigned timeout_cycles;  // cycles with a nonzero TIMEOUT before that write
 
     function new(virtual kz_ctl_if ctl, virtual kz_axis_if axis, virtual kz_host_axi_if host_vif,
                  virtual kz_cold_axi_if cold_vif, virtual kz_apb_if apb_vif, virtual kz_q_if q_vif);
@@ -1287,6 +1291,10 @@ package kz_tb_pkg;
       cfg_error_expected = 0;
       all_closed_cycle = 0;
       drop_oldest_seen = 0;
+      timeout_value = 0;
+      timeout_least = 0;
+      timeout_since = 0;
+      timeout_cycles = 0;
       q.accepts = 0;
       q.denies = 0;
       sweep_done = 0;
@@ -1352,7 +1360,12 @@ package kz_tb_pkg;
       bit settled;
       if (drain > SETTLE_QUIET) drain = SETTLE_QUIET;
       settled = source.idle() && tb_cycle - sb.last_record_cycle >= drain;
-      if (addr == ADDR_TIMEOUT && data != 0) sb.unbound_closes("the age timeout was set");
+      if (addr == ADDR_TIMEOUT) begin
+        if (timeout_value != 0) timeout_cycles += tb_cycle - timeout_since;
+        timeout_value = data;
+        timeout_since = tb_cycle;
+        if (data != 0 && (timeout_least == 0 || data < timeout_least)) timeout_least = data;
+      end
       if (addr == ADDR_CTRL && data[2:1] == 2'd1) sb.unbound_closes("Q_POLICY 1 was set");
       if (addr == ADDR_CTRL && data[0]) drop_oldest_seen = 1;
       if (addr == ADDR_CMD && data[2:0] == CMD_FLUSH) sb.flush(data[25:20], settled);
@@ -1888,7 +1901,8 @@ package kz_tb_pkg;
         end
         tb_check_equal(value, sb.expected_count[i], $sformatf("counter %s", index.name()));
       end
-      tb_check_equal(tracker.reissues, retries, "re-issues seen against failures within RETRY_LIMIT");
+      tb_check_equal(tracker.reissues, retries,
+                     "re-issues seen against failures within RETRY_LIMIT");
       tb_check_equal(sb.census_migrated, tracker.migrated,
                      "frames out of their hot entries against frames the ring model saw go COLD");
       tb_check_equal(sb.records_in_frames,
@@ -1925,8 +1939,8 @@ package kz_tb_pkg;
         expected_bits[IRQ_HOT_HIGH] = 0;
       end else begin
         known_bits[IRQ_HOT_HIGH] = 0;
-        tb_note($sformatf(
-                "HOT_HIGH not predicted: frames left the hot tier and held %0d pages in all", all_pages));
+        tb_note($sformatf("HOT_HIGH not predicted: frames left the hot tier and held %0d pages",
+                          all_pages));
       end
       reg_read(ADDR_IRQ_STATUS, status);
       if ((status & known_bits) != (expected_bits & known_bits))
@@ -1949,25 +1963,32 @@ package kz_tb_pkg;
     endtask
 
     // FRAMES_COMMITTED against the frame count model, on the streams whose records all reached
-    // frames. Frames of streams that lost records (drop oldest, a FAULTED entry) are taken from
-    // the frame monitor. A record can wait for space when the frames of the test together reserve
-    // more than the hot tier, or for its entry once a stream passes its 16th frame; a flush may
-    // then land before it, so the flushes are counted as loose.
+    // frames. Frames of streams that can lose records (drop oldest, a frame that went FAULTED)
+    // are taken from the frame monitor. A record can wait for space when the frames of the test
+    // together reserve more than the hot tier, or for its entry once a stream passes its 16th
+    // frame. A flush may then land before it, so the flushes are counted as loose. The age
+    // timeout closes a stream's frame at most once an epoch, and epochs end at most once in the
+    // smallest TIMEOUT. Pressure and Q_POLICY 1 closes are bounded only by the records, since
+    // every frame holds one.
     task check_frame_count();
       kz_cold_tracker tracker = cold.tracker;
       bit [31:0] committed;
       bit lost[STREAMS];
-      int unsigned low = 0, loose = 0, others = 0, reserved = 0;
+      int unsigned low = 0, loose = 0, others = 0, reserved = 0, records = 0, age = 0, high;
+      int unsigned modeled = 0;  // streams the model follows
+      longint unsigned epochs = 0, timed = timeout_cycles;
       bit waits = 0;
       string reason = sb.free_closes;
       if (all_closed_cycle == 0 || sb.last_record_cycle > all_closed_cycle) begin
         tb_note("frame count model not checked: frames may be open at the end");
         return;
       end
+      if (timeout_value != 0) timed += tb_cycle - timeout_since;
+      if (timeout_least != 0) epochs = timed / timeout_least + 1;
       foreach (tracker.attempts[i])
         if (tracker.attempts[i].state == ATTEMPT_FAULTED) lost[tracker.attempts[i].stream] = 1;
       for (int s = 0; s < STREAMS; s++) begin
-        if (sb.lenient[s]) lost[s] = 1;
+        if (sb.lenient[s] && drop_oldest_seen) lost[s] = 1;
         if (frames.frames[s].size() > SLOTS) waits = 1;
         for (int f = 0; f < frames.frames[s].size(); f++)
           reserved += frames.frames[s][f].reserved_pages();
@@ -1979,31 +2000,42 @@ package kz_tb_pkg;
                              reserved);
       end
       for (int s = 0; s < STREAMS; s++) begin
+        int unsigned entering = 0;
         if (lost[s]) begin
           others += frames.frames[s].size();
           continue;
         end
         low += sb.planned_frames(s, !waits);
         loose += sb.loose_flushes[s];
-        if (waits)
-          for (int i = 0; i < sb.plan_length[s].size(); i++) loose += sb.plan_length[s][i] == 0;
+        for (int i = 0; i < sb.plan_length[s].size(); i++) begin
+          if (waits) loose += sb.plan_length[s][i] == 0;
+          entering += sb.plan_length[s][i] != 0 && !sb.plan_dropped[s][i];
+        end
+        records += entering;
+        modeled += entering != 0;
+        age += epochs < entering ? int'(epochs) : entering;
       end
+      if (modeled == 0) begin
+        tb_note("frame count model not applied: no stream kept every record");
+        return;
+      end
+      high = reason == "" ? low + loose + age : records;
+      if (high > records) high = records;
+      if (high < low) high = low;
       counter(CNT_FRAMES_COMMITTED, committed);
-      if (committed < others + low)
-        tb_fail($sformatf("FRAMES_COMMITTED %0d, the model needs at least %0d", committed,
-                          others + low));
-      else if (reason == "" && committed > others + low + loose)
-        tb_fail($sformatf("FRAMES_COMMITTED %0d, the model allows %0d to %0d", committed,
-                          others + low, others + low + loose));
-      else if (reason == "" && loose == 0)
+      if (committed < others + low || committed > others + high)
+        tb_fail($sformatf("FRAMES_COMMITTED %0d, the frame count model allows %0d to %0d",
+                          committed, others + low, others + high));
+      else if (high == low)
         tb_note($sformatf("FRAMES_COMMITTED %0d as the frame count model predicts", committed));
       else
         tb_note($sformatf(
-                "FRAMES_COMMITTED %0d, the frame count model allows %0d to %s: %s",
+                "FRAMES_COMMITTED %0d, the frame count model allows %0d to %0d: %s",
                 committed,
                 others + low,
-                reason == "" ? $sformatf("%0d", others + low + loose) : "any more",
-                reason == "" ? $sformatf("%0d flushes may meet buffered records", loose) : reason
+                others + high,
+                reason != "" ? {reason, ", and every frame holds a record"} :
+                $sformatf("%0d flushes may meet buffered records, %0d age closes", loose, age)
                 ));
     endtask
 

@@ -415,7 +415,7 @@
       // The block leaves reset on the second edge, so its edge 1 is the third edge of the release
       q_wait(64);
       tb_check(watch.answer == Q_DENIED && watch.answer_edge == Q_ANSWER_EDGES, $sformatf(
-               "request with an APB access waiting in the sweep: %s on the block's edge %0d, expected a deny on edge 4",
+               "request with an APB access in the sweep: %s on the block's edge %0d, not deny on 4",
                watch.answer.name(),
                watch.answer_edge
                ));
@@ -436,7 +436,7 @@
       expect_first(PORT_AW, "AW of a write burst");
       expect_first(PORT_W, "W of a write burst");
       env.check_burst(read, 0, 0, none, have);
-      tb_check_equal(write.bresp, RESP_SLVERR, "B response of the write presented in the first cycle");
+      tb_check_equal(write.bresp, RESP_SLVERR, "B response of the write from the first cycle");
       env.settle(600);
       expect_counter(CNT_REC_ACCEPTED, 1, "after a record presented in the first cycle");
       expect_counter(CNT_DROP_DISABLED, 1, "after a record of a stream disabled by reset");
@@ -454,7 +454,7 @@
       q_wait(OPEN_EDGE + 64);
       tb_check(watch.answer == Q_ACCEPTED && watch.answer_edge + SYNC_EDGES >= OPEN_EDGE &&
                watch.answer_edge + SYNC_EDGES <= OPEN_EDGE + OPEN_SLACK, $sformatf(
-               "request from the first cycle: %s on edge %0d, expected an accept on edges %0d to %0d",
+               "request from the first cycle: %s on edge %0d, expected an accept on %0d to %0d",
                watch.answer.name(),
                watch.answer_edge + SYNC_EDGES,
                OPEN_EDGE,
