@@ -5,10 +5,10 @@ Kazachok-LZSS is checked at its ports against one transaction-level
 reference model. The model and the tests are written from the interface
 specification by engineers who do not read the RTL, and where the model and
 the RTL disagree, the specification decides which one is fixed. This
-release builds every coding mode, the hot tier, migration to the cold ring,
-the read port for frames held in the hot tier, the registers and the
-Q-Channel. Cold fetch and the measurement of idle flop activity follow, and
-each brings the tests marked *planned* below.
+release builds the whole block: every coding mode, the hot tier, migration
+to the cold ring, cold fetch, the read port for frames in either tier, the
+registers, the Q-Channel and the clock gates. Tests still marked *planned*
+below do not exist yet.
 
 Testbench
 ---------
@@ -237,7 +237,9 @@ every flop bit and its enable (see Targets).
                                                                                of its frame before its first beat
    cold_stale_tag          a staged frame retired by sequence + 16, which      old sequence SLVERR with no fetch, new one    exists
                            then goes COLD in the same block, a staged frame    fetched and exact, evicted entry EMPTY and
-                           evicted, repeated reads of a corrupted frame        SLVERR, a fetch on every read after a failure
+                           evicted, repeated reads of a corrupted frame, a     SLVERR, a fetch on every read after a
+                           prefetch whose frame is evicted and overwritten     failure, the racing prefetch counts nothing
+                           while it runs
    cold_prefetch           sequential cold reads of RAW and LZSS streams, a    next frame fetched before its first burst, a  exists
                            corrupted next frame, back-to-back frames           failed prefetch counts nothing, same answers
    rate_cold               sequential 1 KiB bursts over COLD RAW and LZSS      cold decode rate against 0.95 bytes per       exists
