@@ -2039,6 +2039,28 @@ package kz_tb_pkg;
                 ));
     endtask
 
+    // Interrupt bits that no event of the test can have set since reset, whatever was cleared
+    task check_irq_quiet();
+      kz_cold_tracker tracker = cold.tracker;
+      bit [31:0] status, quiet = 0;
+      int unsigned drops = 0, all_pages = 0;
+      for (int i = CNT_DROP_FORMAT; i <= CNT_DROP_BLOCKED; i++) drops += sb.expected_count[i];
+      for (int s = 0; s < STREAMS; s++)
+        for (int f = 0; f < frames.frames[s].size(); f++) all_pages += frames.frames[s][f].pages;
+      quiet[IRQ_DROP] = drops == 0 && !drop_oldest_seen;
+      quiet[IRQ_STREAM_BLOCKED] = tracker.faulted == 0;
+      quiet[IRQ_MIG_FAULT] = tracker.faulted == 0;
+      quiet[IRQ_EVICTION] = tracker.evictions == 0 && frames.retired_cold == 0;
+      quiet[IRQ_CRC_ERROR] = sb.crc_error_bursts == 0;
+      quiet[IRQ_CFG_ERROR] = !cfg_error_expected;
+      quiet[IRQ_HOT_HIGH] = all_pages < hot_high_least;
+      quiet[IRQ_Q_DENY] = q.denies == 0;
+      reg_read(ADDR_IRQ_STATUS, status);
+      if ((status & quiet) != 0)
+        tb_fail($sformatf("IRQ_STATUS 0x%03h at the end: bits 0x%03h set with no event for them",
+                          status, status & quiet));
+    endtask
+
     // Every committed frame against its entry at the end of a test. A frame that no longer holds
     // hot pages in its own entry went COLD once, since a commit retires only an EMPTY or COLD
     // entry and only a COLD entry is evicted.
@@ -2128,6 +2150,7 @@ package kz_tb_pkg;
       env.bring_up();
       body();
       env.check_frame_count();
+      env.check_irq_quiet();
       env.cycles(10);
       tb_note($sformatf(
               "%0d records taken, %0d frames and %0d pages checked, %0d read bursts",
