@@ -283,7 +283,7 @@ cycle after it, so each unit and its checker see clock edges while the
 reset holds them.
 
 With every unit gated, ``make build/test/idle_activity/result`` counts 5
-of 39,177 flop bits enabled per cycle (0.013%) in both of its idle windows,
+of 39,207 flop bits enabled per cycle (0.013%) in both of its idle windows,
 against the 2% target. They are the two Q-Channel synchronizer flops, the
 two reset synchronizer flops and the reset wake flop of ``kz_power``, which
 synthesis builds without an enable because its only load value is 0.
