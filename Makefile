@@ -386,7 +386,8 @@ mutants: mutant-proofs
 
 # The proofs behind equivalent and waived rows must still pass on the design as
 # it is. An equivalence proof is named after its row and compares the design
-# with that row's mutated copy.
+# with that row's mutated copy. The proofs name the copies under
+# build/mutants, which is rewritten to the build folder in use.
 mutant-proofs:
 	@mkdir -p $(MUTANT_DIR)/proofs
 	@status=0; \
@@ -395,7 +396,8 @@ mutant-proofs:
 	  case $$proof in \
 	    *.sby) sby -f -d $(MUTANT_DIR)/proofs/$$name $$proof ;; \
 	    *.eqy) python3 util/mutants.py prepare $$name \
-	             && eqy -f -j $(MUTANT_JOBS) -d $(MUTANT_DIR)/proofs/$$name $$proof ;; \
+	             && sed 's#build/mutants/#$(MUTANT_DIR)/#g' $$proof > $(MUTANT_DIR)/proofs/$$name.eqy \
+	             && eqy -f -j $(MUTANT_JOBS) -d $(MUTANT_DIR)/proofs/$$name $(MUTANT_DIR)/proofs/$$name.eqy ;; \
 	  esac > $(MUTANT_DIR)/proofs/$$name.log 2>&1 \
 	    && echo "proof $$name passed" \
 	    || { status=1; echo "proof $$name failed, see $(MUTANT_DIR)/proofs/$$name.log"; }; \
