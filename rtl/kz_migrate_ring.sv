@@ -80,6 +80,12 @@ module kz_migrate_ring
   // Chosen at once, synthesis merges them into one slow carry chain. The sum
   // equals the difference plus the ring size modulo the width, also on a
   // shrunk ring.
+  //
+  // Every register fed by a sum or a compare also loads in FRONT_HEAD, where
+  // none of them is read yet, and reloads before its first use. Enables that
+  // were exclusive let synthesis share one adder between such registers
+  // behind an operand multiplexer selected by the state, with the state
+  // decode in front of the carry chain.
   typedef struct packed {
     logic                     behind;   // block before the pointer
     logic [BLOCK_COUNT_W-1:0] diff;
@@ -115,17 +121,23 @@ module kz_migrate_ring
   logic [BLOCK_COUNT_W-1:0] alloc_end_q;
   logic [BLOCK_COUNT_W-1:0] pages_wide;
   logic                     place_en;
+  logic                     head_en;
+  logic                     sum_en;
+  logic                     span_en;
 
   assign pages_wide = BLOCK_COUNT_W'(front_entry_q.pages);
+  assign head_en    = front_state_q == FRONT_HEAD;
   assign alloc_en   = front_state_q == FRONT_ALLOC;
   assign place_en   = front_state_q == FRONT_PLACE;
+  assign sum_en     = head_en || alloc_en;
+  assign span_en    = sum_en || place_en;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_q    <= '0;
       past_q   <= 1'b0;
       to_end_q <= '0;
-    end else if (alloc_en) begin
+    end else if (sum_en) begin
       sum_q    <= ptr_wide + pages_wide;
       past_q   <= ptr_wide >= cold_blocks;
       to_end_q <= cold_blocks - ptr_wide;
@@ -139,7 +151,7 @@ module kz_migrate_ring
       alloc_block_q <= '0;
       alloc_end_q   <= '0;
       alloc_span_q  <= '0;
-    end else if (place_en) begin
+    end else if (span_en) begin
       alloc_block_q <= wrap ? '0 : ring_ptr_q;
       alloc_end_q   <= wrap ? pages_wide : sum_q;
       alloc_span_q  <= (wrap && !past_q) ? to_end_q + pages_wide : pages_wide;
@@ -154,14 +166,13 @@ module kz_migrate_ring
   // lags a slot's release by a cycle, which only makes the wait longer.
   // The oldest block is registered first, a further cycle of lag that only
   // makes the wait longer, so the slot read is not in front of the sums.
-  // Both distances load in the same states. With exclusive enables synthesis
-  // shares one adder between them behind a slow operand multiplexer.
+  // Both distances load in every busy state, so each is fresh in the state
+  // that reads it.
   logic          [BLOCK_W-1:0] oldest_block_q;
   kz_ring_dist_t               oldest_dist_q;
   logic                        dist_en;
 
-  assign dist_en = place_en || (front_state_q == FRONT_ROOM) || (front_state_q == FRONT_DISTANCE)
-                || (front_state_q == FRONT_EVICT);
+  assign dist_en = front_state_q != FRONT_IDLE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,8 +319,8 @@ module kz_migrate_ring
 
   // The victim's blocks are passed over when its first block lies within
   // the span ahead of the pointer. Its distance is taken from the registered
-  // entry in FRONT_DISTANCE, or every cycle of FRONT_EVICT for a known head,
-  // and compared in FRONT_COMPARE.
+  // entry, last in FRONT_DISTANCE or in FRONT_EVICT for a known head, and
+  // compared in FRONT_COMPARE.
   kz_ring_dist_t victim_dist_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
