@@ -813,7 +813,10 @@ module kz_migrate
   // PAGES ON THEIR WAY OUT
   // ==========================================================================
   // The take, the fault and the free are grants of different owners, so at
-  // most one comes in a cycle. Each sum is formed ahead of its grant.
+  // most one comes in a cycle. Each sum is formed ahead of its grant, and the
+  // grants pick one through an AND-OR instead of a multiplexer. Synthesis
+  // otherwise folds the three sums into one adder behind an operand
+  // multiplexer, which puts the late grants in front of the carry chain.
   logic [PAGE_COUNT_W-1:0] leaving_take;
   logic [PAGE_COUNT_W-1:0] leaving_fault;
   logic [PAGE_COUNT_W-1:0] leaving_free;
@@ -823,14 +826,9 @@ module kz_migrate
   assign leaving_free  = leaving_q - PAGE_COUNT_W'(free_head_q.chain.pages);
   assign leaving_en    = take_done || fault_done || hot_free_valid_o;
 
-  always_comb begin
-    leaving_d = leaving_free;
-    if (take_done) begin
-      leaving_d = leaving_take;
-    end else if (fault_done) begin
-      leaving_d = leaving_fault;
-    end
-  end
+  assign leaving_d = ({PAGE_COUNT_W{take_done}} & leaving_take)
+                   | ({PAGE_COUNT_W{fault_done}} & leaving_fault)
+                   | ({PAGE_COUNT_W{hot_free_valid_o}} & leaving_free);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
