@@ -547,7 +547,7 @@ Sign-off
    lint            Verilator ``-Wall`` and slang, with and without the checkers        CI, now
    elab            no unintended latch, loop, undriven or multiply driven net          CI, now
    test            unit and top-level tests, assertions on, targets measured           CI, now
-   test-verilator  nine top-level tests run in Verilator from a random start           CI, now
+   test-verilator  ten top-level tests run in Verilator from a random start            CI, now
    coverage        90% of lines and branches, required cover point bins hit            CI, planned
    formal          the SymbiYosys proofs above (the CAM choice proof exists)           outside CI, now
    mutants         every fault of the table killed, proved equivalent or waived        CI, now
