@@ -6,16 +6,16 @@ It takes records of 64 streams on an AXI4-Stream port, codes each stream
 into self-contained frames (RAW, LZSS with a 128, 256 or 512-byte window,
 delta-of-delta time series, or time series followed by LZSS), keeps the
 frames in a 64 KiB on-chip hot tier, moves older frames to a cold tier over
-an AXI4 master, and returns any hot frame's bytes to the host over an AXI4
-read slave.
+an AXI4 master, and returns any frame's bytes, hot or cold, to the host
+over an AXI4 read slave.
 
 ```
  AXIS records ─► kz_ingest ─► kz_ts_enc ─► kz_cam ─► kz_frame_build ─► kz_hot ◄─► kz_migrate ─► AXI4 master
                  buffer,      TS codes     LZSS      token groups,      pages         │    cold ring
                  classifier                matches   words, CRC,          │       kz_tier
                                                      header, commit       ▼    table, queue, pins
- AXI4 slave ◄── kz_read_port ◄── kz_decomp ◄── hot pages  [or staging buffer ◄── kz_cold_fetch]
- APB ◄─► kz_regs                 kz_power (Q-Channel, clock gates)      [ ] = not in this release
+ AXI4 slave ◄── kz_read_port ◄── kz_decomp ◄── hot pages or staging buffer ◄── kz_cold_fetch ◄── AXI4 master
+ APB ◄─► kz_regs                 kz_power (Q-Channel, clock gates)
 ```
 
 The specification is `doc/interface.rst`, the microarchitecture
@@ -40,12 +40,17 @@ verification plan `doc/verification.rst`. Software uses `sw/kz_regs.h`.
   triggers, up to 8 write bursts in flight, retries, FAULTED frames and
   requeue, swap after every OKAY response, free after the swap, and the
   allocation-order list that evicts only the frames whose blocks are reused.
-- Host reads of HOT, MIGRATING and FAULTED frames of every mode over AXI4
-  with narrow and unaligned INCR bursts, four outstanding, resume on
-  sequential bursts, and every error response of the specification.
-- The register map, counters and interrupts, and the Q-Channel with its
-  three policies (deny, flush, retain). The time-series encoder, the CAM and
-  the frame builder run on gated clocks.
+- Cold fetch: a COLD frame is read back whole into one of two 8 KiB
+  staging buffers with its CRC checked at 64 bits per cycle and its header
+  checked against the tier entry, tagged so that later bursts fetch nothing,
+  and the stream's next COLD frame is prefetched into the other buffer.
+- Host reads of frames in every state and mode over AXI4 with narrow and
+  unaligned INCR bursts, four outstanding, resume on sequential bursts, and
+  every error response of the specification.
+- The register map, with every counter and interrupt driven by its event,
+  and the Q-Channel with its three policies (deny, flush, retain). Every
+  unit except the power controller runs on a gated clock that wakes on its
+  own inputs.
 
 ## Measured results
 
@@ -57,14 +62,16 @@ Each figure was measured on this release by the make target named beside it.
 | LZSS input at the 512-byte window, text-like logs, one stream | 0.997 B/cycle | 0.95 | `make test` (rate_lzss) |
 | the same with a stream switch every 80-byte record | 0.995 B/cycle | 0.95 | `make test` (rate_lzss) |
 | decode of sequential bursts, hot RAW / LZSS / TS / TS+LZSS frames | 0.998 / 0.997 / 0.996 / 0.995 B/cycle | 0.95 | `make test` (rate_read, rate_decode) |
+| decode of sequential bursts of a stream's cold frames, RAW / LZSS, read latency 30 to 50 cycles | 0.972 / 0.970 B/cycle | 0.95 | `make test` (rate_cold) |
 | bits per timestamp in frames the design wrote, mean over streams at 128 / 256 / 512 records a frame (worst stream) | 1.410 / 1.394 / 1.431 (1.479) | 1.5 | `make test` (ts_bits) |
 | bits per timestamp of the rule, worst of 126 streams of 8,192 records | 1.472 | 1.5 | `make ts-bits` |
 | CAM comparators enabled per cycle at the 128-byte window, most / mean | 0.250 / 0.245 | 0.25 | `make test` (cam_quarter) |
 | write bursts in flight on the master port, most reached | 8 | at most 8 | `make test` (migrate_bursts) |
 | a stream's 17th frame opens after its record was taken | 13 cycles | | `make test` (slots_rollover) |
+| flop bits enabled per cycle with ingest idle and no migration due, worst cycle | 0.013% (5 of 39,208 counted flop bits, 38,378 flops in synthesis) | at most 2% | `make test` (idle_activity) |
 | CRC-32 network, 64 / 8 data bits | 505 XORs depth 6 / 70 XORs depth 4 | | `make crc-tables` |
-| whole design, slow corner | 206,549 cells, 37,038 flops, 19 SRAM macros, setup slack -0.876 ns in netlist timing (71 failing endpoints), +0.025 ns in the layout estimate | 80 MHz | `make synth` |
-| mutants of the table (28 rows, the 2 of cold fetch not drawn yet) | 24 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
+| whole design, slow corner | 215,095 cells, 38,378 flops, 21 SRAM macros, setup slack +0.454 ns in netlist timing (0 failing endpoints), +0.050 ns in the layout estimate | 80 MHz | `make synth` |
+| mutants of the table (30 rows) | 26 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
 
 ## Building and testing
 
@@ -73,9 +80,10 @@ and slang on the shipped file list, with and without the checkers),
 `make elab` (the synthesis tool's structural checks on the whole design),
 `make crc-tables` (the generated CRC tables are current), `make ts-bits`
 (the timestamp study), `make mutants` (the mutation table),
-`make test-verilator` (six top-level tests built and run in Verilator from
-a random start) and `make test` (every unit test and top-level test on
-fixed seeds, assertions on). It takes about seven minutes on eight cores.
+`make test-verilator` (ten top-level tests built and run in Verilator
+from a random start) and `make test` (every unit test and top-level test on
+fixed seeds, assertions on, and the idle flop-activity measurement, which
+runs its own whole-design synthesis). It takes about seven minutes on eight cores.
 `.ci/run` installs what it needs and runs it.
 `make model` runs the Murphi model (Debian package rumur), `make formal`
 the CAM choice proof and `make synth` the synthesis, all outside CI. The
@@ -94,51 +102,61 @@ tools and the step each one runs are listed in `tools/README.rst`.
 
 ## Known issues
 
-Features not built yet:
+Checks not run or not in CI:
 
-- Cold fetch is not built: host reads of COLD frames are answered SLVERR,
-  and `CRC_ERRORS` never counts.
-- The idle flop-activity target (2% of flop bits enabled per cycle) is not
-  measured yet, and only the time-series encoder, the CAM and the frame
-  builder have clock gates.
 - Coverage and the formal proofs are not part of CI. Equivalence checking
   of the netlists, the layout of this release, DRC and LVS, and a
   gate-level simulation have not been run.
 
 Failing checks and missed targets:
 
-- Whole-design synthesis misses 80 MHz in netlist timing by 0.876 ns
-  (`make synth`), on the decompressor's payload count (`left_q`) and the
-  ingest buffer's chunk links. The read path, migration, the CAM, the
-  time-series encoder and the frame builder meet the clock when built alone
-  (`make synth-units`), and two rounds of fixes on the read path and
-  migration brought the whole design from -1.874 ns to this figure. The layout of this release has not
-  been run.
-- The CAM choice proof (`make formal`, bounded to depth 64 at a 16-byte
-  window with 2-bit bytes) is undecided: abc bmc3 reached step 16 in 33
-  minutes with no counterexample, and each step costs two to four times the
-  last. Other solvers, PDR and k-induction did no better. A planted
-  farther-on-tie choice fails it at step 13.
+- The CAM choice proof (`make formal`, 16-byte window, bytes of two bits,
+  one stream) is undecided. It is now a k-induction proof at depth 5 in two
+  tasks, with invariants of the CAM's window, match state and output queue
+  stated against the harness's record of the coded bytes. Both base cases
+  pass, and the induction steps gave no answer within 6 to 15 minutes. The
+  earlier bounded proof reached step 16 of 64 in 33 minutes.
 
 Weaknesses found by tests, probes and reading:
 
+- The fetch of a COLD frame checks the header's magic, stream, sequence,
+  raw length and payload length and the CRC of the payload, as the
+  specification sets them. A bit flipped in the cold ring in the mode,
+  window, first timestamp or starting delta passes the fetch, so a TS frame
+  can read back OKAY with wrong values. Closing it needs the CRC over the
+  header in the frame format.
+- TS+LZSS frames of random timestamps and values decode at 0.933 B/cycle,
+  because their codes are longer than the records and the LZSS stage gives
+  one coded byte a cycle (bound 0.942). Passing two literals a cycle would
+  fix it. TS+LZSS streams that switch every record stall the CAM on history
+  loads (0.847 B/cycle in the CAM unit test).
 - Single time-series streams can exceed 1.5 bits per timestamp (up to 1.64
   in reference model runs of 2,048-record streams). The target is met as the
   mean over streams. The rule keeps a delta learned from a jittered sample
   until the residuals leave the 7-bit class.
-- TS+LZSS frames of random timestamps and values decode at 0.938 B/cycle,
-  because the LZSS stage gives one coded byte a cycle. TS+LZSS streams that
-  switch every record stall the CAM on history loads (0.847 B/cycle in the
-  CAM unit test).
 - Under `Q_POLICY` 2 the age timeout keeps counting if the clock is not
   stopped after an accept, so a frame can close while the block is stopped.
   `s_axi_wvalid_i` is neither Q-Channel activity nor a source of `qactive_o`.
   The outcome of CMD writes while the block is stopped is not specified.
+- The idle flop-activity figure comes from one traffic scenario and seed,
+  with the age timeout off, so the ingest's age counter (about 8 bits a
+  cycle while a frame is open) is not in it. Only the functional tests
+  would show a wake term missing from a unit's clock gate.
+- One fetch engine serves both staging buffers, so a demand miss waits
+  behind a running prefetch of another frame (up to about 20 blocks).
 - A close that the classifier does not announce costs the frame builder 2
   to 3 stall cycles, and an LZSS close up to 2 cycles more.
 - The hot-tier SRAM takes about 9 ns from the clock to read data at the slow
   corner, so its read clients register it with almost no logic in front.
-- The Murphi model has one stream.
+- Whole-design timing is thin (+0.454 ns netlist, +0.050 ns in the layout
+  estimate) and moves by several tenths of a nanosecond between runs of
+  near-identical RTL, because synthesis trades spare time for area and
+  shares adders behind state multiplexers. Two such shared adders in
+  migration missed the clock by 1.3 ns in this release until the RTL gave
+  each its own enable. The tier table's grant reaches its clients about
+  7 ns after the clock, so adders that follow a grant stay marginal.
+- The Murphi model has one stream, because runs with two streams did not
+  finish within the five-minute limit of `make model`.
 - The elaboration check reports race warnings on the gated clocks, because
   it takes the clock gate as a black box.
 - Some tests read internal signals: the CAM's bank enables (`cam_quarter`),
