@@ -61,7 +61,7 @@ module kz_cam_choice_chk
   logic       out_coded_q;
   kz_window_e out_window_q;
   position_t  out_position_q;
-  position_t  out_start_q;
+  position_t  out_frame_q;  // position in the frame, held at its maximum
   position_t  token_length;
 
   assign out_fire   = beat_valid_o && beat_ready_i;
@@ -73,14 +73,15 @@ module kz_cam_choice_chk
       out_coded_q    <= 1'b0;
       out_window_q   <= WINDOW_128;
       out_position_q <= '0;
-      out_start_q    <= '0;
+      out_frame_q    <= '0;
     end else if (out_fire) begin
       if (beat_o.kind == BEAT_OPEN) begin
         out_coded_q  <= coded(beat_o.info.mode);
         out_window_q <= beat_o.info.window;
-        out_start_q  <= out_position_q;
+        out_frame_q  <= '0;
       end else if (token_fire) begin
         out_position_q <= out_position_q + token_length;
+        out_frame_q    <= (out_frame_q > ~token_length) ? '1 : out_frame_q + token_length;
       end
     end
   end
@@ -114,7 +115,7 @@ module kz_cam_choice_chk
   logic                               checked;
 
   assign window_bytes = POSITION_W'(BANK_BYTES) << out_window_q;
-  assign frame_bytes  = out_position_q - out_start_q;
+  assign frame_bytes  = out_frame_q;
   assign ahead        = in_count_q - out_position_q;
   assign history_fits = SYMBOLIC || ahead <= POSITION_W'(HISTORY - WINDOW_MAX);
 
