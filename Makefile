@@ -353,17 +353,21 @@ formal:
 	@mkdir -p $(FORMAL_DIR)
 	@status=0; \
 	for proof in $(FORMAL); do \
-	  name=$$(basename $$proof .sby); \
-	  log=$(FORMAL_DIR)/$$name.log; \
-	  echo "== $$name"; \
-	  start=$$(date +%s); \
-	  timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$proof > $$log 2>&1; \
-	  result=$$?; \
-	  grep -E 'summary:|DONE' $$log | sed -e 's/^SBY [0-9:]* \[[^]]*\] //'; \
-	  echo "$$name: exit $$result after $$(( $$(date +%s) - start )) s"; \
-	  if [ $$result -ne 0 ] || ! grep -q 'DONE (PASS' $$log; then \
-	    status=1; echo "proof $$name failed, see $$log"; \
-	  fi; \
+	  tasks=$$(sby --dumptasks $$proof); \
+	  for task in $${tasks:-.}; do \
+	    name=$$(basename $$proof .sby); \
+	    if [ "$$task" != . ]; then name=$${name}_$$task; else task=; fi; \
+	    log=$(FORMAL_DIR)/$$name.log; \
+	    echo "== $$name"; \
+	    start=$$(date +%s); \
+	    timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$proof $$task > $$log 2>&1; \
+	    result=$$?; \
+	    grep -E 'summary:|DONE' $$log | sed -e 's/^SBY [0-9:]* \[[^]]*\] //'; \
+	    echo "$$name: exit $$result after $$(( $$(date +%s) - start )) s"; \
+	    if [ $$result -ne 0 ] || ! grep -q 'DONE (PASS' $$log; then \
+	      status=1; echo "proof $$name failed, see $$log"; \
+	    fi; \
+	  done; \
 	done; \
 	exit $$status
 

@@ -479,9 +479,39 @@ Yosys reads only immediate assertions and clocked properties of one
 expression, so each formal property is written that way in a harness beside
 the checker, with its history held in harness flops. The same property is
 also written as concurrent SVA in the unit's checker and runs in every
-simulation. A bounded proof states its depth, which must cover
-a full pass of the state it checks (for the CAM, a full window, the longest
-match and the pipeline). An undecided or timed-out proof fails.
+simulation. A bounded proof states its depth, which must cover a full pass
+of the state it checks. An undecided or timed-out proof fails.
+
+The CAM choice proof runs on a CAM of four 4-byte banks (a 16-byte window)
+with one stream and bytes of two bits. Every token that leaves the CAM is
+compared with a brute-force search of the bytes around it: the longest match
+of 3 to 34 bytes, the nearest of equally long ones, never past the end of
+the record, and no farther back than the window or the token's position in
+its frame. It is written as a k-induction proof (``smtbmc`` with bitwuzla,
+depth 5), which holds after any number of cycles once it is decided. It is
+not decided yet, and ``dv/known_issues.list`` gives its state. The induction
+step may assume the harness's other assertions, which state the CAM's own
+state in terms of the coded bytes that the harness keeps, newest first:
+
+- the stream context, the beats in the input, context and match stages and
+  every window byte that the frame has written hold the bytes and frame
+  facts they should,
+- the match vectors hold exactly the distances at which the pending run
+  matches, and the pending length, the last two bytes and the token
+  position agree with the bytes,
+- the tokens that enter the output queue are already the brute-force
+  choice,
+- every output queue slot continues the token position, frame and window of
+  the slot ahead of it, the frame facts queue stays in step with the OPEN
+  beats, and the queue has room for the three stages before it.
+
+The proof runs as two tasks. The first proves the first three groups on
+their own. The second assumes them and proves the last group and the choice
+at the output, which is sound once the first task is proved, because its
+assertions then hold in every reachable state. With one stream the window
+set is swapped only at the stream's first byte, so the history RAMs never
+feed a compare. The clock gate cell is a wire in this proof, which is exact
+because every register behind it has its own enable.
 
 The tiering protocol has a Murphi model of one stream with two entries,
 sequences modulo 4, three hot pages, frames of up to two pages, three cold
@@ -491,11 +521,30 @@ and the hot queue agree, that pinned frames stay in place and that the
 stream can always open another frame. Its cover statements ask that a
 fault, an eviction, a wait for a pin and the ring wrap be reachable, so that
 no check passes for lack of a case. ``make model`` runs it outside CI with
-a limit of five minutes. It leaves out more than one stream, the records
-inside a frame and the timing of the tier-table port. A second model, of
-that port cycle by cycle, is planned with the migration unit, because
-migration and eviction read an entry and write it later. Each counterexample
-that a model finds becomes a test.
+a limit of five minutes, and it explored 3,662,689 states in 70 s on eight
+threads. It leaves out more than one stream, the records inside a frame and
+the timing of the tier-table port. A second model, of that port cycle by
+cycle, is planned with the migration unit, because migration and eviction
+read an entry and write it later. Each counterexample that a model finds
+becomes a test.
+
+We tried a version with two streams, with streams and pages as scalarsets so
+that symmetric states are explored once, and with the drain targets kept per
+entry as the migration unit keeps them. Run by hand on two threads of the
+shared machine, none of its sizes finished within five minutes, so the model
+keeps one stream:
+
+- two entries a stream: 5.7 million states after eight minutes, with more
+  than 420,000 still queued in each thread,
+- one entry a stream: 7.2 million states after eight minutes, with more
+  than 300,000 queued in each thread,
+- one entry a stream and two hot pages: 3.7 million states at the
+  five-minute limit, with more than 110,000 queued in each thread.
+
+The one-stream model checks its liveness property only after the last state,
+which took 48 of its 70 s, so the two-stream runs were further from the end
+than their counts suggest. None of these runs found an error before it was
+stopped.
 
 .. table:: Counterexamples of the tiering model and their tests
 

@@ -192,6 +192,7 @@ assign run_start  = position_w - count_t'(length);
 inv_length_a :
 assert property (@(posedge clk_i) !rst_ni
     || (length < LEN_FULL_W'(MATCH_MAX) && count_t'(length) <= position_w
+        && token_frame_q <= count_t'(FRAME_CAP)
         && token_count_q == ctx_count_q - count_t'(s2_coded) - count_t'(length)
         && (u_dut.s2_valid_q && s2_beat.kind == BEAT_OPEN
             || (ctx_position_q == count_t'(FRAME_CAP) ? token_frame_q >= run_start
@@ -253,6 +254,11 @@ end
 // ==========================================================================
 // CAPTURED BYTES
 // ==========================================================================
+// The output check counts and captures the same bytes.
+inv_checker_in_a :
+assert property (@(posedge clk_i) !rst_ni
+    || (u_choice_chk.in_count_q == in_count_q && u_choice_chk.in_coded_q == coded(in_mode_q)));
+
 for (genvar index = 0; index < SPAN; index++) begin : g_span
   count_t back;
 

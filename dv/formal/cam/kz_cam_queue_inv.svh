@@ -22,12 +22,9 @@ always_ff @(posedge clk_i or negedge rst_ni) begin
   end
 end
 
-inv_past_a :
+queue_past_a :
 assert property (@(posedge clk_i) !rst_ni || s2_open
     || (past_coded_q == coded(ctx_mode_q) && past_window_q == ctx_window_q));
-inv_checker_in_a :
-assert property (@(posedge clk_i) !rst_ni
-    || (u_choice_chk.in_count_q == in_count_q && u_choice_chk.in_coded_q == coded(in_mode_q)));
 
 // ==========================================================================
 // QUEUE SLOTS
@@ -37,7 +34,7 @@ assert property (@(posedge clk_i) !rst_ni
 // they were when it was written.
 localparam int unsigned OUT_DEPTH = 12;
 
-typedef logic [3:0] slot_t;
+typedef logic [4:0] slot_t;  // wide enough for sums of slots
 
 function automatic count_t beat_bytes(input logic token, input kz_cam_beat_t beat);
   if (!token) return '0;
@@ -52,6 +49,7 @@ endfunction
 
 kz_cam_beat_t [OUT_DEPTH-1:0] slot_beat;
 logic         [OUT_DEPTH-1:0] slot_token_q;
+logic         [OUT_DEPTH-1:0] slot_coded_q;  // frame is coded
 count_t       [OUT_DEPTH-1:0] slot_at_q;
 kz_window_e   [OUT_DEPTH-1:0] slot_window_q;
 count_t       [OUT_DEPTH-1:0] slot_frame_q;
@@ -59,6 +57,10 @@ count_t       [2:0]           write_at;
 slot_t                        read_slot;
 slot_t                        queue_count;
 kz_cam_stage_t                d1_entry;
+logic                         tail_coded;   // frame and position after the queue
+kz_window_e                   tail_window;
+count_t                       tail_frame;
+count_t                       tail_at;
 
 assign read_slot   = slot_t'(u_dut.u_out.rd_ptr_q);
 assign queue_count = slot_t'(u_dut.u_out.count_q);
@@ -77,10 +79,18 @@ for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_slot
 
   always_ff @(posedge clk_i) begin
     if (u_dut.u_out.g_entry[entry].write) begin
-      slot_token_q[entry]  <= !d2_entry.passes;
-      slot_at_q[entry]     <= write_at[u_dut.u_out.g_entry[entry].offset[1:0]];
-      slot_window_q[entry] <= d2_window_q;
-      slot_frame_q[entry]  <= frame_add(d2_frame_q, write_at[u_dut.u_out.g_entry[entry].offset[1:0]] - d2_count_q);
+      slot_token_q[entry] <= !d2_entry.passes;
+      slot_at_q[entry]    <= write_at[u_dut.u_out.g_entry[entry].offset[1:0]];
+      if (d2_entry.passes) begin
+        slot_coded_q[entry]  <= tail_coded;
+        slot_window_q[entry] <= tail_window;
+        slot_frame_q[entry]  <= tail_frame;
+      end else begin
+        slot_coded_q[entry]  <= 1'b1;
+        slot_window_q[entry] <= d2_window_q;
+        slot_frame_q[entry]  <= frame_add(d2_frame_q,
+                                          write_at[u_dut.u_out.g_entry[entry].offset[1:0]] - d2_count_q);
+      end
     end
   end
 end
@@ -101,7 +111,7 @@ for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_after
   assign live[entry] = rank[entry] < queue_count;
   assign bound[entry] = slot_beat[entry].kind != BEAT_DATA;
   assign after_coded[entry] = (slot_beat[entry].kind == BEAT_OPEN) ? coded(slot_beat[entry].mode)
-                                                                   : slot_token_q[entry];
+                                                                   : slot_coded_q[entry];
   assign after_window[entry] = (slot_beat[entry].kind == BEAT_OPEN) ? slot_beat[entry].window
                                                                     : slot_window_q[entry];
   assign after_frame[entry] = (slot_beat[entry].kind == BEAT_OPEN) ? '0
@@ -119,10 +129,6 @@ for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_after
 end
 
 // Frame and position after the queue, or after the output when it is empty
-logic       tail_coded;
-kz_window_e tail_window;
-count_t     tail_frame;
-count_t     tail_at;
 
 always_comb begin
   tail_coded  = u_choice_chk.out_coded_q;
@@ -139,7 +145,7 @@ always_comb begin
   end
 end
 
-inv_queue_count_a :
+queue_count_a :
 assert property (@(posedge clk_i) !rst_ni
     || (queue_count <= slot_t'(OUT_DEPTH)
         && slot_t'(u_dut.u_out.wr_ptr_q) == ((read_slot + queue_count >= slot_t'(OUT_DEPTH))
@@ -156,22 +162,24 @@ for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_chain
   assign follows = live[entry] && rank[entry] + 1'b1 < queue_count;
   assign head    = live[entry] && rank[entry] == '0;
 
-  inv_slot_kind_a :
+  queue_slot_kind_a :
   assert property (@(posedge clk_i) !rst_ni || !live[entry]
       || (slot_beat[entry].kind != 2'd3 && slot_beat[entry].stream == '0
-          && (slot_beat[entry].kind == BEAT_DATA || !slot_token_q[entry])));
-  inv_slot_head_a :
+          && slot_frame_q[entry] <= count_t'(FRAME_CAP)
+          && (slot_beat[entry].kind == BEAT_DATA ? slot_token_q[entry] == slot_coded_q[entry]
+                                                 : !slot_token_q[entry])));
+  queue_slot_head_a :
   assert property (@(posedge clk_i) !rst_ni || !head
       || (slot_at_q[entry] == u_choice_chk.out_position_q
-          && (slot_beat[entry].kind != BEAT_DATA
-              || (slot_token_q[entry] == u_choice_chk.out_coded_q
+          && (slot_beat[entry].kind == BEAT_OPEN
+              || (slot_coded_q[entry] == u_choice_chk.out_coded_q
                   && slot_window_q[entry] == u_choice_chk.out_window_q
                   && slot_frame_q[entry] == frame_add(u_choice_chk.out_frame_q, '0)))));
-  inv_slot_next_a :
+  queue_slot_next_a :
   assert property (@(posedge clk_i) !rst_ni || !follows
       || (slot_at_q[NEXT] == after_at[entry]
-          && (slot_beat[NEXT].kind != BEAT_DATA
-              || (slot_token_q[NEXT] == after_coded[entry]
+          && (slot_beat[NEXT].kind == BEAT_OPEN
+              || (slot_coded_q[NEXT] == after_coded[entry]
                   && slot_window_q[NEXT] == after_window[entry]
                   && slot_frame_q[NEXT] == after_frame[entry]))));
 
@@ -182,7 +190,7 @@ for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_chain
   assign info_slot = 2'(u_dut.u_info.rd_ptr_q) + 2'(bounds_before[entry]);
   assign info      = u_dut.u_info.mem_q[info_slot];
 
-  inv_slot_info_a :
+  queue_slot_info_a :
   assert property (@(posedge clk_i) !rst_ni || !live[entry] || slot_beat[entry].kind != BEAT_OPEN
       || (info.mode == slot_beat[entry].mode && info.window == slot_beat[entry].window));
 end
@@ -195,7 +203,7 @@ end
 logic d1_bound;
 logic d2_bound;
 logic s2_bound;
-logic [2:0] queue_bounds;
+logic [4:0] queue_bounds;
 
 assign d2_bound = u_dut.d2_valid_q && d2_entry.passes && d2_entry.beat.kind != BEAT_DATA;
 assign d1_bound = u_dut.d1_valid_q && d1_entry.passes && d1_entry.beat.kind != BEAT_DATA;
@@ -229,18 +237,18 @@ assign d1_after_window = d1_open ? d1_entry.beat.window : d2_after_window;
 assign d1_after_frame  = d1_open ? '0
     : frame_add(d2_after_frame, u_dut.d1_valid_q ? entry_bytes(d1_entry) : '0);
 
-inv_stage_at_a :
+queue_stage_at_a :
 assert property (@(posedge clk_i) !rst_ni
     || ((!u_dut.d2_valid_q || d2_count_q == tail_at)
         && (!u_dut.d1_valid_q
             || d1_count_q == (u_dut.d2_valid_q ? d2_count_q + entry_bytes(d2_entry) : tail_at))
         && token_count_q == (u_dut.d1_valid_q ? d1_count_q + entry_bytes(d1_entry)
                              : (u_dut.d2_valid_q ? d2_count_q + entry_bytes(d2_entry) : tail_at))));
-inv_stage_frame_a :
+queue_stage_frame_a :
 assert property (@(posedge clk_i) !rst_ni
     || (d1_after_coded == past_coded_q && d1_after_window == past_window_q
         && d1_after_frame == token_frame_q));
-inv_stage_token_a :
+queue_stage_token_a :
 assert property (@(posedge clk_i) !rst_ni
     || ((!u_dut.d2_valid_q || d2_entry.passes
          || (tail_coded && d2_frame_q == tail_frame && d2_window_q == tail_window))
@@ -250,39 +258,39 @@ assert property (@(posedge clk_i) !rst_ni
             || !tail_coded)
         && (!u_dut.d1_valid_q || !d1_entry.passes || d1_entry.beat.kind != BEAT_DATA
             || !d2_after_coded)));
-inv_stage_kind_a :
+queue_stage_kind_a :
 assert property (@(posedge clk_i) !rst_ni
     || ((!u_dut.d2_valid_q || (d2_entry.beat.kind != 2'd3 && d2_entry.beat.stream == '0))
         && (!u_dut.d1_valid_q || (d1_entry.beat.kind != 2'd3 && d1_entry.beat.stream == '0))));
 
 // Frame facts in flight: the queue first, then the token stages, the match
 // stage, the context stage and the input stage.
-logic [2:0]     info_at_d2;
-logic [2:0]     info_at_d1;
-logic [2:0]     info_at_s2;
-logic [2:0]     info_at_s1;
-logic [2:0]     info_at_s0;
+logic [4:0]     info_at_d2;
+logic [4:0]     info_at_d1;
+logic [4:0]     info_at_s2;
+logic [4:0]     info_at_s1;
+logic [4:0]     info_at_s0;
 kz_frame_info_t [3:0] info_mem;
 
 assign info_mem   = {u_dut.u_info.mem_q[3], u_dut.u_info.mem_q[2], u_dut.u_info.mem_q[1],
                      u_dut.u_info.mem_q[0]};
 assign info_at_d2 = queue_bounds;
-assign info_at_d1 = info_at_d2 + 3'(d2_bound);
-assign info_at_s2 = info_at_d1 + 3'(d1_bound);
-assign info_at_s1 = info_at_s2 + 3'(s2_bound);
-assign info_at_s0 = info_at_s1 + 3'(s1_bound);
+assign info_at_d1 = info_at_d2 + 5'(d2_bound);
+assign info_at_s2 = info_at_d1 + 5'(d1_bound);
+assign info_at_s1 = info_at_s2 + 5'(s2_bound);
+assign info_at_s0 = info_at_s1 + 5'(s1_bound);
 
-function automatic logic info_matches(input logic [2:0] at, input kz_cam_beat_t beat);
+function automatic logic info_matches(input logic [4:0] at, input kz_cam_beat_t beat);
   kz_frame_info_t info;
   info = info_mem[2'(u_dut.u_info.rd_ptr_q) + 2'(at)];
   return beat.kind != BEAT_OPEN || (info.mode == beat.mode && info.window == beat.window);
 endfunction
 
-inv_info_count_a :
+queue_info_count_a :
 assert property (@(posedge clk_i) !rst_ni
-    || (3'(u_dut.u_info.count_q) == info_at_s0 + 3'(s0_bound) && u_dut.u_info.count_q <= 3'd4
+    || (5'(u_dut.u_info.count_q) == info_at_s0 + 5'(s0_bound) && u_dut.u_info.count_q <= 3'd4
         && 2'(u_dut.u_info.wr_ptr_q) == 2'(u_dut.u_info.rd_ptr_q) + 2'(u_dut.u_info.count_q)));
-inv_info_a :
+queue_info_a :
 assert property (@(posedge clk_i) !rst_ni
     || ((!d2_bound || info_matches(info_at_d2, d2_entry.beat))
         && (!d1_bound || info_matches(info_at_d1, d1_entry.beat))
@@ -302,15 +310,21 @@ function automatic slot_t entry_tokens(input logic valid, input kz_cam_stage_t e
       + slot_t'(entry.tokens.lit[2]);
 endfunction
 
-kz_cam_stage_t s2_entry;
+// The pending token can add up to two tokens beyond one a byte: two
+// literals when it holds two bytes, one token otherwise.
+slot_t pending_tokens;
 
-assign s2_entry = u_dut.s2_entry;
+assign pending_tokens = (length >= LEN_FULL_W'(MATCH_MIN)) ? slot_t'(1) : slot_t'(length);
 
-inv_room_a :
+queue_room_a :
 assert property (@(posedge clk_i) !rst_ni
-    || queue_count + entry_tokens(u_dut.d2_valid_q, d2_entry) + entry_tokens(u_dut.d1_valid_q, d1_entry)
-       + entry_tokens(u_dut.s2_valid_q, s2_entry) <= slot_t'(OUT_DEPTH));
-inv_reach_a :
+    || (entry_tokens(u_dut.d1_valid_q, d1_entry) + pending_tokens <= slot_t'(3)
+        && entry_tokens(u_dut.d2_valid_q, d2_entry) + entry_tokens(u_dut.d1_valid_q, d1_entry)
+           + pending_tokens <= slot_t'(4)
+        && queue_count + entry_tokens(u_dut.d2_valid_q, d2_entry)
+           + entry_tokens(u_dut.d1_valid_q, d1_entry) + slot_t'(u_dut.s2_valid_q) + pending_tokens
+           <= slot_t'(OUT_DEPTH)));
+queue_reach_a :
 assert property (@(posedge clk_i) !rst_ni
     || (tail_at - u_choice_chk.out_position_q <= count_t'(OUT_DEPTH * MATCH_MAX)
         && token_count_q - tail_at <= count_t'(2 * (MATCH_MAX + 2))
@@ -356,5 +370,5 @@ kz_cam_brute #(
     .ok_o         (queue_ok)
 );
 
-inv_queue_choice_a :
+queue_choice_a :
 assert property (@(posedge clk_i) !rst_ni || queue_hit == '0 || queue_ok);
