@@ -115,7 +115,7 @@ Failing checks and missed targets:
   tasks, with invariants of the CAM's window, match state and output queue
   stated against the harness's record of the coded bytes. Both base cases
   pass, and planted farther-on-tie and literal-only copies fail them at
-  steps 13 and 10, but the induction steps gave no answer within 14 to 23
+  steps 13 and 10, but the induction steps gave no answer within 14 to 32
   minutes. The earlier bounded proof reached step 16 of 64 in 33 minutes.
 
 Weaknesses found by tests, probes and reading:
