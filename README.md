@@ -92,7 +92,7 @@ tools and the step each one runs are listed in `tools/README.rst`.
 | folder | contents |
 |---|---|
 | rtl/ | the design, `kz_top.f`, and bound checkers in `rtl/sva/` |
-| dv/ | reference model, top-level testbench, unit tests, tests list, known issues, mutation table, formal harness |
+| dv/ | reference model, top-level testbench, unit tests, idle activity measurement, tests list, known issues, mutation table, formal harness |
 | doc/ | specification, architecture, design review, verification plan |
 | syn/ | constraints and layout settings |
 | sw/ | register header |
