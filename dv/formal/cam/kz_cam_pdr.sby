@@ -1,6 +1,6 @@
-# Longest-nearest choice of every token entering the CAM's output queue, proved by 1-step
-# induction over kz_cam_pdr_lemma.svh (smtbmc bitwuzla, 9 s; abc pdr gave no answer in 6 min).
-# Left out: the output queue, a second stream, and the history memory, whose outputs are free.
+# Longest-nearest choice of every token as it enters the CAM's output queue and as it leaves
+# the CAM, proved by 1-step induction over kz_cam_pdr_lemma.svh (smtbmc bitwuzla, 17 s, cover 64 s).
+# Left out: the frame facts of OPEN and CLOSE, a second stream, and the history memory, cut free.
 [tasks]
 prove
 cover

@@ -409,6 +409,78 @@ module kz_cam_pdr_formal
     end
   end
 
+  // ==========================================================================
+  // OUTPUT QUEUE
+  // ==========================================================================
+  // The checked token is kept as it enters the queue, with the number of
+  // beats ahead of it, and compared with the beat that leaves in its turn.
+  localparam int unsigned QUEUE_DEPTH = 12;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+
+  logic [3:0]            entry_source;
+  logic [QUEUE_W-1:0]    entry_beats;
+  logic [QUEUE_W-1:0]    entry_before;  // beats of the entry ahead of the checked one
+  logic                  out_pop;
+  logic [QUEUE_W-1:0]    queue_count_q;
+  logic                  queued_q;
+  logic [QUEUE_W-1:0]    queue_ahead_q;
+  logic                  kept_match_q;
+  logic [DIST_W-1:0]     kept_dist_m1_q;
+  logic [LEN_W-1:0]      kept_len_m3_q;
+  logic [7:0]            kept_data_q;
+  logic                  out_checked;
+  logic                  out_ok;
+
+  always_comb begin
+    entry_source[0] = d2_entry.tokens.match;
+    for (int unsigned source = 1; source < 4; source++) begin
+      entry_source[source] = d2_entry.tokens.lit[3-source];
+    end
+    entry_beats = '0;
+    if (u_dut.d2_valid_q) begin
+      entry_beats = d2_entry.passes ? QUEUE_W'(1)
+          : QUEUE_W'(entry_source[0]) + QUEUE_W'(entry_source[1]) + QUEUE_W'(entry_source[2])
+            + QUEUE_W'(entry_source[3]);
+    end
+    entry_before = '0;
+    for (int unsigned source = 0; source < 3; source++) begin
+      if (32'(hit2_slot_q) > source) entry_before = entry_before + QUEUE_W'(entry_source[source]);
+    end
+  end
+
+  assign out_pop     = beat_valid_o && beat_ready_i;
+  assign out_checked = out_pop && queued_q && queue_ahead_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_count_q  <= '0;
+      queued_q       <= 1'b0;
+      queue_ahead_q  <= '0;
+      kept_match_q   <= 1'b0;
+      kept_dist_m1_q <= '0;
+      kept_len_m3_q  <= '0;
+      kept_data_q    <= '0;
+    end else begin
+      queue_count_q <= queue_count_q + entry_beats - QUEUE_W'(out_pop);
+      if (hit2_q) begin
+        queued_q       <= 1'b1;
+        queue_ahead_q  <= queue_count_q + entry_before - QUEUE_W'(out_pop);
+        kept_match_q   <= token_is_match;
+        kept_dist_m1_q <= token_dist_m1;
+        kept_len_m3_q  <= d2_entry.tokens.len_m3;
+        kept_data_q    <= token_data;
+      end else if (out_checked) begin
+        queued_q <= 1'b0;
+      end else if (out_pop && queued_q) begin
+        queue_ahead_q <= queue_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  assign out_ok = beat_o.kind == BEAT_DATA && beat_o.is_match == kept_match_q
+      && (kept_match_q ? (beat_o.dist_m1 == kept_dist_m1_q && beat_o.len_m3 == kept_len_m3_q)
+                       : beat_o.data == kept_data_q);
+
   `include "kz_cam_pdr_lemma.svh"
 
   // ==========================================================================
@@ -419,12 +491,16 @@ module kz_cam_pdr_formal
       || ((flight_count_q != '0 || !step) && (flight_count_q != (FLIGHT_W + 1)'(FLIGHT) || !in_byte)));
   entry_choice_a :
   assert property (@(posedge clk_i) !rst_ni || !hit2_q || token_ok);
+  out_choice_a :
+  assert property (@(posedge clk_i) !rst_ni || !out_checked || out_ok);
 
   match_checked_c :
   cover property (@(posedge clk_i) rst_ni && hit2_q && token_is_match && token_dist_m1 != '0);
   longest_checked_c :
   cover property (@(posedge clk_i) rst_ni && hit2_q && token_is_match && pick_valid_q
       && run_q == token_length);
+  out_checked_c :
+  cover property (@(posedge clk_i) rst_ni && out_checked && kept_match_q);
   literal_checked_c :
   cover property (@(posedge clk_i) rst_ni && hit2_q && !token_is_match && pick_valid_q);
 

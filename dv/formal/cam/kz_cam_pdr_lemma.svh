@@ -185,7 +185,9 @@ assert property (@(posedge clk_i) !rst_ni || !picked_q || decided_q
 stage_a :
 assert property (@(posedge clk_i) !rst_ni
     || ((!u_dut.s2_lz_q || u_dut.s2_valid_q) && (!u_dut.d1_valid_q || !hit1_q || !u_dut.d1_q.passes)
-        && (!hit1_q || u_dut.d1_valid_q) && (!hit2_q || u_dut.d2_valid_q)));
+        && (!hit1_q || u_dut.d1_valid_q) && (!hit2_q || u_dut.d2_valid_q)
+        && (!hit1_q || (hit1_slot_q == '0 ? u_dut.d1_q.tokens.match : u_dut.d1_q.tokens.lit[3-hit1_slot_q]))
+        && (!hit2_q || (hit2_slot_q == '0 ? u_dut.d2_q.tokens.match : u_dut.d2_q.tokens.lit[3-hit2_slot_q]))));
 rel_a :
 assert property (@(posedge clk_i) !rst_ni || !picked_q || decided_q || rel_q < owed_q);
 flight_count_a :
@@ -367,3 +369,88 @@ for (genvar bank = 0; bank < BANKS; bank++) begin : g_lane
           && u_dut.g_bank[bank].u_bank.lane_byte_q == 8'(head.symbol)
           && u_dut.g_bank[bank].u_bank.lane_written_q == head_written[bank*BANK_BYTES+:BANK_BYTES]));
 end
+
+// ==========================================================================
+// OUTPUT QUEUE
+// ==========================================================================
+localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+
+kz_cam_beat_t [QUEUE_DEPTH-1:0] queue_beat;
+logic [QUEUE_PTR_W:0]           kept_slot_sum;
+logic [QUEUE_PTR_W-1:0]         kept_slot;
+logic [QUEUE_PTR_W:0]           write_sum;
+kz_cam_beat_t                   kept_beat;
+
+for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_queue_beat
+  assign queue_beat[entry] = u_dut.u_out.mem_q[entry];
+end
+
+assign kept_slot_sum = (QUEUE_PTR_W + 1)'(u_dut.u_out.rd_ptr_q) + (QUEUE_PTR_W + 1)'(queue_ahead_q);
+assign kept_slot     = (kept_slot_sum >= (QUEUE_PTR_W + 1)'(QUEUE_DEPTH))
+    ? QUEUE_PTR_W'(kept_slot_sum - (QUEUE_PTR_W + 1)'(QUEUE_DEPTH)) : QUEUE_PTR_W'(kept_slot_sum);
+assign write_sum     = (QUEUE_PTR_W + 1)'(u_dut.u_out.rd_ptr_q) + (QUEUE_PTR_W + 1)'(queue_count_q);
+assign kept_beat     = queue_beat[kept_slot];
+
+queue_a :
+assert property (@(posedge clk_i) !rst_ni
+    || (queue_count_q == QUEUE_W'(u_dut.u_out.count_q) && queue_count_q <= QUEUE_W'(QUEUE_DEPTH)
+        && u_dut.u_out.rd_ptr_q < QUEUE_PTR_W'(QUEUE_DEPTH)
+        && u_dut.u_out.wr_ptr_q == ((write_sum >= (QUEUE_PTR_W + 1)'(QUEUE_DEPTH))
+                                    ? QUEUE_PTR_W'(write_sum - (QUEUE_PTR_W + 1)'(QUEUE_DEPTH))
+                                    : QUEUE_PTR_W'(write_sum))));
+once_a :
+assert property (@(posedge clk_i) !rst_ni
+    || (2'(hit1_q) + 2'(hit2_q) + 2'(queued_q) <= 2'd1 && (!queued_q || decided_q)));
+kept_a :
+assert property (@(posedge clk_i) !rst_ni || !queued_q
+    || (queue_ahead_q < queue_count_q && decided_q && !hit1_q && !hit2_q
+        && kept_beat.kind == BEAT_DATA && kept_beat.is_match == kept_match_q
+        && (kept_match_q ? (kept_beat.dist_m1 == kept_dist_m1_q && kept_beat.len_m3 == kept_len_m3_q)
+                         : kept_beat.data == kept_data_q)));
+
+// Tokens that the match stage and the two stages behind it can still add,
+// against the room that the credit left in the queue
+function automatic logic [QUEUE_W-1:0] stage_beats(input logic valid, input kz_cam_stage_t stage);
+  logic [QUEUE_W-1:0] beats;
+  beats = '0;
+  if (valid) begin
+    beats = stage.passes ? QUEUE_W'(1)
+        : QUEUE_W'(stage.tokens.match) + QUEUE_W'(stage.tokens.lit[0]) + QUEUE_W'(stage.tokens.lit[1])
+          + QUEUE_W'(stage.tokens.lit[2]);
+  end
+  return beats;
+endfunction
+
+logic [QUEUE_W:0] pending_beats;
+logic [QUEUE_W:0] flight_beats;
+
+assign pending_beats = (owed_q == '0) ? '0 : (owed_q <= count_t'(2)) ? (QUEUE_W + 1)'(owed_q) : (QUEUE_W + 1)'(1);
+assign flight_beats  = (QUEUE_W + 1)'(stage_beats(u_dut.d2_valid_q, u_dut.d2_q))
+    + (QUEUE_W + 1)'(stage_beats(u_dut.d1_valid_q, u_dut.d1_q)) + pending_beats
+    + (QUEUE_W + 1)'(u_dut.s2_valid_q);
+
+credit_a :
+assert property (@(posedge clk_i) !rst_ni
+    || ((QUEUE_W + 1)'(queue_count_q) + flight_beats <= (QUEUE_W + 1)'(QUEUE_DEPTH)
+        && (!u_dut.d1_q.tokens.match || u_dut.d1_q.tokens.lit[2:1] == '0)
+        && (!u_dut.d2_q.tokens.match || u_dut.d2_q.tokens.lit[2:1] == '0)
+        && (QUEUE_W + 1)'(stage_beats(u_dut.d1_valid_q, u_dut.d1_q)) + pending_beats <= (QUEUE_W + 1)'(3)
+        && (QUEUE_W + 1)'(stage_beats(u_dut.d2_valid_q, u_dut.d2_q))
+           + (QUEUE_W + 1)'(stage_beats(u_dut.d1_valid_q, u_dut.d1_q)) + pending_beats <= (QUEUE_W + 1)'(4)));
+
+// A beat that is not a coded byte follows a closed record at every stage.
+coded_t before_s1;
+logic   before_s1_valid;
+coded_t before_s0;
+logic   before_s0_valid;
+
+assign before_s1       = step ? head : newest_q;
+assign before_s1_valid = step || newest_valid_q;
+assign before_s0       = s1_coded ? s1_entry : before_s1;
+assign before_s0_valid = s1_coded || before_s1_valid;
+
+bound_a :
+assert property (@(posedge clk_i) !rst_ni
+    || ((!u_dut.s2_valid_q || u_dut.s2_lz_q || !newest_valid_q || newest_q.last)
+        && (!u_dut.s1_valid_q || s1_coded || !before_s1_valid || before_s1.last)
+        && (!u_dut.s0_valid_q || s0_coded || !before_s0_valid || before_s0.last)));
