@@ -3952,6 +3952,7 @@ package kz_tb_pkg;
 `include "kz_tb_tests_power.svh"
 `include "kz_tb_tests_irq.svh"
 `include "kz_tb_tests_cold.svh"
+`include "kz_tb_tests_decode.svh"
 
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
@@ -4051,10 +4052,12 @@ package kz_tb_pkg;
         kz_test power_test = create_power_test(name, env);
         kz_test irq_test = create_irq_test(name, env);
         kz_test cold_test = create_cold_test(name, env);
+        kz_test decode_test = create_decode_test(name, env);
         if (mode_test != null) return mode_test;
         if (power_test != null) return power_test;
         if (irq_test != null) return irq_test;
         if (cold_test != null) return cold_test;
+        if (decode_test != null) return decode_test;
         if (name.len() >= 11 && name.substr(0, 10) == "random_init") begin
           random_init = new(name, env);
           return random_init;
