@@ -138,6 +138,15 @@ module kz_tb;
       .commit_i        (u_dut.u_tier.commit_i)
   );
 
+  // ENCODE PATH LINKS
+  // The link wires named in the contracts between the encode units, for the input rate breakdown
+  always @(posedge clk) begin
+    link_count({u_dut.cam_build_valid === 1'b1, u_dut.ts_cam_valid === 1'b1,
+                u_dut.ingest_ts_valid === 1'b1},
+               {u_dut.build_cam_ready === 1'b1, u_dut.cam_ts_ready === 1'b1,
+                u_dut.ts_ingest_ready === 1'b1});
+  end
+
   // IDLE INPUTS AT TIME ZERO
   initial begin
     ctl.rst_n    = 1'b1;

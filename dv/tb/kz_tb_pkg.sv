@@ -127,6 +127,30 @@ package kz_tb_pkg;
   int unsigned cam_most = 0;  // most banks enabled in one cycle
   int unsigned cam_unknown = 0;
 
+  // filled in the top module while link_counting is set: per link of the encode path (ingest to
+  // time-series encoder, to CAM, to frame builder), cycles with a beat taken and with a beat waiting
+  bit link_counting = 0;
+  longint unsigned link_cycles = 0;
+  longint unsigned link_moves[3] = '{default: 0};
+  longint unsigned link_waits[3] = '{default: 0};
+
+  function automatic void link_clear();
+    link_cycles = 0;
+    foreach (link_moves[i]) begin
+      link_moves[i] = 0;
+      link_waits[i] = 0;
+    end
+  endfunction
+
+  function automatic void link_count(bit [2:0] valid, bit [2:0] ready);
+    if (!link_counting) return;
+    link_cycles++;
+    for (int i = 0; i < 3; i++) begin
+      if (valid[i] && ready[i]) link_moves[i]++;
+      if (valid[i] && !ready[i]) link_waits[i]++;
+    end
+  endfunction
+
   function automatic void cam_count(int unsigned banks, int unsigned enabled, bit unknown);
     cam_banks = banks;
     if (!cam_counting) return;

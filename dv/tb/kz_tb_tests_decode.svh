@@ -724,6 +724,8 @@
       expected = frames_each * stream_count;
       env.source.clear_stats();
       env.source.idle_percent = 0;
+      link_clear();
+      link_counting = 1;
       foreach (items[i]) env.source.send(items[i]);
       while (env.source.beats_accepted == 0) env.cycles(1);
       start = env.source.first_accept_cycle;
@@ -733,6 +735,7 @@
         waited++;
       end
       commit_stop = env.frames.last_commit_cycle;
+      link_counting = 0;
       while (!last_item.done && waited < 400_000) begin
         env.cycles(1);
         waited++;
@@ -746,6 +749,10 @@
           "RATE ts input TS+LZSS window 512 %s records, %s: %0d bytes, %0.3f bytes per cycle to the last commit (%0d cycles), %0.3f to the last beat (%0d cycles), longest TREADY stall %0d cycles (no target), measured by make test",
           kind.name(), label, bytes, real'(bytes) / real'(commit_stop - start), commit_stop - start,
           real'(bytes) / real'(port_stop - start), port_stop - start, env.source.max_stall_run);
+      tb_note($sformatf(
+              "%s: over %0d cycles, beats taken and cycles waiting on ingest to time-series encoder %0d %0d, to CAM %0d %0d, to frame builder %0d %0d",
+              label, link_cycles, link_moves[0], link_waits[0], link_moves[1], link_waits[1],
+              link_moves[2], link_waits[2]));
       env.settle();
       env.final_check(READ_SEQUENTIAL);
       foreach (sources[s]) expect_frames(sources[s].stream, MODEL_TS_LZSS, name);
