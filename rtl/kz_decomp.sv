@@ -526,9 +526,11 @@ module kz_decomp
   logic         [TAKE_W-1:0]      src_avail;
   logic         [TAKE_W-1:0]      src_left;
   logic                           lz_run;
-  logic                           lz_ready;
+  logic         [       1:0]      lz_out_take;
   logic                           lz_valid;
   kz_dec_elem_t                   lz_elem;
+  logic                           lz_next_valid;
+  kz_dec_elem_t                   lz_next;
   logic         [TAKE_W-1:0]      lz_take;
   logic                           ts_run;
   logic                           ts_valid;
@@ -592,17 +594,25 @@ module kz_decomp
       .left_i     (src_left),
       .peek_i     (src_peek),
       .take_o     (lz_take),
-      .out_valid_o(lz_valid),
-      .out_elem_o (lz_elem),
-      .out_ready_i(lz_ready)
+      .out_valid_o     (lz_valid),
+      .out_elem_o      (lz_elem),
+      .out_next_valid_o(lz_next_valid),
+      .out_next_o      (lz_next),
+      .out_take_i      (lz_out_take)
   );
 
-  // The time-series decoder reads up to two payload bytes a cycle in TS mode
-  // and the LZSS output in TS+LZSS mode.
+  // The time-series decoder reads up to two bytes a cycle, of the payload in
+  // TS mode and of the LZSS output in TS+LZSS mode.
+  logic lz_first_byte;
+  logic lz_second_byte;
+
+  assign lz_first_byte  = lz_valid && (lz_elem.kind == ELEM_BYTE);
+  assign lz_second_byte = lz_next_valid && (lz_next.kind == ELEM_BYTE);
+
   always_comb begin
     if (ts_from_lz) begin
-      ts_in_avail = (lz_valid && lz_elem.kind == ELEM_BYTE) ? 2'd1 : 2'd0;
-      ts_in_data  = {8'h00, lz_elem.data};
+      ts_in_avail = lz_first_byte ? (lz_second_byte ? 2'd2 : 2'd1) : 2'd0;
+      ts_in_data  = {lz_next.data, lz_elem.data};
       ts_in_end   = lz_valid && (lz_elem.kind == ELEM_END);
       ts_in_fault = lz_valid && (lz_elem.kind == ELEM_FAULT);
     end else begin
@@ -691,7 +701,7 @@ module kz_decomp
     endcase
   end
 
-  assign lz_ready = (hdr_mode_q == MODE_LZSS) ? elem_pop : (ts_from_lz && ts_take != 2'd0);
+  assign lz_out_take = (hdr_mode_q == MODE_LZSS) ? {1'b0, elem_pop} : (ts_from_lz ? ts_take : 2'd0);
   assign ts_ready = elem_pop && ts_run;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -19,7 +19,9 @@ module kz_decomp_lzss
 
     output logic         out_valid_o,
     output kz_dec_elem_t out_elem_o,
-    input  logic         out_ready_i
+    output logic         out_next_valid_o,  // a second element follows the first
+    output kz_dec_elem_t out_next_o,
+    input  logic [1:0]   out_take_i         // elements taken, 0 to 2
 );
 
   localparam int unsigned HIST_BYTES = 1 << HIST_W;
@@ -35,9 +37,13 @@ module kz_decomp_lzss
 
   typedef struct packed {
     token_kind_e            kind;
+    logic                   pair;     // a literal followed by a second one
     logic [7:0]             literal;
+    logic [7:0]             second;
     logic [MATCH_LEN_W-1:0] length;
     logic [HIST_W-1:0]      source;   // history byte of the first copied byte
+    logic                   near_one;  // distance 1
+    logic                   near_two;  // distance 2
   } token_t;
 
   // ==========================================================================
@@ -77,6 +83,10 @@ module kz_decomp_lzss
   logic                        parse_try;
   logic                        parse_stop;
   logic                        parse_token;
+  logic                        parse_pair;
+  logic                        pair_ok;
+  logic                        next_literal;
+  logic      [     TAKE_W-1:0] take;
   token_t                      token;
 
   assign flag_due = slot_q == SLOT_FLAG;
@@ -91,7 +101,7 @@ module kz_decomp_lzss
   assign length = MATCH_LEN_W'(code.len_m3) + MATCH_LEN_W'(MATCH_MIN);
   assign distance = (HIST_W + 1)'(code.dist_m1) + 1'b1;
   assign window_bytes = (HIST_W + 1)'(128) << window_i;
-  assign produced = is_match ? POS_W'(length) : POS_W'(1);
+  assign produced = is_match ? POS_W'(length) : (parse_pair ? POS_W'(2) : POS_W'(1));
   assign pos_after = pos_q + produced;
 
   // The payload may end only at a group end or after the last token of a
@@ -119,13 +129,26 @@ module kz_decomp_lzss
   assign parse_stop = parse_try && (at_end || cut || ((avail_i >= need) && (bad_match || over_limit)));
   assign parse_token = parse_try && !at_end && !cut && (avail_i >= need) && !bad_match
                     && !over_limit;
-  assign take_o = parse_token ? need : '0;
+
+  // Two literals of one group are taken in a cycle when both are at hand.
+  // A pair never reaches the raw length, so the limit checks of the first
+  // literal hold for both.
+  assign next_literal = (slot != 3'd7) && !flags[3'(slot+3'd1)];
+  assign pair_ok = !is_match && next_literal && (avail_i > need)
+                && (!limit_en_i || (room_q > POS_W'(2)));
+  assign parse_pair = parse_token && pair_ok;
+  assign take = need + TAKE_W'(pair_ok);
+  assign take_o = parse_token ? take : '0;
 
   always_comb begin
     token         = '0;
+    token.pair    = parse_pair;
     token.literal = token_low;
+    token.second  = token_high;
     token.length  = length;
     token.source  = HIST_W'(pos_q - POS_W'(distance));
+    token.near_one = code.dist_m1 == '0;
+    token.near_two = code.dist_m1 == DIST_W'(1);
     if (parse_stop) begin
       token.kind = (at_end && end_clean) ? TOKEN_END : TOKEN_FAULT;
     end else if (is_match) begin
@@ -147,7 +170,7 @@ module kz_decomp_lzss
       pos_q   <= '0;
       room_q  <= POS_W'(raw_len_i);
     end else if (parse_token) begin
-      slot_q  <= FLAG_SLOT_W'(slot) + 1'b1;
+      slot_q  <= FLAG_SLOT_W'(slot) + FLAG_SLOT_W'(parse_pair) + 1'b1;
       flags_q <= flags;
       pos_q   <= pos_after;
       room_q  <= room_q - produced;
@@ -204,9 +227,11 @@ module kz_decomp_lzss
   // ==========================================================================
   // COPY
   // ==========================================================================
-  // A match reads one history byte per cycle. Its source is at least one byte
-  // behind the write pointer, and that byte was written at the last edge, so
-  // an overlapping copy repeats the bytes it has just produced.
+  // A match reads one history byte per cycle, at a distance that stays the
+  // same while it copies. The history is written a cycle after its bytes are
+  // handed on, from registers, so the 512-way read never drives the 512-way
+  // write within a cycle. The last two bytes may not be written yet, so a
+  // match at distance 1 or 2 reads them from their own registers.
   logic         [            7:0] hist_q      [HIST_BYTES];
   logic         [     HIST_W-1:0] wr_q;
   logic                           copy_busy_q;
@@ -214,18 +239,35 @@ module kz_decomp_lzss
   logic         [MATCH_LEN_W-1:0] copy_left_q;
   logic                           out_room;
   logic                           copy_go;
+  logic                           copy_pair;
   logic         [     HIST_W-1:0] copy_src;
   logic         [MATCH_LEN_W-1:0] copy_left;
   logic                           copy_last;
   logic                           emit_byte;
+  logic                           emit_second;
+  logic         [            7:0] copy_byte;
   kz_dec_elem_t                   emit;
+  kz_dec_elem_t                   emit_next;
+  logic         [       1:0][7:0] recent_q;  // bytes before the write pointer, last first
 
-  assign copy_go   = (tok_count_q != '0) && out_room;
-  assign copy_src  = copy_busy_q ? copy_src_q : head.source;
-  assign copy_left = copy_busy_q ? copy_left_q : head.length;
-  assign copy_last = copy_left == MATCH_LEN_W'(1);
-  assign tok_pop   = copy_go && ((head.kind != TOKEN_MATCH) || copy_last);
-  assign emit_byte = copy_go && ((head.kind == TOKEN_LITERAL) || (head.kind == TOKEN_MATCH));
+  assign copy_pair   = (head.kind == TOKEN_LITERAL) && head.pair;
+  assign copy_go     = (tok_count_q != '0) && out_room;
+  assign copy_src    = copy_busy_q ? copy_src_q : head.source;
+  assign copy_left   = copy_busy_q ? copy_left_q : head.length;
+  assign copy_last   = copy_left == MATCH_LEN_W'(1);
+  assign tok_pop     = copy_go && ((head.kind != TOKEN_MATCH) || copy_last);
+  assign emit_byte   = copy_go && ((head.kind == TOKEN_LITERAL) || (head.kind == TOKEN_MATCH));
+  assign emit_second = copy_go && copy_pair;
+
+  always_comb begin
+    if (head.near_one) begin
+      copy_byte = recent_q[0];
+    end else if (head.near_two) begin
+      copy_byte = recent_q[1];
+    end else begin
+      copy_byte = hist_q[copy_src];
+    end
+  end
 
   always_comb begin
     emit.data = 8'h00;
@@ -236,18 +278,15 @@ module kz_decomp_lzss
       end
       TOKEN_MATCH: begin
         emit.kind = ELEM_BYTE;
-        emit.data = hist_q[copy_src];
+        emit.data = copy_byte;
       end
       TOKEN_END: emit.kind = ELEM_END;
       default:   emit.kind = ELEM_FAULT;
     endcase
   end
 
-  always_ff @(posedge clk_i) begin
-    if (emit_byte) begin
-      hist_q[wr_q] <= emit.data;
-    end
-  end
+  assign emit_next.kind = ELEM_BYTE;
+  assign emit_next.data = head.second;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,7 +294,55 @@ module kz_decomp_lzss
     end else if (init_i) begin
       wr_q <= '0;
     end else if (emit_byte) begin
-      wr_q <= wr_q + 1'b1;
+      wr_q <= wr_q + (emit_second ? HIST_W'(2) : HIST_W'(1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_q <= '0;
+    end else if (emit_byte) begin
+      recent_q <= emit_second ? {emit.data, emit_next.data} : {recent_q[0], emit.data};
+    end
+  end
+
+  // History write
+  logic                   hist_wr_q;  // one byte waits for its write
+  logic                   hist_wr_pair_q;  // and a second one after it
+  logic [     HIST_W-1:0] hist_addr_q;
+  logic [     HIST_W-1:0] hist_addr_next;
+  logic [1:0][       7:0] hist_data_q;
+  logic                   hist_wr_en;
+
+  assign hist_wr_en = emit_byte || hist_wr_q;
+  assign hist_addr_next = hist_addr_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_wr_q      <= 1'b0;
+      hist_wr_pair_q <= 1'b0;
+    end else if (hist_wr_en) begin
+      hist_wr_q      <= emit_byte;
+      hist_wr_pair_q <= emit_second;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_addr_q <= '0;
+      hist_data_q <= '0;
+    end else if (emit_byte) begin
+      hist_addr_q <= wr_q;
+      hist_data_q <= {emit_next.data, emit.data};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hist_wr_q) begin
+      hist_q[hist_addr_q] <= hist_data_q[0];
+    end
+    if (hist_wr_pair_q) begin
+      hist_q[hist_addr_next] <= hist_data_q[1];
     end
   end
 
@@ -276,36 +363,54 @@ module kz_decomp_lzss
   // ==========================================================================
   // OUTPUT QUEUE
   // ==========================================================================
-  kz_dec_elem_t       outq_q       [2];
-  logic               outq_wr_q;
-  logic               outq_rd_q;
-  logic         [1:0] outq_count_q;
-  logic               outq_pop;
+  // Four elements, so a pair enters while two wait. The taker sees the first
+  // two and may take either one or both.
+  localparam int unsigned OUTQ_DEPTH = 4;
+  localparam int unsigned OUTQ_PTR_W = 2;
+  localparam int unsigned OUTQ_COUNT_W = 3;
 
-  assign out_room    = outq_count_q != 2'd2;
-  assign outq_pop    = out_valid_o && out_ready_i;
+  kz_dec_elem_t                    outq_q       [OUTQ_DEPTH];
+  logic         [  OUTQ_PTR_W-1:0] outq_wr_q;
+  logic         [  OUTQ_PTR_W-1:0] outq_rd_q;
+  logic         [OUTQ_COUNT_W-1:0] outq_count_q;
+  logic         [  OUTQ_PTR_W-1:0] outq_wr_next;
+  logic         [  OUTQ_PTR_W-1:0] outq_rd_next;
+  logic         [             1:0] outq_push;
+
+  // The room is judged from the count alone, as if nothing left this cycle.
+  assign out_room = copy_pair ? (outq_count_q <= OUTQ_COUNT_W'(OUTQ_DEPTH - 2))
+                              : (outq_count_q != OUTQ_COUNT_W'(OUTQ_DEPTH));
+  assign outq_push = {1'b0, copy_go} + {1'b0, emit_second};
+  assign outq_wr_next = outq_wr_q + 1'b1;
+  assign outq_rd_next = outq_rd_q + 1'b1;
+
   assign out_valid_o = outq_count_q != '0;
-  assign out_elem_o  = outq_q[outq_rd_q];
+  assign out_elem_o = outq_q[outq_rd_q];
+  assign out_next_valid_o = outq_count_q > OUTQ_COUNT_W'(1);
+  assign out_next_o = outq_q[outq_rd_next];
 
   always_ff @(posedge clk_i) begin
     if (copy_go) begin
       outq_q[outq_wr_q] <= emit;
     end
+    if (emit_second) begin
+      outq_q[outq_wr_next] <= emit_next;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      outq_wr_q    <= 1'b0;
-      outq_rd_q    <= 1'b0;
+      outq_wr_q    <= '0;
+      outq_rd_q    <= '0;
       outq_count_q <= '0;
     end else if (init_i) begin
-      outq_wr_q    <= 1'b0;
-      outq_rd_q    <= 1'b0;
+      outq_wr_q    <= '0;
+      outq_rd_q    <= '0;
       outq_count_q <= '0;
-    end else if (copy_go || outq_pop) begin
-      outq_wr_q    <= outq_wr_q ^ copy_go;
-      outq_rd_q    <= outq_rd_q ^ outq_pop;
-      outq_count_q <= outq_count_q + 2'(copy_go) - 2'(outq_pop);
+    end else if (copy_go || (out_take_i != '0)) begin
+      outq_wr_q    <= outq_wr_q + OUTQ_PTR_W'(outq_push);
+      outq_rd_q    <= outq_rd_q + OUTQ_PTR_W'(out_take_i);
+      outq_count_q <= outq_count_q + OUTQ_COUNT_W'(outq_push) - OUTQ_COUNT_W'(out_take_i);
     end
   end
 

@@ -1977,9 +1977,7 @@ module tb;
         beats, count, mode, wild ? " with random timestamps and values" : "", total, rate,
         last_r_cycle - measure_start, restarts - restarts_before);
     checks++;
-    // Random timestamps and values code to up to 9 bytes a record, above the
-    // LZSS stage's byte a cycle in TS+LZSS, so that figure is shown only.
-    if (rate < THROUGHPUT_TARGET && !wild) begin
+    if (rate < THROUGHPUT_TARGET) begin
       fail($sformatf("decode rate of mode %0d is %0.3f, below %0.2f", mode, rate, THROUGHPUT_TARGET
            ));
     end
