@@ -101,7 +101,7 @@ module kz_decomp_lzss
   assign length = MATCH_LEN_W'(code.len_m3) + MATCH_LEN_W'(MATCH_MIN);
   assign distance = (HIST_W + 1)'(code.dist_m1) + 1'b1;
   assign window_bytes = (HIST_W + 1)'(128) << window_i;
-  assign produced = is_match ? POS_W'(length) : (parse_pair ? POS_W'(2) : POS_W'(1));
+  assign produced = is_match ? POS_W'(length) : (pair_ok ? POS_W'(2) : POS_W'(1));
   assign pos_after = pos_q + produced;
 
   // The payload may end only at a group end or after the last token of a
@@ -170,7 +170,7 @@ module kz_decomp_lzss
       pos_q   <= '0;
       room_q  <= POS_W'(raw_len_i);
     end else if (parse_token) begin
-      slot_q  <= FLAG_SLOT_W'(slot) + FLAG_SLOT_W'(parse_pair) + 1'b1;
+      slot_q  <= FLAG_SLOT_W'(slot) + FLAG_SLOT_W'(pair_ok) + 1'b1;
       flags_q <= flags;
       pos_q   <= pos_after;
       room_q  <= room_q - produced;
