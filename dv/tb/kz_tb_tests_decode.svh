@@ -769,6 +769,71 @@
     endtask
   endclass
 
+  // rate_decode_cold_ts: sequential 1 KiB bursts over COLD TS and TS+LZSS frames of records with
+  // random timestamps and values, with the cold memory's latency of a busy interconnect
+  class kz_test_rate_decode_cold_ts extends kz_cold_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      kz_model_mode_e modes[2] = '{MODEL_TS, MODEL_TS_LZSS};
+      int unsigned frames = 4;
+      int unsigned per_frame = 4096 / MODEL_TS_RECORD;
+      set_ring(32'h0E00_0000, 4096);
+      set_watermarks(189, 190);
+      env.set_frame_limit(4096);
+      random_latency(2, 20);
+      env.cold.read_latency = 30;
+      env.cold.read_latency_max = 50;
+      env.cold.ar_ready_percent = 90;
+      env.cold.valid_percent = 95;
+
+      foreach (modes[m]) begin
+        int unsigned stream = 50 + m;
+        kz_ts_source source = new(stream, modes[m], 2, TS_RANDOM, rng.next());
+        kz_read_burst bursts[$];
+        longint unsigned start, stop;
+        int unsigned total = 0;
+        real rate;
+        env.set_mode(stream, 1, modes[m], 2);
+        repeat (frames * per_frame + 1) begin
+          env.source.send(kz_axis_item::from_record(source.next()));
+          while (env.source.queue.size() > 16) env.cycles(8);
+        end
+        env.close_all();
+        migrate_everything();
+        for (int f = 0; f < int'(frames); f++) expect_entry(stream, f, MODEL_COLD, "before reads");
+        wait_reads_idle();
+
+        // cycles from the first AR handshake to the last RLAST handshake, RREADY held high
+        env.host.rready_percent = 100;
+        env.host.max_outstanding = 4;
+        env.host.ar_gap_max = 0;
+        for (int f = 0; f < int'(frames); f++)
+          for (int offset = 0; offset < 4096; offset += 1024)
+            bursts.push_back(kz_read_burst::make(read_address(stream, f, offset), 255));
+        env.issue_and_wait(bursts);
+        start = bursts[0].accept_cycle;
+        stop = bursts[bursts.size()-1].done_cycle;
+        foreach (bursts[i]) total += 4 * bursts[i].beats();
+        rate = real'(total) / real'(stop - start);
+        $display(
+            "RATE decode cold random %s: %0d bytes in %0d cycles, %0.3f bytes per cycle (target %0.2f), %s",
+            modes[m].name(), total, stop - start, rate, RATE_TARGET, "measured by make test");
+        tb_check(rate >= RATE_TARGET, $sformatf("cold decode rate of random records %s %0.3f below %0.2f",
+                                                modes[m].name(), rate, RATE_TARGET));
+        for (int f = 0; f < int'(frames); f++) begin
+          kz_bytes_t content = content_of(stream, f);
+          bit have[$];
+          for (int b = 0; b < 4; b++)
+            env.check_burst(bursts[4*f+b], 1, content.size(), content, have, 1);
+        end
+      end
+      board.final_check();
+    endtask
+  endclass
+
   // DECODE TEST SELECTION
   function automatic kz_test create_decode_test(string name, kz_env env);
     kz_test_rate_decode_random rate_decode_random;
@@ -777,6 +842,7 @@
     kz_test_ts_read_interleave ts_read_interleave;
     kz_test_ts_read_cold ts_read_cold;
     kz_test_rate_ts_input rate_ts_input;
+    kz_test_rate_decode_cold_ts rate_decode_cold_ts;
     case (name)
       "rate_decode_random": begin
         rate_decode_random = new(name, env);
@@ -801,6 +867,10 @@
       "rate_ts_input": begin
         rate_ts_input = new(name, env);
         return rate_ts_input;
+      end
+      "rate_decode_cold_ts": begin
+        rate_decode_cold_ts = new(name, env);
+        return rate_decode_cold_ts;
       end
       default: return null;
     endcase
