@@ -131,6 +131,8 @@ package kz_model_pkg;
   endclass
 
   // TIME-SERIES STATE
+  typedef class kz_ts_codec;
+
   class kz_ts_state;
     bit [31:0] delta;
     bit [31:0] ref_t;
@@ -144,6 +146,26 @@ package kz_model_pkg;
       twin.prev_t = prev_t;
       twin.prev_r = prev_r;
       return twin;
+    endfunction
+
+    // Frame open: of the carried state only the delta is kept
+    function void open(bit [31:0] first_ts);
+      ref_t  = first_ts - delta;
+      prev_t = ref_t;
+      prev_r = '0;
+    endfunction
+
+    // Timestamp that codes a zero residual
+    function bit [31:0] grid();
+      return ref_t + delta;
+    endfunction
+
+    function bit [31:0] residual(bit [31:0] t);
+      return t - grid();
+    endfunction
+
+    function void step(bit [31:0] t, bit [31:0] r);
+      kz_ts_codec::advance(ref_t, delta, prev_t, prev_r, t, r);
     endfunction
   endclass
 
@@ -393,7 +415,8 @@ package kz_model_pkg;
                                       output kz_uints_t segment_ends, output int unsigned ts_bits,
                                       output int unsigned value_bits);
       kz_bit_writer writer = new();
-      bit [31:0] delta, ref_t, prev_t, prev_r, prev_v;
+      kz_ts_state work;
+      bit [31:0] prev_v;
       bit [31:0] t, v, r, z;
       int unsigned width;
       int unsigned mark;
@@ -404,10 +427,8 @@ package kz_model_pkg;
       if (records.size() == 0) return writer.bytes;
 
       // Frame open
-      delta  = state.delta;
-      ref_t  = records[0].timestamp() - delta;
-      prev_t = ref_t;
-      prev_r = '0;
+      work = state.copy();
+      work.open(records[0].timestamp());
       prev_v = '0;
 
       foreach (records[i]) begin
@@ -416,7 +437,7 @@ package kz_model_pkg;
 
         // Timestamp code
         mark = writer.bit_count;
-        r = t - (ref_t + delta);
+        r = work.residual(t);
         width = residual_width(r);
         case (width)
           0: writer.put(0, 1);
@@ -426,7 +447,7 @@ package kz_model_pkg;
           default: writer.put(32'b1111, 4);
         endcase
         writer.put(r, width);
-        advance(ref_t, delta, prev_t, prev_r, t, r);
+        work.step(t, r);
         ts_bits += writer.bit_count - mark;
 
         // Value code
@@ -451,10 +472,10 @@ package kz_model_pkg;
         segment_ends.push_back(writer.bytes.size());
       end
 
-      state.delta  = delta;
-      state.ref_t  = ref_t;
-      state.prev_t = prev_t;
-      state.prev_r = prev_r;
+      state.delta  = work.delta;
+      state.ref_t  = work.ref_t;
+      state.prev_t = work.prev_t;
+      state.prev_r = work.prev_r;
       return writer.bytes;
     endfunction
 
@@ -473,7 +494,8 @@ package kz_model_pkg;
                                  output kz_record records[$], output int unsigned ts_bits,
                                  output int unsigned value_bits);
       kz_bit_reader reader = new(payload);
-      bit [31:0] delta, ref_t, prev_t, prev_r, prev_v;
+      kz_ts_state work = new();
+      bit [31:0] prev_v;
       bit [31:0] t, v, r, z, field;
       int unsigned width;
       int unsigned ones;
@@ -483,11 +505,9 @@ package kz_model_pkg;
       records = {};
       ts_bits = 0;
       value_bits = 0;
-      delta   = start_delta;
-      ref_t   = first_ts - delta;
-      prev_t  = ref_t;
-      prev_r  = '0;
-      prev_v  = '0;
+      work.delta = start_delta;
+      work.open(first_ts);
+      prev_v = '0;
 
       for (int unsigned i = 0; i < count; i++) begin
         // Timestamp prefix
@@ -510,8 +530,8 @@ package kz_model_pkg;
           return $sformatf(
               "record %0d residual %0d coded in a %0d-bit field", i, signed'(r), width
           );
-        t = ref_t + delta + r;
-        advance(ref_t, delta, prev_t, prev_r, t, r);
+        t = work.grid() + r;
+        work.step(t, r);
         ts_bits += reader.position - mark;
 
         // Value
