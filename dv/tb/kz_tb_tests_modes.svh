@@ -6,28 +6,27 @@
     int unsigned stream;
     int unsigned per_frame;  // records per frame, the FRAME_LIMIT the test sets
     int unsigned in_frame;
-    bit [31:0] delta, ref_t, prev_t, prev_r, prev_v, last_t;
+    kz_ts_state state;
+    bit [31:0] prev_v, last_t;
     bit started;
 
     function new(int unsigned stream, int unsigned per_frame, bit [31:0] start_ts);
       this.stream = stream;
       this.per_frame = per_frame;
+      state = new();
       last_t = start_ts;
     endfunction
 
     function kz_record next(bit [31:0] residual, bit [31:0] difference, bit [31:0] open_step = 0);
       bit [31:0] t;
       if (in_frame == 0) begin
-        t = started ? last_t + (open_step != 0 ? open_step : delta) : last_t;
-        ref_t  = t - delta;
-        prev_t = ref_t;
-        prev_r = 0;
+        t = started ? last_t + (open_step != 0 ? open_step : state.delta) : last_t;
+        state.open(t);
         prev_v = 0;
-        residual = 0;
       end else begin
-        t = ref_t + delta + residual;
+        t = state.grid() + residual;
       end
-      kz_ts_codec::advance(ref_t, delta, prev_t, prev_r, t, t - (ref_t + delta));
+      state.step(t, state.residual(t));
       started = 1;
       last_t = t;
       prev_v += difference;
@@ -1194,16 +1193,59 @@
     endtask
   endclass
 
-  // ts_bits: timestamp code bits per record in the TS frames that the design wrote. The target is
-  // checked on the mean over the streams of each frame size, as the specification's table gives
-  // it. A single stream of 2,048 records can exceed 1.5 under the coding rule itself (a delta
-  // learned from a jittered sample ramps the residuals by a few ticks a record until they leave
-  // the 7-bit class), so the worst stream is printed and not held to the target.
+  // ts_bits: timestamp code bits per record in the TS frames that the design wrote, against the
+  // target for every stream and for the mean over the streams of each frame size
   class kz_test_ts_bits extends kz_mode_test;
     localparam real TS_BITS_TARGET = 1.5;
+    int unsigned measured;  // streams measured
+    string over[$];  // streams above the target
+    real worst;
+    string worst_name;
 
     function new(string name, kz_env env);
       super.new(name, env);
+    endfunction
+
+    // Bits per timestamp of one stream over its TS and TS+LZSS frames in the monitor
+    function real stream_bits(input int unsigned stream, input string name,
+                              input int unsigned expected_records, output int unsigned bits,
+                              output int unsigned records);
+      int unsigned unparsed = 0;
+      real mean;
+      bits = 0;
+      records = 0;
+      for (int f = 0; f < env.frames.frames[stream].size(); f++) begin
+        kz_frame_seen frame = env.frames.frames[stream][f];
+        if (frame.mode != MODEL_TS && frame.mode != MODEL_TS_LZSS) continue;
+        if (!frame.parsed) begin
+          unparsed++;
+          continue;
+        end
+        bits += frame.ts_bits;
+        records += {frame.image[7], frame.image[6]} / MODEL_TS_RECORD;
+      end
+      tb_check(unparsed == 0, $sformatf("%s: %0d TS frames whose codes did not parse", name,
+                                        unparsed));
+      tb_check(records == expected_records, $sformatf(
+               "%s: %0d timestamps in TS frames, expected %0d", name, records, expected_records));
+      mean = records == 0 ? 99.0 : real'(bits) / real'(records);
+      measured++;
+      if (mean > worst) begin
+        worst = mean;
+        worst_name = name;
+      end
+      if (mean > TS_BITS_TARGET) over.push_back($sformatf("%s %0.3f", name, mean));
+      return mean;
+    endfunction
+
+    // Every stream at or below the target
+    function void check_streams();
+      string text = "";
+      foreach (over[i]) text = {text, "; ", over[i]};
+      $display("TS_BITS worst stream %0.3f bits per timestamp (target %0.2f), %s, %0d of %0d streams above the target, measured by make test",
+               worst, TS_BITS_TARGET, worst_name, over.size(), measured);
+      tb_check(over.size() == 0, $sformatf("%0d of %0d streams above %0.2f bits per timestamp%s",
+                                           over.size(), measured, TS_BITS_TARGET, text));
     endfunction
 
     virtual task body();
@@ -1211,7 +1253,6 @@
       int unsigned sizes[3] = '{128, 256, 512};
       int unsigned records_each = 2048;
       int unsigned all_bits = 0, all_records = 0;
-      real worst = 0.0;
       real cell_mean;
       watchdog_cycles = tb_cycle + 8_000_000;
 
@@ -1238,25 +1279,10 @@
 
         // bits parsed from the payloads the design wrote, per stream
         foreach (periods[p]) begin
-          int unsigned bits = 0, records = 0, unparsed = 0;
-          real mean;
-          for (int f = 0; f < env.frames.frames[p+1].size(); f++) begin
-            kz_frame_seen frame = env.frames.frames[p+1][f];
-            if (frame.mode != MODEL_TS) continue;
-            if (!frame.parsed) begin
-              unparsed++;
-              continue;
-            end
-            bits += frame.ts_bits;
-            records += {frame.image[7], frame.image[6]} / MODEL_TS_RECORD;
-          end
-          tb_check(unparsed == 0, $sformatf("period %0d: %0d TS frames whose codes did not parse",
-                                            periods[p], unparsed));
-          tb_check(records == records_each, $sformatf(
-                   "period %0d, frames of %0d records: %0d timestamps in TS frames, expected %0d",
-                   periods[p], sizes[z], records, records_each));
-          mean = records == 0 ? 99.0 : real'(bits) / real'(records);
-          if (mean > worst) worst = mean;
+          int unsigned bits, records;
+          real mean = stream_bits(p + 1, $sformatf(
+                                  "stream %0d (period %0d, frames of %0d records)", p + 1,
+                                  periods[p], sizes[z]), records_each, bits, records);
           total_bits += bits;
           total_records += records;
           line = {line, $sformatf(" %0.3f", mean)};
@@ -1270,9 +1296,10 @@
                  "frames of %0d records: %0.3f bits per timestamp above %0.2f", sizes[z], cell_mean,
                  TS_BITS_TARGET));
       end
-      $display("TS_BITS all frames %0.3f bits per timestamp (target %0.2f), worst stream %0.3f, %s",
+      $display("TS_BITS all frames %0.3f bits per timestamp (target %0.2f), %s",
                all_records == 0 ? 99.0 : real'(all_bits) / real'(all_records), TS_BITS_TARGET,
-               worst, "measured by make test");
+               "measured by make test");
+      check_streams();
     endtask
   endclass
 
