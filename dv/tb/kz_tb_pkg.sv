@@ -3949,6 +3949,7 @@ package kz_tb_pkg;
 
 `include "dv/tb/kz_tb_tests_tier.svh"
 `include "kz_tb_tests_modes.svh"
+`include "kz_tb_tests_ts.svh"
 `include "kz_tb_tests_power.svh"
 `include "kz_tb_tests_irq.svh"
 `include "kz_tb_tests_cold.svh"
@@ -4051,7 +4052,9 @@ package kz_tb_pkg;
         kz_test power_test = create_power_test(name, env);
         kz_test irq_test = create_irq_test(name, env);
         kz_test cold_test = create_cold_test(name, env);
+        kz_test ts_test = create_ts_test(name, env);
         if (mode_test != null) return mode_test;
+        if (ts_test != null) return ts_test;
         if (power_test != null) return power_test;
         if (irq_test != null) return irq_test;
         if (cold_test != null) return cold_test;
