@@ -133,26 +133,48 @@ package kz_model_pkg;
   // TIME-SERIES STATE
   typedef class kz_ts_codec;
 
+  // Rule that moved the state for a record
+  typedef enum bit [2:0] {
+    TS_RULE_ZERO,    // r = 0
+    TS_RULE_ANCHOR,  // re-anchor at a zero delta or a residual past the 7-bit class
+    TS_RULE_RAMP,    // re-anchor on a ramp of 7-bit residuals
+    TS_RULE_KEPT,    // isolated jitter, grid kept
+    TS_RULE_MOVED    // the grid has moved
+  } kz_ts_rule_e;
+
   class kz_ts_state;
     bit [31:0] delta;
     bit [31:0] ref_t;
     bit [31:0] prev_t;
     bit [31:0] prev_r;
+    bit [31:0] prev2_r;
+    bit prev_a;  // the previous record re-anchored
+    bit prev2_a;
+
+    function void load(kz_ts_state other);
+      delta   = other.delta;
+      ref_t   = other.ref_t;
+      prev_t  = other.prev_t;
+      prev_r  = other.prev_r;
+      prev2_r = other.prev2_r;
+      prev_a  = other.prev_a;
+      prev2_a = other.prev2_a;
+    endfunction
 
     function kz_ts_state copy();
       kz_ts_state twin = new();
-      twin.delta  = delta;
-      twin.ref_t  = ref_t;
-      twin.prev_t = prev_t;
-      twin.prev_r = prev_r;
+      twin.load(this);
       return twin;
     endfunction
 
     // Frame open: of the carried state only the delta is kept
     function void open(bit [31:0] first_ts);
-      ref_t  = first_ts - delta;
-      prev_t = ref_t;
-      prev_r = '0;
+      ref_t   = first_ts - delta;
+      prev_t  = ref_t;
+      prev_r  = '0;
+      prev2_r = '0;
+      prev_a  = 0;
+      prev2_a = 0;
     endfunction
 
     // Timestamp that codes a zero residual
@@ -164,8 +186,8 @@ package kz_model_pkg;
       return t - grid();
     endfunction
 
-    function void step(bit [31:0] t, bit [31:0] r);
-      kz_ts_codec::advance(ref_t, delta, prev_t, prev_r, t, r);
+    function kz_ts_rule_e step(bit [31:0] t, bit [31:0] r);
+      return kz_ts_codec::advance(this, t, r);
     endfunction
   endclass
 
@@ -393,22 +415,38 @@ package kz_model_pkg;
       return 32;
     endfunction
 
-    static function void advance(ref bit [31:0] ref_t, ref bit [31:0] delta, ref bit [31:0] prev_t,
-                                 ref bit [31:0] prev_r, input bit [31:0] t, input bit [31:0] r);
+    // A 7-bit residual on a ramp: the residuals grow by the same step as the two before, which
+    // a delta off by that step gives
+    static function bit on_ramp(kz_ts_state state, bit [31:0] r);
+      return state.prev_r != 0 && r != state.prev_r && r - state.prev_r == state.prev_r - state.prev2_r
+          && (state.prev2_r != 0 || state.prev2_a);
+    endfunction
+
+    static function kz_ts_rule_e advance(kz_ts_state state, bit [31:0] t, bit [31:0] r);
       int unsigned width = residual_width(r);
-      if (width == 0) begin
-        ref_t = t;
-      end else if (width > 7 || delta == 0) begin
-        // re-anchor, also while no period is known yet
-        delta = t - prev_t;
-        ref_t = t;
-      end else if (r != prev_r) begin
-        ref_t = ref_t + delta;
-      end else begin
-        ref_t = t;
-      end
-      prev_t = t;
-      prev_r = r;
+      kz_ts_rule_e rule;
+      if (width == 0) rule = TS_RULE_ZERO;
+      else if (width > 7 || state.delta == 0) rule = TS_RULE_ANCHOR;
+      else if (on_ramp(state, r)) rule = TS_RULE_RAMP;
+      else if (r != state.prev_r) rule = TS_RULE_KEPT;
+      else rule = TS_RULE_MOVED;
+
+      case (rule)
+        TS_RULE_ANCHOR, TS_RULE_RAMP: begin
+          state.delta = t - state.prev_t;
+          state.ref_t = t;
+        end
+        TS_RULE_KEPT: state.ref_t = state.ref_t + state.delta;
+        default: state.ref_t = t;
+      endcase
+
+      // History: a re-anchored record leaves a zero residual and its flag
+      state.prev_t  = t;
+      state.prev2_r = state.prev_r;
+      state.prev2_a = state.prev_a;
+      state.prev_a  = rule == TS_RULE_ANCHOR || rule == TS_RULE_RAMP;
+      state.prev_r  = state.prev_a ? '0 : r;
+      return rule;
     endfunction
 
     static function kz_bytes_t encode(kz_record records[$], kz_ts_state state,
@@ -447,7 +485,7 @@ package kz_model_pkg;
           default: writer.put(32'b1111, 4);
         endcase
         writer.put(r, width);
-        work.step(t, r);
+        void'(work.step(t, r));
         ts_bits += writer.bit_count - mark;
 
         // Value code
@@ -472,10 +510,7 @@ package kz_model_pkg;
         segment_ends.push_back(writer.bytes.size());
       end
 
-      state.delta  = work.delta;
-      state.ref_t  = work.ref_t;
-      state.prev_t = work.prev_t;
-      state.prev_r = work.prev_r;
+      state.load(work);
       return writer.bytes;
     endfunction
 
@@ -531,7 +566,7 @@ package kz_model_pkg;
               "record %0d residual %0d coded in a %0d-bit field", i, signed'(r), width
           );
         t = work.grid() + r;
-        work.step(t, r);
+        void'(work.step(t, r));
         ts_bits += reader.position - mark;
 
         // Value

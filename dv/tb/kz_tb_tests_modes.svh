@@ -26,7 +26,7 @@
       end else begin
         t = state.grid() + residual;
       end
-      state.step(t, state.residual(t));
+      void'(state.step(t, state.residual(t)));
       started = 1;
       last_t = t;
       prev_v += difference;

@@ -17,17 +17,18 @@
     bit [31:0] v;
     bit [31:0] prev_v;
     bit [31:0] z;
+    kz_ts_rule_e rule;
 
     function bit reanchored();
-      return delta_after != delta_before;
+      return rule == TS_RULE_ANCHOR || rule == TS_RULE_RAMP;
     endfunction
 
     function bit moved();
-      return r != 0 && !reanchored() && ref_after == t;
+      return rule == TS_RULE_MOVED;
     endfunction
 
     function bit kept();
-      return r != 0 && !reanchored() && ref_after != t;
+      return rule == TS_RULE_KEPT;
     endfunction
   endclass
 
@@ -84,7 +85,7 @@
           step.grid = state.grid();
           step.r = state.residual(step.t);
           step.width = kz_ts_codec::residual_width(step.r);
-          state.step(step.t, step.r);
+          step.rule = state.step(step.t, step.r);
           step.delta_after = state.delta;
           step.ref_after = state.ref_t;
           step.z = kz_ts_codec::zigzag(step.v - prev_v);

@@ -371,6 +371,72 @@ module tb;
     times = {};
     values = {};
 
+    // Ramps. A jittered sample before a re-anchor leaves the delta off by its jitter, and the
+    // residuals after the re-anchor grow by that much. The second of them re-anchors on the ramp.
+    ts_case("ramp after a re-anchor", period, '{
+            base,
+            base + period + 7,
+            base + period + 3000,
+            base + period + 6000,
+            base + period + 9000,
+            base + period + 12000
+            }, '{0, 0, 0, 0, 0, 0}, {
+            "0 00 10 0000111 00 1110 011111010000 00 10 0000111 00 10 0001110 00 0 00"}, 32'd3000);
+    ts_case("ramp to the 7-bit edge", period, '{
+            base,
+            base + period - 32,
+            base + period + 3000,
+            base + period + 6000,
+            base + period + 9000,
+            base + period + 12000
+            }, '{0, 0, 0, 0, 0, 0}, {
+            "0 00 10 1100000 00 1110 011111010000 00 10 1100000 00 10 1000000 00 0 00"}, 32'd3000);
+
+    // Three nonzero residuals 5, 8, 11: the third is on a ramp (8 - 5 = 11 - 8). The delta is then
+    // 3 too long, the next residuals are -14 (after the re-anchor), -17 (its step is not -14, so the
+    // grid is kept) and -20, which ramps again and learns the period.
+    ts_case("ramp of three nonzero residuals", period, '{
+            base,
+            base + period + 5,
+            base + 2 * period + 8,
+            base + 3 * period + 11,
+            base + 4 * period,
+            base + 5 * period,
+            base + 6 * period,
+            base + 7 * period
+            }, '{0, 0, 0, 0, 0, 0, 0, 0}, {
+            "0 00 10 0000101 00 10 0001000 00 10 0001011 00 10 1110010 00 10 1101111 00 ",
+            "10 1101100 00 0 00"}, period);
+
+    // Not ramps: 7 and 14 after a clean record, and 7, 0, -7
+    ts_case("jitter 7 then 14 after a clean record", period, '{
+            base,
+            base + period,
+            base + 2 * period + 7,
+            base + 3 * period + 14,
+            base + 4 * period
+            }, '{0, 0, 0, 0, 0}, "0 00 0 00 10 0000111 00 10 0001110 00 0 00", period);
+    ts_case("jitter 7, 0 and -7", period, '{
+            base,
+            base + period + 7,
+            base + 2 * period,
+            base + 3 * period - 7,
+            base + 4 * period
+            }, '{0, 0, 0, 0, 0}, "0 00 10 0000111 00 0 00 10 1111001 00 0 00", period);
+
+    // A frame open clears the history, so a ramp that starts in the next frame is caught only at
+    // its third residual
+    ts_case("re-anchor from a jittered sample at the frame end", period, '{
+            base, base + period + 7, base + period + 3000
+            }, zero3, "0 00 10 0000111 00 1110 011111010000 00", 32'd2993);
+    ts_case("ramp after a frame open", 32'd2993, '{
+            base + period + 6000,
+            base + period + 9000,
+            base + period + 12000,
+            base + period + 15000,
+            base + period + 18000
+            }, '{0, 0, 0, 0, 0}, "0 00 10 0000111 00 10 0001110 00 10 0010101 00 0 00", 32'd3000);
+
     // Value zigzag classes
     differences = '{
         0,
