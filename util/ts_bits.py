@@ -7,6 +7,8 @@ PERIODS = (1, 10, 100, 1000, 10**4, 10**5, 10**6)
 FRAME_RECORDS = (128, 256, 512)
 STREAMS = 6  # per period and frame size
 RECORDS = 8192  # per stream
+POPULATION = 1050  # short streams, each coded at every frame size
+POPULATION_RECORDS = 2048
 JITTER_FRACTION = 0.05
 JITTER_MAX = 60
 TARGET = 1.5  # bits per timestamp
@@ -203,14 +205,14 @@ def decode_frame(header, payload):
 
 # STREAM GENERATOR
 
-def make_stream(period, rng, start):
-    jittered = rng.sample(range(RECORDS), round(JITTER_FRACTION * RECORDS))
-    offset = [0] * RECORDS
+def make_stream(period, rng, start, count=RECORDS):
+    jittered = rng.sample(range(count), round(JITTER_FRACTION * count))
+    offset = [0] * count
     for index in jittered:
         offset[index] = rng.randint(1, JITTER_MAX) * rng.choice((-1, 1))
     records = []
     value = rng.getrandbits(32)
-    for index in range(RECORDS):
+    for index in range(count):
         t = (start + index * period + offset[index]) & MASK
         value = (value + rng.randint(-300, 300)) & MASK
         records.append((t, value))
@@ -219,6 +221,32 @@ def make_stream(period, rng, start):
 
 def crosses_wrap(records):
     return any(b[0] < a[0] and a[0] - b[0] > 1 << 31 for a, b in zip(records, records[1:]))
+
+
+def code_stream(records, frame_records):
+    """Codes a stream from reset in frames and decodes every frame back."""
+    state = TsState()
+    ts_bits = 0
+    frame_bits = []
+    failures = 0
+    for first in range(0, len(records), frame_records):
+        chunk = records[first:first + frame_records]
+        header, payload, bits = encode_frame(state, chunk)
+        ts_bits += bits
+        frame_bits.append(bits / len(chunk))
+        try:
+            decoded, decoded_bits = decode_frame(header, payload)
+            if decoded != chunk or decoded_bits != bits:
+                failures += 1
+        except ValueError:
+            failures += 1
+    return {
+        "bits": ts_bits / len(records),
+        "worst_frame": max(frame_bits),
+        "failures": failures,
+        "frames": len(frame_bits),
+        "wrap": crosses_wrap(records),
+    }
 
 
 def run_case(period, frame_records, stream_index):
@@ -232,30 +260,31 @@ def run_case(period, frame_records, stream_index):
     else:
         start = rng.getrandbits(32)
     records, jitter_count = make_stream(period, rng, start)
+    result = code_stream(records, frame_records)
+    result["jitter"] = jitter_count
+    return result
 
-    state = TsState()
-    ts_bits = 0
-    frame_bits = []
-    failures = 0
-    for first in range(0, RECORDS, frame_records):
-        chunk = records[first:first + frame_records]
-        header, payload, bits = encode_frame(state, chunk)
-        ts_bits += bits
-        frame_bits.append(bits / len(chunk))
-        try:
-            decoded, decoded_bits = decode_frame(header, payload)
-            if decoded != chunk or decoded_bits != bits:
-                failures += 1
-        except ValueError:
-            failures += 1
-    return {
-        "bits": ts_bits / RECORDS,
-        "worst_frame": max(frame_bits),
-        "failures": failures,
-        "frames": len(frame_bits),
-        "wrap": crosses_wrap(records),
-        "jitter": jitter_count,
-    }
+
+def run_population():
+    """Short streams with periods spread evenly over the decades from 1 to
+    10^6 ticks. Every fourth stream starts at a random point before the wrap
+    that it reaches within its span."""
+    rng = random.Random(SEED + 7)
+    results = {f: [] for f in FRAME_RECORDS}
+    jitter = 0
+    for index in range(POPULATION):
+        period = max(1, round(10 ** rng.uniform(0, 6)))
+        if index % 4 == 0:
+            start = (-rng.randint(1, POPULATION_RECORDS * period)) & MASK
+        else:
+            start = rng.getrandbits(32)
+        records, jitter_count = make_stream(period, rng, start, POPULATION_RECORDS)
+        jitter += jitter_count
+        for frame_records in FRAME_RECORDS:
+            result = code_stream(records, frame_records)
+            result["period"] = period
+            results[frame_records].append(result)
+    return results, jitter / (POPULATION * POPULATION_RECORDS)
 
 
 # REPORT
@@ -312,7 +341,34 @@ def main():
           f"(target {TARGET}), worst single frame {worst_frame:.3f}.")
     print(f"Round trip: {frames - failures} of {frames} frames decoded exactly.")
 
-    ok = maximum <= TARGET and failures == 0 and wraps > 0
+    population, population_jitter = run_population()
+    header = ["frame size", "mean", "worst stream", "period of worst", "streams above target"]
+    rows = []
+    for frame_records in FRAME_RECORDS:
+        runs = population[frame_records]
+        worst = max(runs, key=lambda r: r["bits"])
+        rows.append([f"{frame_records} records",
+                     f"{sum(r['bits'] for r in runs) / len(runs):.3f}",
+                     f"{worst['bits']:.3f}",
+                     f"{worst['period']:,}",
+                     sum(r["bits"] > TARGET for r in runs)])
+    short_runs = [r for runs in population.values() for r in runs]
+    short_failures = sum(r["failures"] for r in short_runs)
+    short_frames = sum(r["frames"] for r in short_runs)
+    short_wraps = sum(r["wrap"] for r in population[FRAME_RECORDS[0]])
+    short_maximum = max(r["bits"] for r in short_runs)
+
+    print()
+    print(grid(header, rows))
+    print()
+    print(f"Streams: {POPULATION} of {POPULATION_RECORDS} records at every frame size, periods "
+          f"1 to 10^6 ticks, {100 * population_jitter:.2f}% jittered, "
+          f"{short_wraps} crossing the 32-bit wrap.")
+    print(f"Bits per timestamp: maximum {short_maximum:.3f} over streams (target {TARGET}).")
+    print(f"Round trip: {short_frames - short_failures} of {short_frames} frames decoded exactly.")
+
+    ok = (maximum <= TARGET and failures == 0 and wraps > 0
+          and short_maximum <= TARGET and short_failures == 0 and short_wraps > 0)
     print("PASS" if ok else "FAIL")
     return 0 if ok else 1
 
