@@ -38,6 +38,9 @@ class TsState:
         self.delta = 0
         self.prev_t = 0
         self.prev_r = 0
+        self.prev2_r = 0
+        self.prev_anchor = False
+        self.prev2_anchor = False
         self.prev_v = 0
 
     def open_frame(self, first_ts, start_delta):
@@ -45,15 +48,23 @@ class TsState:
         self.ref = (first_ts - start_delta) & MASK
         self.prev_t = (first_ts - start_delta) & MASK
         self.prev_r = 0
+        self.prev2_r = 0
+        self.prev_anchor = False
+        self.prev2_anchor = False
         self.prev_v = 0
 
     def predict(self):
         return (self.ref + self.delta) & MASK
 
     def update(self, t, r):
+        small = -64 <= r <= 63
+        ramp = (small and self.prev_r != 0 and r != self.prev_r
+                and (self.prev2_r != 0 or self.prev2_anchor)
+                and r - self.prev_r == self.prev_r - self.prev2_r)
+        anchor = r != 0 and (self.delta == 0 or not small or ramp)
         if r == 0:
             self.ref = t
-        elif self.delta == 0 or not -64 <= r <= 63:
+        elif anchor:
             self.delta = (t - self.prev_t) & MASK
             self.ref = t
         elif r != self.prev_r:
@@ -61,7 +72,10 @@ class TsState:
         else:
             self.ref = t
         self.prev_t = t
-        self.prev_r = r
+        self.prev2_r = self.prev_r
+        self.prev2_anchor = self.prev_anchor
+        self.prev_r = 0 if anchor else r
+        self.prev_anchor = anchor
 
 
 # BIT STREAM
@@ -159,7 +173,8 @@ def decode_frame(header, payload):
     delta = header["start_delta"]
     ref = (header["first_ts"] - delta) & MASK
     prev_t = ref
-    prev_r = 0
+    prev_r = prev2_r = 0
+    prev_anchor = prev2_anchor = False
     prev_v = 0
     reader = BitReader(payload)
     records = []
@@ -179,17 +194,24 @@ def decode_frame(header, payload):
         t = (ref + delta + r) & MASK
         ts_bits += reader.position - start
 
+        step = r - prev_r
+        ramp = (prev_r != 0 and step != 0 and step == prev_r - prev2_r
+                and (prev2_r != 0 or prev2_anchor))
+        prev2_r, prev2_anchor = prev_r, prev_anchor
         if r == 0:
             ref = t
-        elif delta == 0 or not -64 <= r <= 63:
+            prev_r, prev_anchor = 0, False
+        elif delta == 0 or not -64 <= r <= 63 or ramp:
             delta = (t - prev_t) & MASK
             ref = t
-        elif r != prev_r:
+            prev_r, prev_anchor = 0, True
+        elif step != 0:
             ref = (ref + delta) & MASK
+            prev_r, prev_anchor = r, False
         else:
             ref = t
+            prev_r, prev_anchor = r, False
         prev_t = t
-        prev_r = r
 
         prefix = reader.get(2)
         z = reader.get((0, 8, 16, 32)[prefix])
