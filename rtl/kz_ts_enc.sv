@@ -355,6 +355,8 @@ module kz_ts_enc
   logic             [            31:0] z;
   logic             [VALUE_CODE_W-1:0] value_bits;
   logic             [  CODE_LEN_W-1:0] ts_len;
+  logic             [             7:0] ramp_sum;
+  logic                                ramp;
   logic                                anchor;
   logic                                grid_kept;
   c_item_t                             c_d;
@@ -401,9 +403,13 @@ module kz_ts_enc
   end
 
   // State rule, in the order of the specification
-  assign anchor = res_class != RES_ZERO && (ctx_q.delta == '0 || res_class != RES_7);
-  assign grid_kept = res_class == RES_7 && !anchor
-                  && !(ctx_q.prev_r_small && ctx_q.prev_r == x_q.r[6:0]);
+  // A ramp has r + prev2_r = 2 prev_r. Both sides lie in -128 to 126, so an
+  // 8-bit sum decides it.
+  assign ramp_sum = {x_q.r[6], x_q.r[6:0]} + {ctx_q.prev2_r[6], ctx_q.prev2_r};
+  assign ramp = ctx_q.prev_r != '0 && x_q.r[6:0] != ctx_q.prev_r
+             && (ctx_q.prev2_r != '0 || ctx_q.prev2_anchor) && ramp_sum == {ctx_q.prev_r, 1'b0};
+  assign anchor = res_class != RES_ZERO && (ctx_q.delta == '0 || res_class != RES_7 || ramp);
+  assign grid_kept = res_class == RES_7 && !anchor && ctx_q.prev_r != x_q.r[6:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -491,15 +497,21 @@ module kz_ts_enc
         ctx_d.ref_t        = grid_kept ? add_select(ctx_q.ref_t, ctx_q.delta, 1'b0) : x_q.t;
         ctx_d.delta        = anchor ? sub_select(x_q.t, ctx_q.prev_t) : ctx_q.delta;
         ctx_d.prev_t       = x_q.t;
-        ctx_d.prev_r_small = res_class == RES_ZERO || res_class == RES_7;
-        ctx_d.prev_r       = x_q.r[6:0];
+        ctx_d.prev2_r      = ctx_q.prev_r;
+        ctx_d.prev2_anchor = ctx_q.prev_anchor;
+        ctx_d.prev_r       = anchor ? '0 : x_q.r[6:0];
+        ctx_d.prev_anchor  = anchor;
         ctx_d.prev_v       = x_q.v;
         ctx_d.first        = 1'b0;
         ctx_en             = 1'b1;
       end else if (x_fire && x_q.kind == JOB_OPEN) begin
-        ctx_d.start_delta = ctx_q.delta;
-        ctx_d.first       = 1'b1;
-        ctx_en            = 1'b1;
+        ctx_d.start_delta  = ctx_q.delta;
+        ctx_d.first        = 1'b1;
+        ctx_d.prev_r       = '0;
+        ctx_d.prev2_r      = '0;
+        ctx_d.prev_anchor  = 1'b0;
+        ctx_d.prev2_anchor = 1'b0;
+        ctx_en             = 1'b1;
       end
       if (c_fire && c_q.kind == JOB_REC) begin
         ctx_d.pend_bits  = rest_bits;

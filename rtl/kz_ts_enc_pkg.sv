@@ -19,14 +19,16 @@ package kz_ts_enc_pkg;
   // ==========================================================================
   // STREAM CONTEXT
   // ==========================================================================
-  // The previous residual is compared only with residuals of the 7-bit class,
-  // so its low bits and a flag for that class hold all that is ever read.
+  // The residual history holds a re-anchored record as zero, so both
+  // residuals always lie in -64 to 63 and seven bits hold them.
   typedef struct packed {
     logic              first;         // frame open, no record coded yet
     logic [2:0]        pend_count;
     logic [PEND_W-1:0] pend_bits;     // first bit in bit 6, zero below the count
-    logic              prev_r_small;  // previous residual in -64 to 63
+    logic              prev_anchor;   // previous record re-anchored
+    logic              prev2_anchor;
     logic [6:0]        prev_r;
+    logic [6:0]        prev2_r;
     logic [31:0]       start_delta;
     logic [31:0]       prev_v;
     logic [31:0]       prev_t;

@@ -23,6 +23,12 @@ module kz_ts_enc_chk
     input logic         [  PEND_W-1:0] ctx_pend_bits,
     input logic         [        31:0] ctx_ref_t,
     input logic         [        31:0] ctx_delta,
+    input logic         [        31:0] ctx_prev_t,
+    input logic                        ctx_first,
+    input logic         [         6:0] ctx_prev_r,
+    input logic         [         6:0] ctx_prev2_r,
+    input logic                        ctx_prev_anchor,
+    input logic                        ctx_prev2_anchor,
     input logic         [        31:0] expect_q,
     input logic                        expect_stale_q,
     input kz_announce_t                announce_i,
@@ -34,6 +40,10 @@ module kz_ts_enc_chk
     input logic                        x_valid_q,
     input kz_ts_job_e                  x_kind,
     input logic         [STREAM_W-1:0] x_stream,
+    input logic         [        31:0] x_t,
+    input logic         [        31:0] x_r,
+    input logic                        x_fire,
+    input logic                        ramp,
     input logic                        c_valid_q,
     input kz_ts_job_e                  c_kind,
     input logic         [STREAM_W-1:0] c_stream,
@@ -203,6 +213,25 @@ module kz_ts_enc_chk
   else $error("kz_ts_enc: frame of stream %0d opens with pending bits", c_stream);
 
   // ==========================================================================
+  // RESIDUAL HISTORY
+  // ==========================================================================
+  a_anchor_held_zero :
+  assert property (!(ctx_prev_anchor && ctx_prev_r != '0) && !(ctx_prev2_anchor && ctx_prev2_r != '0))
+  else $error("kz_ts_enc: re-anchored record held with a nonzero residual");
+
+  a_open_history_clear :
+  assert property (ctx_first |-> ctx_prev_r == '0 && ctx_prev2_r == '0 && !ctx_prev_anchor
+                   && !ctx_prev2_anchor)
+  else $error("kz_ts_enc: residual history carried into a new frame");
+
+  // The ramp re-anchor takes t - prev_t as the period, which is right only
+  // because the record before kept the grid.
+  a_ramp_interval :
+  assert property (x_fire && x_kind == JOB_REC && ramp |-> x_t - ctx_prev_t
+                   == ctx_delta + x_r - 32'(signed'(ctx_prev_r)))
+  else $error("kz_ts_enc: ramp on stream %0d after a record that did not keep the grid", x_stream);
+
+  // ==========================================================================
   // RESET STATE
   // ==========================================================================
   // In the first cycle after reset nothing is held and no stream has state.
@@ -253,44 +282,54 @@ module kz_ts_enc_chk
 endmodule
 
 bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .beat_i         (beat_i),
-    .beat_valid_i   (beat_valid_i),
-    .beat_ready_o   (beat_ready_o),
-    .beat_o         (beat_o),
-    .beat_valid_o   (beat_valid_o),
-    .beat_ready_i   (beat_ready_i),
-    .power_idle_o   (power_idle_o),
-    .ts_open_q      (ts_open_q),
-    .rec_pos_q      (rec_pos_q),
-    .ctx_valid_q    (ctx_valid_q),
-    .ctx_stream_q   (ctx_stream_q),
-    .ctx_pend_count (ctx_q.pend_count),
-    .ctx_pend_bits  (ctx_q.pend_bits),
-    .ctx_ref_t      (ctx_q.ref_t),
-    .ctx_delta      (ctx_q.delta),
-    .expect_q       (expect_q),
-    .expect_stale_q (expect_stale_q),
-    .announce_i     (announce_i),
-    .pass_open_q    (pass_open_q),
-    .ram_demand     (u_ctx.want_demand),
-    .issue          (issue),
-    .head_kind      (head_q.kind),
-    .head_stream    (head_q.beat.stream),
-    .x_valid_q      (x_valid_q),
-    .x_kind         (x_q.kind),
-    .x_stream       (x_q.beat.stream),
-    .c_valid_q      (c_valid_q),
-    .c_kind         (c_q.kind),
-    .c_stream       (c_q.beat.stream),
-    .c_fire         (c_fire),
-    .swap           (swap),
-    .pf_full        (pf_full),
-    .pf_stream      (pf_stream),
-    .ram_write      (u_ctx.write_back),
-    .ram_read       (u_ctx.read),
-    .ram_read_stream(u_ctx.read_stream),
-    .pf_read_q      (u_ctx.pf_read_q),
-    .written_q      (u_ctx.written_q)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .beat_i          (beat_i),
+    .beat_valid_i    (beat_valid_i),
+    .beat_ready_o    (beat_ready_o),
+    .beat_o          (beat_o),
+    .beat_valid_o    (beat_valid_o),
+    .beat_ready_i    (beat_ready_i),
+    .power_idle_o    (power_idle_o),
+    .ts_open_q       (ts_open_q),
+    .rec_pos_q       (rec_pos_q),
+    .ctx_valid_q     (ctx_valid_q),
+    .ctx_stream_q    (ctx_stream_q),
+    .ctx_pend_count  (ctx_q.pend_count),
+    .ctx_pend_bits   (ctx_q.pend_bits),
+    .ctx_ref_t       (ctx_q.ref_t),
+    .ctx_delta       (ctx_q.delta),
+    .ctx_prev_t      (ctx_q.prev_t),
+    .ctx_first       (ctx_q.first),
+    .ctx_prev_r      (ctx_q.prev_r),
+    .ctx_prev2_r     (ctx_q.prev2_r),
+    .ctx_prev_anchor (ctx_q.prev_anchor),
+    .ctx_prev2_anchor(ctx_q.prev2_anchor),
+    .expect_q        (expect_q),
+    .expect_stale_q  (expect_stale_q),
+    .announce_i      (announce_i),
+    .pass_open_q     (pass_open_q),
+    .ram_demand      (u_ctx.want_demand),
+    .issue           (issue),
+    .head_kind       (head_q.kind),
+    .head_stream     (head_q.beat.stream),
+    .x_valid_q       (x_valid_q),
+    .x_kind          (x_q.kind),
+    .x_stream        (x_q.beat.stream),
+    .x_t             (x_q.t),
+    .x_r             (x_q.r),
+    .x_fire          (x_fire),
+    .ramp            (ramp),
+    .c_valid_q       (c_valid_q),
+    .c_kind          (c_q.kind),
+    .c_stream        (c_q.beat.stream),
+    .c_fire          (c_fire),
+    .swap            (swap),
+    .pf_full         (pf_full),
+    .pf_stream       (pf_stream),
+    .ram_write       (u_ctx.write_back),
+    .ram_read        (u_ctx.read),
+    .ram_read_stream (u_ctx.read_stream),
+    .pf_read_q       (u_ctx.pf_read_q),
+    .written_q       (u_ctx.written_q)
 );
