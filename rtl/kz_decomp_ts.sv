@@ -310,14 +310,27 @@ module kz_decomp_ts
   // STREAM STATE
   // ==========================================================================
   logic        reanchor;
+  logic        anchored;
+  logic        ramp;
+  logic [ 7:0] ramp_sum;
+  logic [ 6:0] prev2_r_q;
+  logic        prev_anchor_q;
+  logic        prev2_anchor_q;
   logic [31:0] gap;
 
   // The 32-bit sums of the state use the byte carry-select adder to stay
   // within the clock.
   assign gap = add_select(t_q, ~prev_t_q, 1'b1);
 
+  // A ramp has r + prev2_r = 2 prev_r. Both sides lie in -128 to 126, so an
+  // 8-bit sum decides it.
+  assign ramp_sum = {r_q[6], r_q[6:0]} + {prev2_r_q[6], prev2_r_q};
+  assign ramp = (class_q == CLASS_7) && (prev_r_q[6:0] != '0) && (r_q[6:0] != prev_r_q[6:0])
+             && ((prev2_r_q != '0) || prev2_anchor_q) && (ramp_sum == {prev_r_q[6:0], 1'b0});
+
   assign reanchor = (class_q == CLASS_9) || (class_q == CLASS_12) || (class_q == CLASS_32)
-                 || (delta_q == '0);
+                 || (delta_q == '0) || ramp;
+  assign anchored = (class_q != CLASS_ZERO) && reanchor;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,17 +375,23 @@ module kz_decomp_ts
   // The sum step moves the stream state by the record it ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_q    <= '0;
-      delta_q  <= '0;
-      prev_t_q <= '0;
-      prev_r_q <= '0;
-      prev_v_q <= '0;
+      ref_q          <= '0;
+      delta_q        <= '0;
+      prev_t_q       <= '0;
+      prev_r_q       <= '0;
+      prev_v_q       <= '0;
+      prev2_r_q      <= '0;
+      prev_anchor_q  <= 1'b0;
+      prev2_anchor_q <= 1'b0;
     end else if (init_i) begin
-      ref_q    <= anchor_i;
-      delta_q  <= start_delta_i;
-      prev_t_q <= anchor_i;
-      prev_r_q <= '0;
-      prev_v_q <= '0;
+      ref_q          <= anchor_i;
+      delta_q        <= start_delta_i;
+      prev_t_q       <= anchor_i;
+      prev_r_q       <= '0;
+      prev_v_q       <= '0;
+      prev2_r_q      <= '0;
+      prev_anchor_q  <= 1'b0;
+      prev2_anchor_q <= 1'b0;
     end else if (sum_go) begin
       if (class_q == CLASS_ZERO) begin
         ref_q <= t_q;
@@ -384,9 +403,12 @@ module kz_decomp_ts
       end else begin
         ref_q <= t_q;
       end
-      prev_t_q <= t_q;
-      prev_r_q <= r_q;
-      prev_v_q <= value_next;
+      prev_t_q       <= t_q;
+      prev_r_q       <= anchored ? '0 : r_q;
+      prev_v_q       <= value_next;
+      prev2_r_q      <= prev_r_q[6:0];
+      prev_anchor_q  <= anchored;
+      prev2_anchor_q <= prev_anchor_q;
     end
   end
 
