@@ -66,6 +66,8 @@ module tb;
     T_WRAP,
     T_BACKWARDS,
     T_WORST,
+    T_DRIFT,  // the period steps by a few ticks now and then
+    T_NEAR,  // small residuals around the grid, every history case
     T_PATTERNS
   } t_pattern_e;
 
@@ -171,6 +173,7 @@ module tb;
   int unsigned wrap_records;  // timestamp below the previous one
   int unsigned wrap_crossings;  // a short step forward across 2^32
   int unsigned zero_anchor;  // nonzero residual while delta is 0
+  int unsigned ramp_anchor;  // re-anchor on a ramp of residuals
   int unsigned class_hits                                          [ 5];
   int unsigned period_hits                                         [ 7];  // 1, 10, ..., 1,000,000
 
@@ -259,6 +262,18 @@ module tb;
           if ($urandom_range(3) == 0) t = expect_t;
           else t = expect_t + 32'(RES_EDGES[$urandom_range(11)]);
         end
+        T_DRIFT: begin
+          if ($urandom_range(15) == 0) begin
+            period = ($urandom_range(1) != 0) ? period + $urandom_range(60, 1) :
+                period - $urandom_range(60, 1);
+          end
+          base = base + period;
+          t = base + jitter();
+        end
+        T_NEAR: begin
+          t = expect_t;
+          if ($urandom_range(1) != 0) t = expect_t + $urandom_range(16) - 8;
+        end
         T_RANDOM: t = $urandom;
         T_ZERO: begin
           if ($urandom_range(9) == 0) base = base + $urandom_range(3);
@@ -306,9 +321,10 @@ module tb;
     // The whole frame is made at OPEN and coded by the model, so that each
     // record's segment is known when the record is sent.
     function void open_frame(input int unsigned records_count);
-      bit [31:0] ref_t, delta, prev_t, prev_r, prev_v, t, v, r;
+      bit [31:0] prev_v, t, v, r;
       int unsigned ts_bits, value_bits;
       kz_ts_state work;
+      kz_ts_state plan;
 
       open    = 1;
       window  = 2'($urandom_range(2));
@@ -325,21 +341,19 @@ module tb;
       if (!kz_frame::is_ts(mode)) return;
 
       if ($urandom_range(4) == 0) pick_patterns();
-      delta = state.delta;
+      plan   = state.copy();
+      prev_v = 0;
       for (int unsigned i = 0; i < records_count; i++) begin
         if (i == 0) begin
           t = next_t(base);
-          ref_t = t - delta;
-          prev_t = ref_t;
-          prev_r = 0;
-          prev_v = 0;
+          plan.open(t);
         end else begin
-          t = next_t(ref_t + delta);
+          t = next_t(plan.grid());
         end
         v = next_v(prev_v);
-        r = t - (ref_t + delta);
-        cover_record(r, kz_ts_codec::zigzag(v - prev_v), t, prev_t, delta);
-        kz_ts_codec::advance(ref_t, delta, prev_t, prev_r, t, r);
+        r = plan.residual(t);
+        cover_record(r, kz_ts_codec::zigzag(v - prev_v), t, plan.prev_t, plan.delta);
+        if (plan.step(t, r) == TS_RULE_RAMP) ramp_anchor++;
         prev_v = v;
         records.push_back(kz_record::make_ts(id, t, v));
       end
@@ -1003,9 +1017,9 @@ module tb;
         "ts_enc: %0d frames (%0d time-series), %0d beats checked, %0d frames and %0d records decoded",
         frames_generated, ts_frames_generated, beats_checked, frames_decoded, records_decoded);
     $display(
-        "ts_enc: residual classes 0/7/9/12/32: %0d %0d %0d %0d %0d, %0d below the previous timestamp, %0d across the wrap, %0d re-anchors at zero delta",
+        "ts_enc: residual classes 0/7/9/12/32: %0d %0d %0d %0d %0d, %0d below the previous timestamp, %0d across the wrap, %0d re-anchors at zero delta, %0d on a ramp",
         class_hits[0], class_hits[1], class_hits[2], class_hits[3], class_hits[4], wrap_records,
-        wrap_crossings, zero_anchor);
+        wrap_crossings, zero_anchor, ramp_anchor);
     foreach (RES_EDGES[i])
     check(res_edge_hits[i] != 0, $sformatf("residual %0d never coded", RES_EDGES[i]));
     foreach (Z_EDGES[i])
@@ -1013,6 +1027,7 @@ module tb;
     foreach (period_hits[i]) check(period_hits[i] != 0, $sformatf("period 10^%0d never used", i));
     check(wrap_records != 0 && wrap_crossings != 0 && zero_anchor != 0,
           "no timestamp going back, none across the wrap or no re-anchor at zero delta");
+    check(ramp_anchor != 0, "no re-anchor on a ramp of residuals");
     if (errors == 0 && frames_decoded > 1000) begin
       $display("PASS ts_enc: %0d checks", checks);
     end else begin
