@@ -205,6 +205,8 @@ module kz_ts_enc
   logic                      c_ts;
   logic                      next_valid;
   logic       [STREAM_W-1:0] next_stream;
+  logic                      next_working;  // next stream is the working one
+  logic                      next_prefetched;
   logic                      swap_want;
   logic                      swap;
   logic                      demand;
@@ -214,22 +216,31 @@ module kz_ts_enc
   assign x_ts     = x_valid_q && x_q.kind != JOB_PASS;
   assign c_ts     = c_valid_q && c_q.kind != JOB_PASS;
 
+  // The stream compares are made for each source before the pick, so that
+  // the late queue state only selects and the swap reaches the wide context
+  // mux sooner.
   always_comb begin
     if (head_valid_q) begin
-      next_valid  = head_ts;
-      next_stream = head_q.beat.stream;
+      next_valid      = head_ts;
+      next_stream     = head_q.beat.stream;
+      next_working    = ctx_stream_q == head_q.beat.stream;
+      next_prefetched = pf_stream == head_q.beat.stream;
     end else if (queue_valid) begin
-      next_valid  = queue_head.kind != JOB_PASS;
-      next_stream = queue_head.beat.stream;
+      next_valid      = queue_head.kind != JOB_PASS;
+      next_stream     = queue_head.beat.stream;
+      next_working    = ctx_stream_q == queue_head.beat.stream;
+      next_prefetched = pf_stream == queue_head.beat.stream;
     end else begin
-      next_valid  = rec_pos_q != '0;
-      next_stream = rec_stream_q;
+      next_valid      = rec_pos_q != '0;
+      next_stream     = rec_stream_q;
+      next_working    = ctx_stream_q == rec_stream_q;
+      next_prefetched = pf_stream == rec_stream_q;
     end
   end
 
-  assign swap_want = next_valid && !(ctx_valid_q && ctx_stream_q == next_stream);
-  assign swap      = swap_want && pf_full && pf_stream == next_stream && !x_ts && !c_ts;
-  assign demand    = swap_want && !(pf_full && pf_stream == next_stream);
+  assign swap_want = next_valid && !(ctx_valid_q && next_working);
+  assign swap      = swap_want && pf_full && next_prefetched && !x_ts && !c_ts;
+  assign demand    = swap_want && !(pf_full && next_prefetched);
 
   // A stream whose open frame is RAW or LZSS needs no context, so its
   // announce is not followed and the prefetch register stays free for the
