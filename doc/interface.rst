@@ -351,9 +351,9 @@ A jittered sample costs at least a 9-bit code, so a stream of N records with
 J jittered samples costs at least (N + 8J) / N bits per timestamp. A
 generator that jitters each sample with a chance of 5% gives some
 2,048-record streams more than 128 jittered samples (6.25%), and those
-exceed 1.5 under any rule. The top-level test ``ts_bits`` checks the mean of
-each frame size over the frames that the design wrote and prints the worst
-stream.
+exceed 1.5 under any rule. The top-level test ``ts_bits`` holds every
+stream and the mean of each frame size to the target, counted from the
+frames that the design wrote.
 
 TS+LZSS payload
 ~~~~~~~~~~~~~~~
