@@ -1206,6 +1206,32 @@
       super.new(name, env);
     endfunction
 
+    // A fixed-period stream in which exactly 5% of the samples (rounded) are moved by 1 to 60 ticks
+    // either way, as the requirement states it. A chance of 5% for each sample would give some
+    // streams of 2,048 records more than 128 moved samples, which no coding rule holds to 1.5 bits.
+    function void jittered_stream(input int unsigned stream, input int unsigned period,
+                                  input bit [31:0] start, input int unsigned count,
+                                  output kz_record records[$]);
+      kz_sensor_gen sensor = new(rng.next(), stream, period, start, 0, 0);
+      bit moved[] = new[count];
+      int unsigned placed = 0;
+      records.delete();
+      while (placed < (count * 5 + 50) / 100) begin
+        int unsigned i = rng.below(count);
+        if (moved[i]) continue;
+        moved[i] = 1;
+        placed++;
+      end
+      for (int i = 0; i < int'(count); i++) begin
+        kz_record record = sensor.next();
+        bit [31:0] step = rng.range(1, 60);
+        if (moved[i])
+          record = kz_record::make_ts(stream, rng.chance(500) ? record.timestamp() + step :
+                                      record.timestamp() - step, record.value());
+        records.push_back(record);
+      end
+    endfunction
+
     // Bits per timestamp of one stream over its TS and TS+LZSS frames in the monitor
     function real stream_bits(input int unsigned stream, input string name,
                               input int unsigned expected_records, output int unsigned bits,
@@ -1257,7 +1283,7 @@
       watchdog_cycles = tb_cycle + 8_000_000;
 
       foreach (sizes[z]) begin
-        kz_sensor_gen sensors[7];
+        kz_record series[7][$];
         int unsigned total_bits = 0, total_records = 0;
         string line = "";
         if (z != 0) begin
@@ -1267,11 +1293,11 @@
         env.set_frame_limit(sizes[z] * MODEL_TS_RECORD);
         foreach (periods[p]) begin
           env.set_mode(p + 1, 1, MODEL_TS, 2);
-          sensors[p] = new(rng.next(), p + 1, periods[p], rng.next());
+          jittered_stream(p + 1, periods[p], rng.next(), records_each, series[p]);
         end
         for (int i = 0; i < int'(records_each); i++)
-          foreach (sensors[p]) begin
-            void'(send(sensors[p].next()));
+          foreach (series[p]) begin
+            void'(send(series[p][i]));
             if (env.source.queue.size() > 64) env.cycles(32);
           end
         env.settle();

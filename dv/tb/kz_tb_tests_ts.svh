@@ -201,7 +201,7 @@
       int unsigned anchor[$];
       int expected_delta[$];
       kz_ts_step steps[$];
-      int unsigned index = 0, reanchored = 0, off = 0, ahead = 0, behind = 0;
+      int unsigned index = 0, reanchored = 0, off = 0, ahead = 0, behind = 0, ramps = 0;
 
       setup(12, 2, segment);
 
@@ -247,11 +247,14 @@
         if (cases[4*c] != 0 || cases[4*c+1] != 0) off++;
         if (cases[4*c] != 0 && steps[k-1].r != 0) ahead++;
         if (cases[4*c+2] != 0 && steps[k+1].r != 0 && same_frame(steps, k + 1)) behind++;
+        for (int i = 1; i <= 3 && k + i < steps.size(); i++)
+          if (steps[k+i].rule == TS_RULE_RAMP) ramps++;
       end
       reached("re-anchor at the period change or gap", reanchored, count);
       reached("re-anchor whose delta takes the jitter", off, 10);
       reached("jittered sample before a re-anchor", ahead, 8);
       reached("jittered sample after a re-anchor", behind, 7);
+      reached("ramp re-anchor within three records of a re-anchor", ramps, 4);
     endtask
   endclass
 
@@ -271,7 +274,7 @@
       bit [31:0] t = 32'h0010_0000, level = 7;
       int unsigned change[$];
       kz_ts_step steps[$];
-      int unsigned learned = 0, ramp = 0, longest = 0, at_open = 0, at_second = 0;
+      int unsigned learned = 0, ramps = 0, at_open = 0, at_second = 0;
 
       setup(14, 1, 512);
       foreach (periods[p]) begin
@@ -300,15 +303,11 @@
         if (change[p] < steps.size() && steps[change[p]].index == 0) at_open++;
         if (change[p] < steps.size() && steps[change[p]].index == 1) at_second++;
       end
-      foreach (steps[k]) begin
-        ramp = same_frame(steps, k) && steps[k].kept() && steps[k-1].kept() &&
-            steps[k].r != steps[k-1].r ? ramp + 1 : 0;
-        if (ramp > longest) longest = ramp;
-      end
+      foreach (steps[k]) if (steps[k].rule == TS_RULE_RAMP) ramps++;
       reached("period learned by the end of its run", learned, periods.size());
       reached("period change on a frame's first record", at_open);
       reached("period change on a frame's second record", at_second);
-      reached("longest run of kept residuals", longest, 30);
+      reached("re-anchor on a ramp of residuals", ramps, 4);
     endtask
   endclass
 
@@ -696,6 +695,94 @@
     endtask
   endclass
 
+  // ts_ramps: residuals that ramp by a fixed step after a re-anchor, after two nonzero residuals
+  // and after a frame open, and sequences that look like ramps and are not
+  class kz_test_ts_ramps extends kz_ts_test;
+    kz_ts_planner planner;
+    int unsigned checked[$];  // record index of each case's last residual
+    kz_ts_rule_e wanted[$];  // the rule that the specification gives it
+    string label[$];
+
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    function void put(bit [31:0] residual);
+      kz_record record = planner.next(residual, rng.range(0, 4));
+      pair(26, record.timestamp(), record.value());
+    endfunction
+
+    // A case inside one frame, after a record on the grid
+    function void case_of(string what, int residuals[$], kz_ts_rule_e rule);
+      while (planner.in_frame == 0 || planner.in_frame + residuals.size() + 2 > per_frame) put(0);
+      put(0);
+      foreach (residuals[i]) put(residuals[i]);
+      checked.push_back(sent[26] - 1);
+      wanted.push_back(rule);
+      label.push_back(what);
+      put(0);
+    endfunction
+
+    virtual task body();
+      kz_ts_step steps[$];
+      int unsigned ramps = 0;
+
+      setup(26, 2, 48);
+      planner = new(26, per_frame, 32'h0300_0000);
+      put(0);
+      put(1000);
+
+      // after a re-anchor: the second residual ramps on the anchor flag
+      case_of("anchor, -1, -2", '{1000, -1, -2}, TS_RULE_RAMP);
+      case_of("anchor, 5, 10", '{-1000, 5, 10}, TS_RULE_RAMP);
+      case_of("anchor, 31, 62", '{700, 31, 62}, TS_RULE_RAMP);
+      case_of("anchor, -32, -64", '{-700, -32, -64}, TS_RULE_RAMP);
+      case_of("anchor, 20, 40", '{100000, 20, 40}, TS_RULE_RAMP);
+      case_of("anchor, 40, 80 leaves the class", '{-2000, 40, 80}, TS_RULE_ANCHOR);
+      case_of("anchor, 5, 5", '{1000, 5, 5}, TS_RULE_MOVED);
+      case_of("anchor, 5, 11", '{-1000, 5, 11}, TS_RULE_KEPT);
+      case_of("anchor, 0, 5, 10", '{1000, 0, 5, 10}, TS_RULE_KEPT);
+
+      // three nonzero residuals
+      case_of("5, 8, 11", '{5, 8, 11}, TS_RULE_RAMP);
+      case_of("-3, -13, -23", '{-3, -13, -23}, TS_RULE_RAMP);
+      case_of("60, 61, 62", '{60, 61, 62}, TS_RULE_RAMP);
+      case_of("-50, -10, 30", '{-50, -10, 30}, TS_RULE_RAMP);
+      case_of("5, 8, 12", '{5, 8, 12}, TS_RULE_KEPT);
+
+      // not ramps: a clean record first, or a zero between
+      case_of("0, 7, 14", '{7, 14}, TS_RULE_KEPT);
+      case_of("0, -30, -60", '{-30, -60}, TS_RULE_KEPT);
+      case_of("7, 0, -7", '{7, 0, -7}, TS_RULE_KEPT);
+
+      // a ramp that starts with a frame: its history is cleared at the open
+      while (planner.in_frame != per_frame - 1) put(0);
+      put(1000);
+      put(0);
+      put(9);
+      put(18);
+      checked.push_back(sent[26] - 1);
+      wanted.push_back(TS_RULE_KEPT);
+      label.push_back("frame open, 9, 18");
+      put(27);
+      checked.push_back(sent[26] - 1);
+      wanted.push_back(TS_RULE_RAMP);
+      label.push_back("frame open, 9, 18, 27");
+      repeat (4) put(0);
+      finish(26, steps);
+
+      foreach (checked[i]) begin
+        int unsigned k = checked[i];
+        if (k >= steps.size()) continue;
+        tb_check(steps[k].rule == wanted[i], $sformatf(
+                 "%s: rule %s in the model, %s expected", label[i], steps[k].rule.name(),
+                 wanted[i].name()));
+      end
+      foreach (steps[k]) if (steps[k].rule == TS_RULE_RAMP) ramps++;
+      reached("re-anchor on a ramp", ramps, 9);
+    endtask
+  endclass
+
   // ts_bits_streams: bits per timestamp over many streams of random period, frame size and start
   class kz_test_ts_bits_streams extends kz_test_ts_bits;
     function new(string name, kz_env env);
@@ -710,13 +797,14 @@
     endfunction
 
     virtual task body();
-      int unsigned rounds = 16, per_round = 8, records_each = 2048;
+      int unsigned rounds = 16, records_each = 2048;
+      localparam int unsigned per_round = 8;
       int unsigned wraps = 0, all_bits = 0, all_records = 0;
       longint unsigned first_cycle = tb_cycle;
       watchdog_cycles = tb_cycle + 40_000_000;
 
       for (int round = 0; round < int'(rounds); round++) begin
-        kz_sensor_gen sensors[$];
+        kz_record series[8][$];
         int unsigned ids[$], periods[$];
         int unsigned frame_records = round == 0 ? 128 : (round == 1 ? 512 : rng.range(128, 512));
         string names[$];
@@ -735,10 +823,9 @@
           bit [31:0] start = s % 3 == 0 ? 32'(64'h1_0000_0000 - rng.range(1, 32'(span - 1))) :
               rng.next();
           kz_model_mode_e mode = s % 2 ? MODEL_TS_LZSS : MODEL_TS;
-          kz_sensor_gen sensor = new(rng.next(), stream, period, start);
           if (longint'(start) + span >= 64'h1_0000_0000) wraps++;
           env.set_mode(stream, 1, mode, 2'(rng.below(3)));
-          sensors.push_back(sensor);
+          jittered_stream(stream, period, start, records_each, series[s]);
           ids.push_back(stream);
           periods.push_back(period);
           names.push_back($sformatf("stream %0d (%s, period %0d, frames of %0d records, start %08h)",
@@ -746,8 +833,8 @@
                                     frame_records, start));
         end
         for (int i = 0; i < int'(records_each); i++)
-          foreach (sensors[s]) begin
-            void'(send(sensors[s].next()));
+          foreach (series[s]) begin
+            void'(send(series[s][i]));
             if (env.source.queue.size() > 64) env.cycles(32);
           end
         env.settle();
@@ -780,6 +867,7 @@
     kz_test_ts_time_back time_back;
     kz_test_ts_open_reanchor open_reanchor;
     kz_test_ts_wrap_mid_frame wrap_mid_frame;
+    kz_test_ts_ramps ramps;
     kz_test_ts_bits_streams bits_streams;
     case (name)
       "ts_jitter_pair": begin
@@ -813,6 +901,10 @@
       "ts_wrap_mid_frame": begin
         wrap_mid_frame = new(name, env);
         return wrap_mid_frame;
+      end
+      "ts_ramps": begin
+        ramps = new(name, env);
+        return ramps;
       end
       "ts_bits_streams": begin
         bits_streams = new(name, env);
