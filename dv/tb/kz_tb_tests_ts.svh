@@ -783,6 +783,119 @@
     endtask
   endclass
 
+  // ts_ramp_streams: many streams interleaved record by record and in bursts of one stream, with
+  // residuals drawn to make ramps, moved grids, re-anchors and class edges, and frames of 32 to 96
+  // records, before and after a reset
+  class kz_test_ts_ramp_streams extends kz_ts_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    // The next few residuals of a stream
+    function void draw(ref int pending[$]);
+      int step = int'(rng.range(1, 30)) * (rng.chance(500) ? 1 : -1);
+      int start = int'(rng.range(0, 40)) - 20;
+      int edges[12] = '{-64, 63, -65, 64, -256, 255, -257, 256, -2048, 2047, -2049, 2048};
+      case (rng.below(8))
+        0: repeat (rng.range(1, 6)) pending.push_back(0);
+        1: begin
+          // after a re-anchor
+          pending.push_back(rng.chance(500) ? 700 : -700);
+          for (int i = 1; i <= 3; i++) pending.push_back(i * step);
+        end
+        2: for (int i = 0; i < 4; i++) pending.push_back(start + i * step);
+        3: begin
+          pending.push_back(start);
+          pending.push_back(start);
+        end
+        4: pending.push_back(edges[rng.below(12)]);
+        5: begin
+          // looks like a ramp and is not
+          pending.push_back(0);
+          pending.push_back(step);
+          pending.push_back(2 * step);
+        end
+        6: pending.push_back(rng.chance(500) ? 100000 : -100000);
+        default: pending.push_back(int'(rng.range(0, 20)) - 10);
+      endcase
+    endfunction
+
+    task phase(int unsigned count, int unsigned records_each, output int unsigned rules[5],
+               output int unsigned bursts);
+      kz_ts_planner planners[$];
+      int pending[$][$];
+      int unsigned left[$], ids[$];
+      int unsigned total = 0;
+      int unsigned frame_records = rng.range(32, 96);
+      bit used[int unsigned];
+      foreach (rules[i]) rules[i] = 0;
+      bursts = 0;
+
+      env.set_frame_limit(frame_records * MODEL_TS_RECORD);
+      while (ids.size() < count) begin
+        int unsigned stream = rng.below(STREAMS);
+        if (used.exists(stream)) continue;
+        used[stream] = 1;
+        ids.push_back(stream);
+      end
+      foreach (ids[i]) begin
+        kz_ts_planner planner = new(ids[i], frame_records, rng.next());
+        kz_model_mode_e mode = rng.chance(500) ? MODEL_TS : MODEL_TS_LZSS;
+        env.set_mode(ids[i], 1, mode, 2'(rng.below(3)));
+        planners.push_back(planner);
+        pending.push_back('{});
+        left.push_back(records_each);
+        total += records_each;
+      end
+
+      // bursts of one stream back to back, or a new stream for every record
+      while (total != 0) begin
+        int unsigned pick = rng.below(count);
+        int unsigned burst = rng.chance(300) ? rng.range(2, 8) : 1;
+        if (left[pick] == 0) continue;
+        if (burst > 1) bursts++;
+        for (int b = 0; b < int'(burst) && left[pick] != 0; b++) begin
+          kz_record record;
+          int residual;
+          if (pending[pick].size() == 0) draw(pending[pick]);
+          residual = pending[pick].pop_front();
+          record = planners[pick].next(residual, rng.chance(900) ? rng.range(0, 8) - 4 : rng.next(),
+                                       rng.chance(100) ? rng.range(1, 5000) : 0);
+          void'(send(record, burst > 1 || rng.chance(700) ? 0 : rng.range(1, 10)));
+          left[pick]--;
+          total--;
+        end
+        while (env.source.queue.size() > 16) env.cycles(4);
+      end
+      env.settle();
+      env.final_check(READ_SEQUENTIAL);
+
+      foreach (ids[i]) begin
+        kz_ts_step steps[$];
+        trace(ids[i], steps);
+        tb_check(steps.size() == records_each, $sformatf(
+                 "stream %0d: %0d records in frames that matched the model, %0d sent", ids[i],
+                 steps.size(), records_each));
+        foreach (steps[k]) rules[steps[k].rule]++;
+      end
+    endtask
+
+    virtual task body();
+      int unsigned rules[5], more[5];
+      int unsigned bursts, more_bursts;
+      phase(24, 300, rules, bursts);
+      env.reset_block();
+      env.wait_init_done();
+      phase(40, 150, more, more_bursts);
+      foreach (rules[i]) rules[i] += more[i];
+      reached("re-anchor on a ramp", rules[TS_RULE_RAMP], 100);
+      reached("re-anchor", rules[TS_RULE_ANCHOR], 100);
+      reached("grid moved", rules[TS_RULE_MOVED], 50);
+      reached("grid kept", rules[TS_RULE_KEPT], 100);
+      reached("bursts of one stream", bursts + more_bursts, 100);
+    endtask
+  endclass
+
   // ts_bits_streams: bits per timestamp over many streams of random period, frame size and start
   class kz_test_ts_bits_streams extends kz_test_ts_bits;
     function new(string name, kz_env env);
@@ -868,6 +981,7 @@
     kz_test_ts_open_reanchor open_reanchor;
     kz_test_ts_wrap_mid_frame wrap_mid_frame;
     kz_test_ts_ramps ramps;
+    kz_test_ts_ramp_streams ramp_streams;
     kz_test_ts_bits_streams bits_streams;
     case (name)
       "ts_jitter_pair": begin
@@ -905,6 +1019,10 @@
       "ts_ramps": begin
         ramps = new(name, env);
         return ramps;
+      end
+      "ts_ramp_streams": begin
+        ramp_streams = new(name, env);
+        return ramp_streams;
       end
       "ts_bits_streams": begin
         bits_streams = new(name, env);
