@@ -1248,7 +1248,7 @@
           continue;
         end
         bits += frame.ts_bits;
-        records += {frame.image[7], frame.image[6]} / MODEL_TS_RECORD;
+        records += 32'({frame.image[7], frame.image[6]}) / MODEL_TS_RECORD;
       end
       tb_check(unparsed == 0, $sformatf("%s: %0d TS frames whose codes did not parse", name,
                                         unparsed));

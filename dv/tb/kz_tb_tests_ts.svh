@@ -44,7 +44,7 @@
     task setup(int unsigned first, bit [1:0] window, int unsigned records_per_frame);
       per_frame = records_per_frame;
       void'(add_stream(first, MODEL_TS, window, 0));
-      void'(add_stream(first + 1, MODEL_TS_LZSS, 2'((window + 1) % 3), 0));
+      void'(add_stream(first + 1, MODEL_TS_LZSS, 2'((32'(window) + 1) % 3), 0));
       configure();
       env.set_frame_limit(per_frame * MODEL_TS_RECORD);
     endtask
@@ -147,7 +147,7 @@
         jitter.push_back(pairs[p+1]);
       end
       for (int p = 0; p < 6; p++) begin
-        int unsigned k = ((jitter.size() + 3) / per_frame + 1) * per_frame - (p % 2 ? 0 : 1);
+        int unsigned k = ((jitter.size() + 3) / per_frame + 1) * per_frame - (p % 2 != 0 ? 0 : 1);
         while (jitter.size() < k) jitter.push_back(0);
         at.push_back(k);
         jitter.push_back(p < 3 ? 20 * p + 3 : -20 * p);
@@ -338,8 +338,8 @@
             // room for the case inside the frame, because a frame's first residual is always 0
             while (planner.in_frame == 0 || planner.in_frame + 4 > per_frame) put(planner, 0);
             put(planner, 0);
-            if (way == 1) put(planner, e % 2 ? 1000 : -1000);
-            if (way == 2) put(planner, e % 2 ? 9 : -9);
+            if (way == 1) put(planner, e % 2 != 0 ? 1000 : -1000);
+            if (way == 2) put(planner, e % 2 != 0 ? 9 : -9);
             put(planner, edges[e]);
             put(planner, 0);
             pace();
@@ -397,8 +397,8 @@
           else if (i == 17) difference = 32;
           else if (i >= 20 && i < 28) begin
             // escape and 32-bit value code: 70 bits a record
-            residual = i % 2 ? 32'h4000_0000 : 32'hC000_0000;
-            difference = i % 2 ? 32'h7000_0000 : 32'h9000_0000;
+            residual = i % 2 != 0 ? 32'h4000_0000 : 32'hC000_0000;
+            difference = i % 2 != 0 ? 32'h7000_0000 : 32'h9000_0000;
           end else difference = rng.range(0, 6) - 3;
           record = planner.next(residual, difference, 32'd250);
           pair(18, record.timestamp(), record.value());
@@ -935,7 +935,7 @@
           longint unsigned span = longint'(records_each) * period;
           bit [31:0] start = s % 3 == 0 ? 32'(64'h1_0000_0000 - rng.range(1, 32'(span - 1))) :
               rng.next();
-          kz_model_mode_e mode = s % 2 ? MODEL_TS_LZSS : MODEL_TS;
+          kz_model_mode_e mode = s % 2 != 0 ? MODEL_TS_LZSS : MODEL_TS;
           if (longint'(start) + span >= 64'h1_0000_0000) wraps++;
           env.set_mode(stream, 1, mode, 2'(rng.below(3)));
           jittered_stream(stream, period, start, records_each, series[s]);
