@@ -915,6 +915,7 @@
       int unsigned wraps = 0, all_bits = 0, all_records = 0;
       longint unsigned first_cycle = tb_cycle;
       watchdog_cycles = tb_cycle + 40_000_000;
+      void'($system("date '+TS_BITS start of the streams, wall clock %T'"));
 
       for (int round = 0; round < int'(rounds); round++) begin
         kz_record series[8][$];
@@ -964,6 +965,7 @@
                measured, records_each,
                all_records == 0 ? 99.0 : real'(all_bits) / real'(all_records), TS_BITS_TARGET,
                wraps, tb_cycle - first_cycle);
+      void'($system("date '+TS_BITS end of the streams, wall clock %T'"));
       tb_check(all_records != 0 && real'(all_bits) / real'(all_records) <= TS_BITS_TARGET,
                "mean bits per timestamp over the streams above the target");
       tb_check(wraps >= rounds * per_round / 3, $sformatf("only %0d streams cross 2^32", wraps));
