@@ -351,9 +351,11 @@ A jittered sample costs at least a 9-bit code, so a stream of N records with
 J jittered samples costs at least (N + 8J) / N bits per timestamp. A
 generator that jitters each sample with a chance of 5% gives some
 2,048-record streams more than 128 jittered samples (6.25%), and those
-exceed 1.5 under any rule. The top-level test ``ts_bits`` holds every
-stream and the mean of each frame size to the target, counted from the
-frames that the design wrote.
+exceed 1.5 under any rule. The top-level tests therefore move exactly 5% of
+each stream's samples. ``ts_bits`` holds every stream and the mean of each
+frame size to the target, counted from the frames that the design wrote,
+and ``ts_bits_streams`` does the same over 128 streams of random period,
+frame size and start.
 
 TS+LZSS payload
 ~~~~~~~~~~~~~~~
