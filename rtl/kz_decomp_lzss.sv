@@ -24,7 +24,8 @@ module kz_decomp_lzss
     input  logic [1:0]   out_take_i         // elements taken, 0 to 2
 );
 
-  localparam int unsigned HIST_BYTES = 1 << HIST_W;
+  localparam int unsigned ROW_W = HIST_W - 1;  // history row of an even and an odd byte
+  localparam int unsigned BANK_ROWS = 1 << ROW_W;
   localparam int unsigned FLAG_SLOT_W = 4;  // token slot in a group, 8 when a flag byte is due
   localparam logic [FLAG_SLOT_W-1:0] SLOT_FLAG = FLAG_SLOT_W'(8);
 
@@ -41,9 +42,11 @@ module kz_decomp_lzss
     logic [7:0]             literal;
     logic [7:0]             second;
     logic [MATCH_LEN_W-1:0] length;
-    logic [HIST_W-1:0]      source;   // history byte of the first copied byte
+    logic [HIST_W-1:0]      source;    // history byte of the first copied byte
+    logic [ROW_W-1:0]       even_row;  // even bank row of the first two copied bytes
     logic                   near_one;  // distance 1
     logic                   near_two;  // distance 2
+    logic                   near_three;  // distance 3
   } token_t;
 
   // ==========================================================================
@@ -147,8 +150,10 @@ module kz_decomp_lzss
     token.second  = token_high;
     token.length  = length;
     token.source  = HIST_W'(pos_q - POS_W'(distance));
+    token.even_row = ROW_W'((pos_q - POS_W'(code.dist_m1)) >> 1);
     token.near_one = code.dist_m1 == '0;
     token.near_two = code.dist_m1 == DIST_W'(1);
+    token.near_three = code.dist_m1 == DIST_W'(2);
     if (parse_stop) begin
       token.kind = (at_end && end_clean) ? TOKEN_END : TOKEN_FAULT;
     end else if (is_match) begin
@@ -227,45 +232,68 @@ module kz_decomp_lzss
   // ==========================================================================
   // COPY
   // ==========================================================================
-  // A match reads one history byte per cycle, at a distance that stays the
-  // same while it copies. The history is written a cycle after its bytes are
-  // handed on, from registers, so the 512-way read never drives the 512-way
-  // write within a cycle. The last two bytes may not be written yet, so a
-  // match at distance 1 or 2 reads them from their own registers.
-  logic         [            7:0] hist_q      [HIST_BYTES];
+  // A match copies two bytes a cycle, at a distance that stays the same while
+  // it copies. The history is split into an even and an odd bank, so the two
+  // bytes of a copy or a literal pair meet one read and one write in each. It
+  // is written a cycle after its bytes are handed on, from registers, so the
+  // history read never drives the history write within a cycle. The last two
+  // bytes may not be written yet, so a match at distance 1 to 3 reads them
+  // from their own registers.
+  logic         [            7:0] hist_even_q [BANK_ROWS];
+  logic         [            7:0] hist_odd_q  [BANK_ROWS];
   logic         [     HIST_W-1:0] wr_q;
   logic                           copy_busy_q;
-  logic         [     HIST_W-1:0] copy_src_q;
+  logic         [      ROW_W-1:0] copy_even_row_q;
+  logic         [      ROW_W-1:0] copy_odd_row_q;
   logic         [MATCH_LEN_W-1:0] copy_left_q;
   logic                           out_room;
   logic                           copy_go;
+  logic                           copy_match;
   logic                           copy_pair;
-  logic         [     HIST_W-1:0] copy_src;
+  logic                           copy_two;
+  logic         [      ROW_W-1:0] copy_even_row;
+  logic         [      ROW_W-1:0] copy_odd_row;
   logic         [MATCH_LEN_W-1:0] copy_left;
   logic                           copy_last;
+  logic         [            7:0] even_byte;
+  logic         [            7:0] odd_byte;
+  logic         [            7:0] first_byte;
+  logic         [            7:0] second_byte;
   logic                           emit_byte;
   logic                           emit_second;
-  logic         [            7:0] copy_byte;
   kz_dec_elem_t                   emit;
   kz_dec_elem_t                   emit_next;
   logic         [       1:0][7:0] recent_q;  // bytes before the write pointer, last first
 
-  assign copy_pair   = (head.kind == TOKEN_LITERAL) && head.pair;
-  assign copy_go     = (tok_count_q != '0) && out_room;
-  assign copy_src    = copy_busy_q ? copy_src_q : head.source;
-  assign copy_left   = copy_busy_q ? copy_left_q : head.length;
-  assign copy_last   = copy_left == MATCH_LEN_W'(1);
-  assign tok_pop     = copy_go && ((head.kind != TOKEN_MATCH) || copy_last);
-  assign emit_byte   = copy_go && ((head.kind == TOKEN_LITERAL) || (head.kind == TOKEN_MATCH));
-  assign emit_second = copy_go && copy_pair;
+  assign copy_match    = head.kind == TOKEN_MATCH;
+  assign copy_pair     = (head.kind == TOKEN_LITERAL) && head.pair;
+  assign copy_even_row = copy_busy_q ? copy_even_row_q : head.even_row;
+  assign copy_odd_row  = copy_busy_q ? copy_odd_row_q : head.source[HIST_W-1:1];
+  assign copy_left     = copy_busy_q ? copy_left_q : head.length;
+  assign copy_last     = copy_left <= MATCH_LEN_W'(2);
+  assign copy_two      = copy_pair || (copy_match && (copy_left != MATCH_LEN_W'(1)));
+  assign copy_go       = (tok_count_q != '0) && out_room;
+  assign tok_pop       = copy_go && (!copy_match || copy_last);
+  assign emit_byte     = copy_go && ((head.kind == TOKEN_LITERAL) || copy_match);
+  assign emit_second   = copy_go && copy_two;
+
+  // History read
+  assign even_byte = hist_even_q[copy_even_row];
+  assign odd_byte  = hist_odd_q[copy_odd_row];
 
   always_comb begin
     if (head.near_one) begin
-      copy_byte = recent_q[0];
+      first_byte  = recent_q[0];
+      second_byte = recent_q[0];
     end else if (head.near_two) begin
-      copy_byte = recent_q[1];
+      first_byte  = recent_q[1];
+      second_byte = recent_q[0];
+    end else if (head.near_three) begin
+      first_byte  = head.source[0] ? odd_byte : even_byte;
+      second_byte = recent_q[1];
     end else begin
-      copy_byte = hist_q[copy_src];
+      first_byte  = head.source[0] ? odd_byte : even_byte;
+      second_byte = head.source[0] ? even_byte : odd_byte;
     end
   end
 
@@ -278,7 +306,7 @@ module kz_decomp_lzss
       end
       TOKEN_MATCH: begin
         emit.kind = ELEM_BYTE;
-        emit.data = copy_byte;
+        emit.data = first_byte;
       end
       TOKEN_END: emit.kind = ELEM_END;
       default:   emit.kind = ELEM_FAULT;
@@ -286,7 +314,7 @@ module kz_decomp_lzss
   end
 
   assign emit_next.kind = ELEM_BYTE;
-  assign emit_next.data = head.second;
+  assign emit_next.data = copy_match ? second_byte : head.second;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,57 +334,72 @@ module kz_decomp_lzss
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_busy_q     <= 1'b0;
+      copy_even_row_q <= '0;
+      copy_odd_row_q  <= '0;
+      copy_left_q     <= '0;
+    end else if (init_i) begin
+      copy_busy_q <= 1'b0;
+    end else if (copy_go && copy_match) begin
+      copy_busy_q     <= !copy_last;
+      copy_even_row_q <= copy_even_row + 1'b1;
+      copy_odd_row_q  <= copy_odd_row + 1'b1;
+      copy_left_q     <= copy_left - MATCH_LEN_W'(2);
+    end
+  end
+
   // History write
-  logic                   hist_wr_q;  // one byte waits for its write
-  logic                   hist_wr_pair_q;  // and a second one after it
-  logic [     HIST_W-1:0] hist_addr_q;
-  logic [     HIST_W-1:0] hist_addr_next;
-  logic [1:0][       7:0] hist_data_q;
+  // The first byte goes to the bank of the write pointer and the second to
+  // the other one, in the next row when the first is odd.
+  logic                   even_wr_q;
+  logic                   odd_wr_q;
+  logic [      ROW_W-1:0] even_row_q;
+  logic [      ROW_W-1:0] odd_row_q;
+  logic [            7:0] even_data_q;
+  logic [            7:0] odd_data_q;
+  logic                   wr_odd;
+  logic [      ROW_W-1:0] wr_row;
   logic                   hist_wr_en;
 
-  assign hist_wr_en = emit_byte || hist_wr_q;
-  assign hist_addr_next = hist_addr_q + 1'b1;
+  assign wr_odd = wr_q[0];
+  assign wr_row = wr_q[HIST_W-1:1];
+  assign hist_wr_en = emit_byte || even_wr_q || odd_wr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_wr_q      <= 1'b0;
-      hist_wr_pair_q <= 1'b0;
+      even_wr_q <= 1'b0;
+      odd_wr_q  <= 1'b0;
     end else if (hist_wr_en) begin
-      hist_wr_q      <= emit_byte;
-      hist_wr_pair_q <= emit_second;
+      even_wr_q <= wr_odd ? emit_second : emit_byte;
+      odd_wr_q  <= wr_odd ? emit_byte : emit_second;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_addr_q <= '0;
-      hist_data_q <= '0;
+      even_row_q  <= '0;
+      odd_row_q   <= '0;
+      even_data_q <= '0;
+      odd_data_q  <= '0;
     end else if (emit_byte) begin
-      hist_addr_q <= wr_q;
-      hist_data_q <= {emit_next.data, emit.data};
+      even_row_q  <= wr_odd ? wr_row + 1'b1 : wr_row;
+      odd_row_q   <= wr_row;
+      even_data_q <= wr_odd ? emit_next.data : emit.data;
+      odd_data_q  <= wr_odd ? emit.data : emit_next.data;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (hist_wr_q) begin
-      hist_q[hist_addr_q] <= hist_data_q[0];
-    end
-    if (hist_wr_pair_q) begin
-      hist_q[hist_addr_next] <= hist_data_q[1];
+    if (even_wr_q) begin
+      hist_even_q[even_row_q] <= even_data_q;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_busy_q <= 1'b0;
-      copy_src_q  <= '0;
-      copy_left_q <= '0;
-    end else if (init_i) begin
-      copy_busy_q <= 1'b0;
-    end else if (copy_go && head.kind == TOKEN_MATCH) begin
-      copy_busy_q <= !copy_last;
-      copy_src_q  <= copy_src + 1'b1;
-      copy_left_q <= copy_left - 1'b1;
+  always_ff @(posedge clk_i) begin
+    if (odd_wr_q) begin
+      hist_odd_q[odd_row_q] <= odd_data_q;
     end
   end
 
@@ -378,8 +421,8 @@ module kz_decomp_lzss
   logic         [             1:0] outq_push;
 
   // The room is judged from the count alone, as if nothing left this cycle.
-  assign out_room = copy_pair ? (outq_count_q <= OUTQ_COUNT_W'(OUTQ_DEPTH - 2))
-                              : (outq_count_q != OUTQ_COUNT_W'(OUTQ_DEPTH));
+  assign out_room = copy_two ? (outq_count_q <= OUTQ_COUNT_W'(OUTQ_DEPTH - 2))
+                             : (outq_count_q != OUTQ_COUNT_W'(OUTQ_DEPTH));
   assign outq_push = {1'b0, copy_go} + {1'b0, emit_second};
   assign outq_wr_next = outq_wr_q + 1'b1;
   assign outq_rd_next = outq_rd_q + 1'b1;

@@ -30,17 +30,21 @@ module kz_decomp_lzss_chk
     input logic         [       1:0]  out_take_i,
     input logic                       copy_go,
     input logic                       copy_match,
-    input logic         [HIST_W-1:0]  copy_src,
+    input logic                       copy_odd,
+    input logic         [HIST_W-2:0]  copy_even_row,
+    input logic         [HIST_W-2:0]  copy_odd_row,
     input logic                       emit_byte,
     input logic                       emit_second,
     input logic         [       7:0]  emit_data,
     input logic         [       7:0]  emit_next_data,
     input logic         [HIST_W-1:0]  wr_q,
     input logic         [       1:0][7:0] recent_q,
-    input logic                       hist_wr_q,
-    input logic                       hist_wr_pair_q,
-    input logic         [HIST_W-1:0]  hist_addr_q,
-    input logic         [       7:0]  hist_q      [1<<HIST_W]
+    input logic                       even_wr_q,
+    input logic                       odd_wr_q,
+    input logic         [HIST_W-2:0]  even_row_q,
+    input logic         [HIST_W-2:0]  odd_row_q,
+    input logic         [       7:0]  hist_even_q [1<<(HIST_W-1)],
+    input logic         [       7:0]  hist_odd_q  [1<<(HIST_W-1)]
 );
 
   // ==========================================================================
@@ -165,28 +169,46 @@ module kz_decomp_lzss_chk
   else $error("kz_decomp_lzss: byte before the last is %02x, %02x was handed on", recent_q[1],
               ref_q[wr_q-HIST_W'(2)]);
 
-  // Bytes a cycle after their write, and two cycles after they were handed on
-  a_history_write :
+  // Bank bytes a cycle after their write, two cycles after they were handed on
+  a_history_even :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hist_wr_q |=> hist_q[$past(hist_addr_q)] == ref_q[$past(hist_addr_q)])
-  else $error("kz_decomp_lzss: history byte %0d holds another byte than was handed on",
-              $past(hist_addr_q));
+    even_wr_q |=> hist_even_q[$past(even_row_q)] == ref_q[{$past(even_row_q), 1'b0}])
+  else $error("kz_decomp_lzss: even history row %0d holds another byte than was handed on",
+              $past(even_row_q));
 
-  a_history_write_pair :
+  a_history_odd :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hist_wr_pair_q |=> hist_q[$past(hist_addr_q)+1'b1] == ref_q[$past(hist_addr_q)+1'b1])
-  else $error("kz_decomp_lzss: history byte %0d holds another byte than was handed on",
-              $past(hist_addr_q) + 1'b1);
+    odd_wr_q |=> hist_odd_q[$past(odd_row_q)] == ref_q[{$past(odd_row_q), 1'b1}])
+  else $error("kz_decomp_lzss: odd history row %0d holds another byte than was handed on",
+              $past(odd_row_q));
 
-  a_history_pair_follows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hist_wr_pair_q |-> hist_wr_q)
-  else $error("kz_decomp_lzss: second history write without a first");
+  // Match copies
+  // The rows name two bytes in a row, and the second byte of a copy at
+  // distance 1 is the first one.
+  logic [HIST_W-1:0] copy_src;
+  logic [HIST_W-1:0] copy_src_next;
+  logic [       7:0] second_expected;
 
-  a_copy_source :
+  assign copy_src = copy_odd ? {copy_odd_row, 1'b1} : {copy_even_row, 1'b0};
+  assign copy_src_next = copy_src + 1'b1;
+  assign second_expected = (copy_src_next == wr_q) ? emit_data : ref_q[copy_src_next];
+
+  a_copy_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    copy_go && copy_match |-> copy_even_row == copy_odd_row + (HIST_W - 1)'(copy_odd))
+  else $error("kz_decomp_lzss: copy rows %0d and %0d", copy_even_row, copy_odd_row);
+
+  a_copy_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     copy_go && copy_match |-> emit_data == ref_q[copy_src])
   else $error("kz_decomp_lzss: match read %02x at %0d, %02x was handed on there", emit_data,
               copy_src, ref_q[copy_src]);
+
+  a_copy_second :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    emit_second && copy_match |-> emit_next_data == second_expected)
+  else $error("kz_decomp_lzss: match read %02x at %0d, %02x was handed on there", emit_next_data,
+              copy_src_next, second_expected);
 
   // The history pointer follows the parse position.
   a_history_in_step :
@@ -223,16 +245,20 @@ bind kz_decomp_lzss kz_decomp_lzss_chk u_lzss_chk (
     .out_next_valid_o(out_next_valid_o),
     .out_take_i      (out_take_i),
     .copy_go         (copy_go),
-    .copy_match      (head.kind == TOKEN_MATCH),
-    .copy_src        (copy_src),
+    .copy_match      (copy_match),
+    .copy_odd        (head.source[0]),
+    .copy_even_row   (copy_even_row),
+    .copy_odd_row    (copy_odd_row),
     .emit_byte       (emit_byte),
     .emit_second     (emit_second),
     .emit_data       (emit.data),
     .emit_next_data  (emit_next.data),
     .wr_q            (wr_q),
     .recent_q        (recent_q),
-    .hist_wr_q       (hist_wr_q),
-    .hist_wr_pair_q  (hist_wr_pair_q),
-    .hist_addr_q     (hist_addr_q),
-    .hist_q          (hist_q)
+    .even_wr_q       (even_wr_q),
+    .odd_wr_q        (odd_wr_q),
+    .even_row_q      (even_row_q),
+    .odd_row_q       (odd_row_q),
+    .hist_even_q     (hist_even_q),
+    .hist_odd_q      (hist_odd_q)
 );

@@ -494,7 +494,8 @@ module tb;
     CONTENT_LONE,    // LZSS groups of odd literals, the last group a single literal
     CONTENT_SENSOR,
     CONTENT_WRAP,    // timestamps that cross 2^32
-    CONTENT_WILD     // random timestamps and values, the longest codes
+    CONTENT_WILD,    // random timestamps and values, the longest codes
+    CONTENT_ECHO     // random records repeated every 16, long codes that LZSS copies
   } content_e;
 
   typedef enum int unsigned {
@@ -577,13 +578,19 @@ module tb;
     kz_model_pkg::kz_record     record;
     int unsigned                period;
     int unsigned                start;
+    kz_model_pkg::kz_record     echo[$];
 
     period = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 20) : $urandom_range(1, 1_000_000);
     start  = $urandom;
     if (content == CONTENT_WRAP) start = 32'hFFFF_FFFF - period * ($urandom_range(0, count - 1));
     sensor = new($urandom, stream, period, start, $urandom_range(0, 200), $urandom_range(1, 300));
-    repeat (count) begin
-      if (content == CONTENT_WILD && $urandom_range(0, 3) != 0) begin
+    if (content == CONTENT_ECHO) begin
+      repeat (16) echo.push_back(kz_model_pkg::kz_record::make_ts(stream, $urandom, $urandom));
+    end
+    for (int n = 0; n < count; n++) begin
+      if (content == CONTENT_ECHO) begin
+        record = echo[n%16];
+      end else if (content == CONTENT_WILD && $urandom_range(0, 3) != 0) begin
         record = kz_model_pkg::kz_record::make_ts(stream, $urandom, $urandom);
       end else begin
         record = sensor.next();
@@ -1929,7 +1936,7 @@ module tb;
   // Sequential bursts over frames of one coded mode, read one frame after
   // another from a quiet start.
   task automatic measure_mode(input int unsigned mode, input int unsigned count,
-                              input int unsigned beats, input bit wild = 0);
+                              input int unsigned beats, input content_e content);
     kz_frame_idx_t idx;
     kz_frame_idx_t picked          [$];
     frame_c        f;
@@ -1940,9 +1947,7 @@ module tb;
 
     clear_hot();
     for (int n = 0; n < count; n++) begin
-      make_coded_frame(52 + n, mode, 2,
-                       wild ? CONTENT_WILD : ((mode == MODE_LZSS) ? CONTENT_TEXT : CONTENT_SENSOR),
-                       BREAK_NONE, FRAME_BYTES_MAX, idx);
+      make_coded_frame(52 + n, mode, 2, content, BREAK_NONE, FRAME_BYTES_MAX, idx);
       picked.push_back(idx);
     end
     wait_idle();
@@ -1973,8 +1978,8 @@ module tb;
     wait_idle();
     rate = real'(total) / real'(last_r_cycle - measure_start);
     $display(
-        "tb: sequential %0d-beat bursts over %0d frames of mode %0d%s, %0d bytes: %0.3f bytes per cycle (%0d cycles), %0d frame starts",
-        beats, count, mode, wild ? " with random timestamps and values" : "", total, rate,
+        "tb: sequential %0d-beat bursts over %0d frames of mode %0d, %s, %0d bytes: %0.3f bytes per cycle (%0d cycles), %0d frame starts",
+        beats, count, mode, content.name(), total, rate,
         last_r_cycle - measure_start, restarts - restarts_before);
     checks++;
     if (rate < THROUGHPUT_TARGET) begin
@@ -2258,11 +2263,12 @@ module tb;
     measure(16, 0, 1'b1);
     measure(256, 0, 1'b1);
     measure(16, 10, 1'b0);
-    measure_mode(MODE_LZSS, 6, 16);
-    measure_mode(MODE_TS, 6, 16);
-    measure_mode(MODE_TS_LZSS, 6, 16);
-    measure_mode(MODE_TS, 2, 16, 1'b1);
-    measure_mode(MODE_TS_LZSS, 2, 16, 1'b1);
+    measure_mode(MODE_LZSS, 6, 16, CONTENT_TEXT);
+    measure_mode(MODE_TS, 6, 16, CONTENT_SENSOR);
+    measure_mode(MODE_TS_LZSS, 6, 16, CONTENT_SENSOR);
+    measure_mode(MODE_TS, 2, 16, CONTENT_WILD);
+    measure_mode(MODE_TS_LZSS, 2, 16, CONTENT_WILD);
+    measure_mode(MODE_TS_LZSS, 2, 16, CONTENT_ECHO);
     measure_cold(MODE_RAW, 3, 16);
     measure_cold(MODE_LZSS, 3, 16);
     measure_cold(MODE_TS, 3, 16);
