@@ -17,11 +17,11 @@ module kz_decomp_lzss
     input  logic [       2:0][7:0] peek_i,
     output logic [TAKE_W-1:0]      take_o,
 
-    output logic         out_valid_o,
-    output kz_dec_elem_t out_elem_o,
-    output logic         out_next_valid_o,  // a second element follows the first
-    output kz_dec_elem_t out_next_o,
-    input  logic [1:0]   out_take_i         // elements taken, 0 to 2
+    output logic               out_valid_o,
+    output kz_dec_elem_t       out_elem_o,
+    output logic               out_next_valid_o,  // a second element follows the first
+    output kz_dec_elem_t       out_next_o,
+    input  logic         [1:0] out_take_i         // elements taken, 0 to 2
 );
 
   localparam int unsigned ROW_W = HIST_W - 1;  // history row of an even and an odd byte
@@ -38,14 +38,14 @@ module kz_decomp_lzss
 
   typedef struct packed {
     token_kind_e            kind;
-    logic                   pair;     // a literal followed by a second one
+    logic                   pair;        // a literal followed by a second one
     logic [7:0]             literal;
     logic [7:0]             second;
     logic [MATCH_LEN_W-1:0] length;
-    logic [HIST_W-1:0]      source;    // history byte of the first copied byte
-    logic [ROW_W-1:0]       even_row;  // even bank row of the first two copied bytes
-    logic                   near_one;  // distance 1
-    logic                   near_two;  // distance 2
+    logic [HIST_W-1:0]      source;      // history byte of the first copied byte
+    logic [ROW_W-1:0]       even_row;    // even bank row of the first two copied bytes
+    logic                   near_one;    // distance 1
+    logic                   near_two;    // distance 2
     logic                   near_three;  // distance 3
   } token_t;
 
@@ -144,15 +144,15 @@ module kz_decomp_lzss
   assign take_o = parse_token ? take : '0;
 
   always_comb begin
-    token         = '0;
-    token.pair    = parse_pair;
-    token.literal = token_low;
-    token.second  = token_high;
-    token.length  = length;
-    token.source  = HIST_W'(pos_q - POS_W'(distance));
-    token.even_row = ROW_W'((pos_q - POS_W'(code.dist_m1)) >> 1);
-    token.near_one = code.dist_m1 == '0;
-    token.near_two = code.dist_m1 == DIST_W'(1);
+    token            = '0;
+    token.pair       = parse_pair;
+    token.literal    = token_low;
+    token.second     = token_high;
+    token.length     = length;
+    token.source     = HIST_W'(pos_q - POS_W'(distance));
+    token.even_row   = ROW_W'((pos_q - POS_W'(code.dist_m1)) >> 1);
+    token.near_one   = code.dist_m1 == '0;
+    token.near_two   = code.dist_m1 == DIST_W'(1);
     token.near_three = code.dist_m1 == DIST_W'(2);
     if (parse_stop) begin
       token.kind = (at_end && end_clean) ? TOKEN_END : TOKEN_FAULT;
@@ -239,31 +239,31 @@ module kz_decomp_lzss
   // history read never drives the history write within a cycle. The last two
   // bytes may not be written yet, so a match at distance 1 to 3 reads them
   // from their own registers.
-  logic         [            7:0] hist_even_q [BANK_ROWS];
-  logic         [            7:0] hist_odd_q  [BANK_ROWS];
-  logic         [     HIST_W-1:0] wr_q;
-  logic                           copy_busy_q;
-  logic         [      ROW_W-1:0] copy_even_row_q;
-  logic         [      ROW_W-1:0] copy_odd_row_q;
-  logic         [MATCH_LEN_W-1:0] copy_left_q;
-  logic                           out_room;
-  logic                           copy_go;
-  logic                           copy_match;
-  logic                           copy_pair;
-  logic                           copy_two;
-  logic         [      ROW_W-1:0] copy_even_row;
-  logic         [      ROW_W-1:0] copy_odd_row;
-  logic         [MATCH_LEN_W-1:0] copy_left;
-  logic                           copy_last;
-  logic         [            7:0] even_byte;
-  logic         [            7:0] odd_byte;
-  logic         [            7:0] first_byte;
-  logic         [            7:0] second_byte;
-  logic                           emit_byte;
-  logic                           emit_second;
-  kz_dec_elem_t                   emit;
-  kz_dec_elem_t                   emit_next;
-  logic         [       1:0][7:0] recent_q;  // bytes before the write pointer, last first
+  logic [7:0] hist_even_q[BANK_ROWS];
+  logic [7:0] hist_odd_q[BANK_ROWS];
+  logic [HIST_W-1:0] wr_q;
+  logic copy_busy_q;
+  logic [ROW_W-1:0] copy_even_row_q;
+  logic [ROW_W-1:0] copy_odd_row_q;
+  logic [MATCH_LEN_W-1:0] copy_left_q;
+  logic out_room;
+  logic copy_go;
+  logic copy_match;
+  logic copy_pair;
+  logic copy_two;
+  logic [ROW_W-1:0] copy_even_row;
+  logic [ROW_W-1:0] copy_odd_row;
+  logic [MATCH_LEN_W-1:0] copy_left;
+  logic copy_last;
+  logic [7:0] even_byte;
+  logic [7:0] odd_byte;
+  logic [7:0] first_byte;
+  logic [7:0] second_byte;
+  logic emit_byte;
+  logic emit_second;
+  kz_dec_elem_t emit;
+  kz_dec_elem_t emit_next;
+  logic [1:0][7:0] recent_q;  // bytes before the write pointer, last first
 
   assign copy_match    = head.kind == TOKEN_MATCH;
   assign copy_pair     = (head.kind == TOKEN_LITERAL) && head.pair;
@@ -278,8 +278,8 @@ module kz_decomp_lzss
   assign emit_second   = copy_go && copy_two;
 
   // History read
-  assign even_byte = hist_even_q[copy_even_row];
-  assign odd_byte  = hist_odd_q[copy_odd_row];
+  assign even_byte     = hist_even_q[copy_even_row];
+  assign odd_byte      = hist_odd_q[copy_odd_row];
 
   always_comb begin
     if (head.near_one) begin
@@ -353,15 +353,15 @@ module kz_decomp_lzss
   // History write
   // The first byte goes to the bank of the write pointer and the second to
   // the other one, in the next row when the first is odd.
-  logic                   even_wr_q;
-  logic                   odd_wr_q;
-  logic [      ROW_W-1:0] even_row_q;
-  logic [      ROW_W-1:0] odd_row_q;
-  logic [            7:0] even_data_q;
-  logic [            7:0] odd_data_q;
-  logic                   wr_odd;
-  logic [      ROW_W-1:0] wr_row;
-  logic                   hist_wr_en;
+  logic             even_wr_q;
+  logic             odd_wr_q;
+  logic [ROW_W-1:0] even_row_q;
+  logic [ROW_W-1:0] odd_row_q;
+  logic [      7:0] even_data_q;
+  logic [      7:0] odd_data_q;
+  logic             wr_odd;
+  logic [ROW_W-1:0] wr_row;
+  logic             hist_wr_en;
 
   assign wr_odd = wr_q[0];
   assign wr_row = wr_q[HIST_W-1:1];

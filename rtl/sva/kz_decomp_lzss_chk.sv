@@ -3,48 +3,48 @@ module kz_decomp_lzss_chk
   import kz_pkg::*;
   import kz_decomp_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic                       init_i,
-    input logic                       limit_en_i,
-    input logic         [TAKE_W-1:0]  avail_i,
-    input logic         [TAKE_W-1:0]  take_o,
-    input logic                       parse_token,
-    input logic                       parse_stop,
-    input logic                       parse_pair,
-    input logic                       flag_due,
-    input logic                       at_end,
-    input logic                       is_match,
-    input logic         [       2:0]  slot,
-    input logic         [       7:0]  flags,
-    input logic         [TAKE_W-1:0]  need,
-    input logic         [  HIST_W:0]  distance,
-    input logic         [ POS_W-1:0]  pos_q,
-    input logic         [ POS_W-1:0]  room_q,
-    input logic                       done_q,
-    input logic         [       1:0]  tok_count_q,
-    input logic         [       2:0]  outq_count_q,
-    input logic                       out_valid_o,
-    input kz_dec_elem_kind_e          out_kind,
-    input logic                       out_next_valid_o,
-    input logic         [       1:0]  out_take_i,
-    input logic                       copy_go,
-    input logic                       copy_match,
-    input logic                       copy_odd,
-    input logic         [HIST_W-2:0]  copy_even_row,
-    input logic         [HIST_W-2:0]  copy_odd_row,
-    input logic                       emit_byte,
-    input logic                       emit_second,
-    input logic         [       7:0]  emit_data,
-    input logic         [       7:0]  emit_next_data,
-    input logic         [HIST_W-1:0]  wr_q,
-    input logic         [       1:0][7:0] recent_q,
-    input logic                       even_wr_q,
-    input logic                       odd_wr_q,
-    input logic         [HIST_W-2:0]  even_row_q,
-    input logic         [HIST_W-2:0]  odd_row_q,
-    input logic         [       7:0]  hist_even_q [1<<(HIST_W-1)],
-    input logic         [       7:0]  hist_odd_q  [1<<(HIST_W-1)]
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                init_i,
+    input logic                                limit_en_i,
+    input logic              [TAKE_W-1:0]      avail_i,
+    input logic              [TAKE_W-1:0]      take_o,
+    input logic                                parse_token,
+    input logic                                parse_stop,
+    input logic                                parse_pair,
+    input logic                                flag_due,
+    input logic                                at_end,
+    input logic                                is_match,
+    input logic              [       2:0]      slot,
+    input logic              [       7:0]      flags,
+    input logic              [TAKE_W-1:0]      need,
+    input logic              [  HIST_W:0]      distance,
+    input logic              [ POS_W-1:0]      pos_q,
+    input logic              [ POS_W-1:0]      room_q,
+    input logic                                done_q,
+    input logic              [       1:0]      tok_count_q,
+    input logic              [       2:0]      outq_count_q,
+    input logic                                out_valid_o,
+    input kz_dec_elem_kind_e                   out_kind,
+    input logic                                out_next_valid_o,
+    input logic              [       1:0]      out_take_i,
+    input logic                                copy_go,
+    input logic                                copy_match,
+    input logic                                copy_odd,
+    input logic              [HIST_W-2:0]      copy_even_row,
+    input logic              [HIST_W-2:0]      copy_odd_row,
+    input logic                                emit_byte,
+    input logic                                emit_second,
+    input logic              [       7:0]      emit_data,
+    input logic              [       7:0]      emit_next_data,
+    input logic              [HIST_W-1:0]      wr_q,
+    input logic              [       1:0][7:0] recent_q,
+    input logic                                even_wr_q,
+    input logic                                odd_wr_q,
+    input logic              [HIST_W-2:0]      even_row_q,
+    input logic              [HIST_W-2:0]      odd_row_q,
+    input logic              [       7:0]      hist_even_q     [1<<(HIST_W-1)],
+    input logic              [       7:0]      hist_odd_q      [1<<(HIST_W-1)]
 );
 
   // ==========================================================================
@@ -103,8 +103,7 @@ module kz_decomp_lzss_chk
   else $error("kz_decomp_lzss: element taken from an empty queue");
 
   a_take_second :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_take_i == 2'd2 |-> out_next_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_take_i == 2'd2 |-> out_next_valid_o)
   else $error("kz_decomp_lzss: %0d elements taken, %0d at hand", out_take_i, outq_count_q);
 
   a_take_two_at_most :
@@ -123,7 +122,7 @@ module kz_decomp_lzss_chk
   // A reference history written one byte at a time, in the order the bytes
   // are handed on. The design's history must hold the same bytes as it after
   // every write, and every byte a match reads must be the reference's.
-  logic [       7:0] ref_q     [1<<HIST_W];
+  logic [       7:0] ref_q                                                           [1<<HIST_W];
   logic [       1:0] ref_count_q;  // bytes written since the decode start, held at 2
   logic [HIST_W-1:0] ref_wr_q;
 
@@ -160,27 +159,47 @@ module kz_decomp_lzss_chk
   a_recent_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ref_count_q != '0 |-> recent_q[0] == ref_q[wr_q-1'b1])
-  else $error("kz_decomp_lzss: last byte is %02x, %02x was handed on", recent_q[0],
-              ref_q[wr_q-1'b1]);
+  else
+    $error("kz_decomp_lzss: last byte is %02x, %02x was handed on", recent_q[0], ref_q[wr_q-1'b1]);
 
   a_recent_before_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ref_count_q == 2'd2 |-> recent_q[1] == ref_q[wr_q-HIST_W'(2)])
-  else $error("kz_decomp_lzss: byte before the last is %02x, %02x was handed on", recent_q[1],
-              ref_q[wr_q-HIST_W'(2)]);
+  else
+    $error(
+        "kz_decomp_lzss: byte before the last is %02x, %02x was handed on",
+        recent_q[1],
+        ref_q[wr_q-HIST_W'(2)]
+    );
 
   // Bank bytes a cycle after their write, two cycles after they were handed on
   a_history_even :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    even_wr_q |=> hist_even_q[$past(even_row_q)] == ref_q[{$past(even_row_q), 1'b0}])
-  else $error("kz_decomp_lzss: even history row %0d holds another byte than was handed on",
-              $past(even_row_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) even_wr_q |=> hist_even_q[$past(
+      even_row_q
+  )] == ref_q[{$past(
+      even_row_q
+  ), 1'b0}])
+  else
+    $error(
+        "kz_decomp_lzss: even history row %0d holds another byte than was handed on",
+        $past(
+            even_row_q
+        )
+    );
 
   a_history_odd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    odd_wr_q |=> hist_odd_q[$past(odd_row_q)] == ref_q[{$past(odd_row_q), 1'b1}])
-  else $error("kz_decomp_lzss: odd history row %0d holds another byte than was handed on",
-              $past(odd_row_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) odd_wr_q |=> hist_odd_q[$past(
+      odd_row_q
+  )] == ref_q[{$past(
+      odd_row_q
+  ), 1'b1}])
+  else
+    $error(
+        "kz_decomp_lzss: odd history row %0d holds another byte than was handed on",
+        $past(
+            odd_row_q
+        )
+    );
 
   // Match copies
   // The rows name two bytes in a row, and the second byte of a copy at
@@ -201,14 +220,24 @@ module kz_decomp_lzss_chk
   a_copy_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     copy_go && copy_match |-> emit_data == ref_q[copy_src])
-  else $error("kz_decomp_lzss: match read %02x at %0d, %02x was handed on there", emit_data,
-              copy_src, ref_q[copy_src]);
+  else
+    $error(
+        "kz_decomp_lzss: match read %02x at %0d, %02x was handed on there",
+        emit_data,
+        copy_src,
+        ref_q[copy_src]
+    );
 
   a_copy_second :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     emit_second && copy_match |-> emit_next_data == second_expected)
-  else $error("kz_decomp_lzss: match read %02x at %0d, %02x was handed on there", emit_next_data,
-              copy_src_next, second_expected);
+  else
+    $error(
+        "kz_decomp_lzss: match read %02x at %0d, %02x was handed on there",
+        emit_next_data,
+        copy_src_next,
+        second_expected
+    );
 
   // The history pointer follows the parse position.
   a_history_in_step :

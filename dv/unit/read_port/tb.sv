@@ -578,7 +578,7 @@ module tb;
     kz_model_pkg::kz_record     record;
     int unsigned                period;
     int unsigned                start;
-    kz_model_pkg::kz_record     echo[$];
+    kz_model_pkg::kz_record     echo   [$];
 
     period = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 20) : $urandom_range(1, 1_000_000);
     start  = $urandom;
@@ -1979,8 +1979,8 @@ module tb;
     rate = real'(total) / real'(last_r_cycle - measure_start);
     $display(
         "tb: sequential %0d-beat bursts over %0d frames of mode %0d, %s, %0d bytes: %0.3f bytes per cycle (%0d cycles), %0d frame starts",
-        beats, count, mode, content.name(), total, rate,
-        last_r_cycle - measure_start, restarts - restarts_before);
+        beats, count, mode, content.name(), total, rate, last_r_cycle - measure_start,
+        restarts - restarts_before);
     checks++;
     if (rate < THROUGHPUT_TARGET) begin
       fail($sformatf("decode rate of mode %0d is %0.3f, below %0.2f", mode, rate, THROUGHPUT_TARGET
