@@ -74,7 +74,7 @@ module kz_decomp_lzss
   logic      [       HIST_W:0] distance;
   logic      [       HIST_W:0] window_bytes;
   logic      [      POS_W-1:0] pos_after;
-  logic      [      POS_W-1:0] produced;
+  logic      [      POS_W-1:0] room_after;
   logic      [      POS_W-1:0] room_less_min;
   logic                        room_short;
   logic                        limit_reached;
@@ -104,8 +104,12 @@ module kz_decomp_lzss
   assign length = MATCH_LEN_W'(code.len_m3) + MATCH_LEN_W'(MATCH_MIN);
   assign distance = (HIST_W + 1)'(code.dist_m1) + 1'b1;
   assign window_bytes = (HIST_W + 1)'(128) << window_i;
-  assign produced = is_match ? POS_W'(length) : (pair_ok ? POS_W'(2) : POS_W'(1));
-  assign pos_after = pos_q + produced;
+  // The sums for literals and the base of a match are formed from registers,
+  // so only the match length is added after the payload bytes.
+  assign pos_after = is_match ? (pos_q + POS_W'(MATCH_MIN)) + POS_W'(code.len_m3)
+                              : (pair_ok ? pos_q + POS_W'(2) : pos_q + POS_W'(1));
+  assign room_after = is_match ? room_less_min - POS_W'(code.len_m3)
+                               : (pair_ok ? room_q - POS_W'(2) : room_q - POS_W'(1));
 
   // The payload may end only at a group end or after the last token of a
   // short group, whose unused flag bits are zero. In LZSS mode the raw length
@@ -178,7 +182,7 @@ module kz_decomp_lzss
       slot_q  <= FLAG_SLOT_W'(slot) + FLAG_SLOT_W'(pair_ok) + 1'b1;
       flags_q <= flags;
       pos_q   <= pos_after;
-      room_q  <= room_q - produced;
+      room_q  <= room_after;
     end
   end
 
@@ -207,8 +211,12 @@ module kz_decomp_lzss
   assign tok_push = parse_stop || parse_token;
   assign head     = tok_q[tok_rd_q];
 
+  // The slot at the write pointer is free whenever the queue has room, so it
+  // takes the parse's token in every such cycle and only the pointers wait
+  // for the token checks. This keeps the checks off the enable of the token
+  // bits.
   always_ff @(posedge clk_i) begin
-    if (tok_push) begin
+    if (tok_room) begin
       tok_q[tok_wr_q] <= token;
     end
   end
