@@ -56,8 +56,11 @@ module kz_decomp_lzss
   // a group costs no cycle of its own.
   logic      [FLAG_SLOT_W-1:0] slot_q;
   logic      [            7:0] flags_q;
-  logic      [      POS_W-1:0] pos_q;  // output byte of the next token
-  logic      [      POS_W-1:0] room_q;  // bytes up to the raw length
+  logic      [      POS_W-1:0] pos_q;  // output byte of the last token taken
+  logic      [      POS_W-1:0] room_q;  // bytes up to the raw length before it
+  logic      [MATCH_LEN_W-1:0] step_q;  // bytes of the last token, added a cycle later
+  logic      [      POS_W-1:0] pos;  // output byte of the next token
+  logic      [      POS_W-1:0] room;
   logic                        done_q;
   logic                        tok_room;
 
@@ -73,8 +76,7 @@ module kz_decomp_lzss
   logic      [MATCH_LEN_W-1:0] length;
   logic      [       HIST_W:0] distance;
   logic      [       HIST_W:0] window_bytes;
-  logic      [      POS_W-1:0] pos_after;
-  logic      [      POS_W-1:0] room_after;
+  logic      [MATCH_LEN_W-1:0] produced;
   logic      [      POS_W-1:0] room_less_min;
   logic                        room_short;
   logic                        limit_reached;
@@ -104,12 +106,13 @@ module kz_decomp_lzss
   assign length = MATCH_LEN_W'(code.len_m3) + MATCH_LEN_W'(MATCH_MIN);
   assign distance = (HIST_W + 1)'(code.dist_m1) + 1'b1;
   assign window_bytes = (HIST_W + 1)'(128) << window_i;
-  // The sums for literals and the base of a match are formed from registers,
-  // so only the match length is added after the payload bytes.
-  assign pos_after = is_match ? (pos_q + POS_W'(MATCH_MIN)) + POS_W'(code.len_m3)
-                              : (pair_ok ? pos_q + POS_W'(2) : pos_q + POS_W'(1));
-  assign room_after = is_match ? room_less_min - POS_W'(code.len_m3)
-                               : (pair_ok ? room_q - POS_W'(2) : room_q - POS_W'(1));
+
+  // Position and room
+  // A token's bytes are added in the next cycle, from registers, while the
+  // payload bytes of the next token are still on their way.
+  assign produced = is_match ? length : (pair_ok ? MATCH_LEN_W'(2) : MATCH_LEN_W'(1));
+  assign pos = pos_q + POS_W'(step_q);
+  assign room = room_q - POS_W'(step_q);
 
   // The payload may end only at a group end or after the last token of a
   // short group, whose unused flag bits are zero. In LZSS mode the raw length
@@ -119,14 +122,14 @@ module kz_decomp_lzss
   assign cut = !at_end && (left_i < need);
   // The checks compare the coded fields against values taken from registers,
   // so no adder sits between the payload bytes and the take.
-  assign room_less_min = room_q - POS_W'(MATCH_MIN);
-  assign room_short = room_q < POS_W'(MATCH_MIN);
-  assign bad_match = is_match && ((code.pad != 2'b00) || (POS_W'(code.dist_m1) >= pos_q)
+  assign room_less_min = room - POS_W'(MATCH_MIN);
+  assign room_short = room < POS_W'(MATCH_MIN);
+  assign bad_match = is_match && ((code.pad != 2'b00) || (POS_W'(code.dist_m1) >= pos)
                                   || ((HIST_W + 1)'(code.dist_m1) >= window_bytes));
   assign over_limit = limit_en_i && is_match
                    && (room_short || (POS_W'(code.len_m3) > room_less_min));
   assign limit_reached = limit_en_i && (is_match ? (!room_short && POS_W'(code.len_m3) == room_less_min)
-                                                 : (room_q == POS_W'(1)));
+                                                 : (room == POS_W'(1)));
 
   // A group waits for its flag byte to be at hand. The buffer byte in its
   // place is stale, and a token size read from it makes a token near the
@@ -142,7 +145,7 @@ module kz_decomp_lzss
   // literal hold for both.
   assign next_literal = (slot != 3'd7) && !flags[3'(slot+3'd1)];
   assign pair_ok = !is_match && next_literal && (avail_i > need)
-                && (!limit_en_i || (room_q > POS_W'(2)));
+                && (!limit_en_i || (room > POS_W'(2)));
   assign parse_pair = parse_token && pair_ok;
   assign take = need + TAKE_W'(pair_ok);
   assign take_o = parse_token ? take : '0;
@@ -153,8 +156,8 @@ module kz_decomp_lzss
     token.literal    = token_low;
     token.second     = token_high;
     token.length     = length;
-    token.source     = HIST_W'(pos_q - POS_W'(distance));
-    token.even_row   = ROW_W'((pos_q - POS_W'(code.dist_m1)) >> 1);
+    token.source     = HIST_W'(pos - POS_W'(distance));
+    token.even_row   = ROW_W'((pos - POS_W'(code.dist_m1)) >> 1);
     token.near_one   = code.dist_m1 == '0;
     token.near_two   = code.dist_m1 == DIST_W'(1);
     token.near_three = code.dist_m1 == DIST_W'(2);
@@ -171,18 +174,35 @@ module kz_decomp_lzss
     if (!rst_ni) begin
       slot_q  <= SLOT_FLAG;
       flags_q <= '0;
-      pos_q   <= '0;
-      room_q  <= '0;
     end else if (init_i) begin
       slot_q  <= SLOT_FLAG;
       flags_q <= '0;
-      pos_q   <= '0;
-      room_q  <= POS_W'(raw_len_i);
     end else if (parse_token) begin
       slot_q  <= FLAG_SLOT_W'(slot) + FLAG_SLOT_W'(pair_ok) + 1'b1;
       flags_q <= flags;
-      pos_q   <= pos_after;
-      room_q  <= room_after;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q  <= '0;
+      room_q <= '0;
+    end else if (init_i) begin
+      pos_q  <= '0;
+      room_q <= POS_W'(raw_len_i);
+    end else if (step_q != '0) begin
+      pos_q  <= pos;
+      room_q <= room;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else if (init_i) begin
+      step_q <= '0;
+    end else if (parse_token || (step_q != '0)) begin
+      step_q <= parse_token ? produced : '0;
     end
   end
 

@@ -19,8 +19,8 @@ module kz_decomp_lzss_chk
     input logic              [       7:0]      flags,
     input logic              [TAKE_W-1:0]      need,
     input logic              [  HIST_W:0]      distance,
-    input logic              [ POS_W-1:0]      pos_q,
-    input logic              [ POS_W-1:0]      room_q,
+    input logic              [ POS_W-1:0]      pos,
+    input logic              [ POS_W-1:0]      room,
     input logic                                done_q,
     input logic              [       1:0]      tok_count_q,
     input logic              [       2:0]      outq_count_q,
@@ -63,7 +63,7 @@ module kz_decomp_lzss_chk
 
   a_match_in_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    parse_token && is_match |-> POS_W'(distance) <= pos_q)
+    parse_token && is_match |-> POS_W'(distance) <= pos)
   else $error("kz_decomp_lzss: match reaches before the frame start");
 
   a_one_token :
@@ -88,8 +88,8 @@ module kz_decomp_lzss_chk
 
   a_pair_short_of_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    parse_pair && limit_en_i |-> room_q > POS_W'(2))
-  else $error("kz_decomp_lzss: pair taken %0d bytes before the raw length", room_q);
+    parse_pair && limit_en_i |-> room > POS_W'(2))
+  else $error("kz_decomp_lzss: pair taken %0d bytes before the raw length", room);
 
   // ==========================================================================
   // QUEUES
@@ -242,8 +242,8 @@ module kz_decomp_lzss_chk
   // The history pointer follows the parse position.
   a_history_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tok_count_q == '0 && outq_count_q == '0 && !init_i |-> HIST_W'(pos_q) == wr_q || done_q)
-  else $error("kz_decomp_lzss: history write pointer %0d, parse position %0d", wr_q, pos_q);
+    tok_count_q == '0 && outq_count_q == '0 && !init_i |-> HIST_W'(pos) == wr_q || done_q)
+  else $error("kz_decomp_lzss: history write pointer %0d, parse position %0d", wr_q, pos);
 
 endmodule
 
@@ -264,8 +264,8 @@ bind kz_decomp_lzss kz_decomp_lzss_chk u_lzss_chk (
     .flags           (flags),
     .need            (need),
     .distance        (distance),
-    .pos_q           (pos_q),
-    .room_q          (room_q),
+    .pos             (pos),
+    .room            (room),
     .done_q          (done_q),
     .tok_count_q     (tok_count_q),
     .outq_count_q    (outq_count_q),
