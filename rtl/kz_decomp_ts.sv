@@ -173,8 +173,6 @@ module kz_decomp_ts
   // and an emit step that hands it on. The frame's last record takes a pad
   // step instead, which also checks the zero fill and the input end.
   logic    [RECORDS_W-1:0] records_left_q;
-  logic                    rec_valid_q;
-  record_t                 rec_q;
   logic                    rec_room;
   logic    [          2:0] pad_bits;
   logic                    pad_zero;
@@ -415,16 +413,21 @@ module kz_decomp_ts
   // ==========================================================================
   // RECORD OUTPUT
   // ==========================================================================
-  // A record waits in rec_q until the output register takes it. The frame's
-  // last record is written only by the pad step, with its verdict.
-  logic          out_valid_q;
-  record_t       out_q;
+  // Two record slots in a ring: one is handed on byte by byte while the next
+  // record is decoded into the other. A pop moves only the byte count and the
+  // read pointer, so the output handshake never reaches the record bits. The
+  // frame's last record is written only by the pad step, with its verdict.
+  record_t       rec_q       [2];
+  logic          rec_wr_q;
+  logic          rec_rd_q;
+  logic    [1:0] rec_count_q;
   logic    [2:0] out_byte_q;
+  record_t       out_head;
   logic          out_pop;
-  logic          out_load;
+  logic          out_done;
 
   assign rec_write = emit_go || pad_go || fail;
-  assign rec_room  = !rec_valid_q;
+  assign rec_room  = rec_count_q != 2'd2;
 
   always_comb begin
     rec_d            = '0;
@@ -433,53 +436,46 @@ module kz_decomp_ts
     rec_d.fault      = fail || (pad_go && !pad_ok);
   end
 
-  assign out_pop = out_valid_o && out_ready_i;
-  assign out_load = rec_valid_q && (!out_valid_q || (out_pop && !out_q.fault && out_byte_q == 3'd7));
+  assign out_head = rec_q[rec_rd_q];
+  assign out_pop  = out_valid_o && out_ready_i;
+  assign out_done = out_pop && !out_head.fault && (out_byte_q == 3'd7);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_valid_q <= 1'b0;
-    end else if (init_i) begin
-      rec_valid_q <= 1'b0;
-    end else if (rec_write || out_load) begin
-      rec_valid_q <= rec_write;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_q <= '0;
+      rec_q <= '{default: '0};
     end else if (rec_write) begin
-      rec_q <= rec_d;
+      rec_q[rec_wr_q] <= rec_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_byte_q  <= '0;
+      rec_wr_q    <= 1'b0;
+      rec_rd_q    <= 1'b0;
+      rec_count_q <= '0;
     end else if (init_i) begin
-      out_valid_q <= 1'b0;
-      out_byte_q  <= '0;
-    end else if (out_load) begin
-      out_valid_q <= 1'b1;
-      out_byte_q  <= '0;
-    end else if (out_pop && !out_q.fault) begin
-      out_valid_q <= out_byte_q != 3'd7;
-      out_byte_q  <= out_byte_q + 1'b1;
+      rec_wr_q    <= 1'b0;
+      rec_rd_q    <= 1'b0;
+      rec_count_q <= '0;
+    end else if (rec_write || out_done) begin
+      rec_wr_q    <= rec_wr_q ^ rec_write;
+      rec_rd_q    <= rec_rd_q ^ out_done;
+      rec_count_q <= rec_count_q + 2'(rec_write) - 2'(out_done);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_q <= '0;
-    end else if (out_load) begin
-      out_q <= rec_q;
+      out_byte_q <= '0;
+    end else if (init_i) begin
+      out_byte_q <= '0;
+    end else if (out_pop && !out_head.fault) begin
+      out_byte_q <= out_byte_q + 1'b1;
     end
   end
 
-  assign out_valid_o = out_valid_q;
-  assign out_elem_o.kind = out_q.fault ? ELEM_FAULT : ELEM_BYTE;
-  assign out_elem_o.data = out_q[8*out_byte_q+:8];
+  assign out_valid_o = rec_count_q != '0;
+  assign out_elem_o.kind = out_head.fault ? ELEM_FAULT : ELEM_BYTE;
+  assign out_elem_o.data = out_head[8*out_byte_q+:8];
 
 endmodule
