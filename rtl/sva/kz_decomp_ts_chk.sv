@@ -15,7 +15,9 @@ module kz_decomp_ts_chk
     input logic                out_ready_i,
     input logic         [63:0] placed,
     input logic         [63:0] shifted,
-    input logic         [ 6:0] used
+    input logic         [ 6:0] used,
+    input logic                rec_write,
+    input logic         [ 1:0] rec_count_q
 );
 
   a_take_held :
@@ -42,6 +44,15 @@ module kz_decomp_ts_chk
   ))
   else $error("kz_decomp_ts: output changed before it was taken");
 
+  // Record ring
+  a_ring_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_count_q <= 2'd2)
+  else $error("kz_decomp_ts: %0d records held", rec_count_q);
+
+  a_ring_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_write |-> rec_count_q != 2'd2)
+  else $error("kz_decomp_ts: record written into a full ring");
+
   a_no_end_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o |-> out_elem_o.kind != ELEM_END)
@@ -62,5 +73,7 @@ bind kz_decomp_ts kz_decomp_ts_chk u_ts_chk (
     .out_ready_i(out_ready_i),
     .placed     (placed),
     .shifted    (shifted),
-    .used       (used)
+    .used       (used),
+    .rec_write  (rec_write),
+    .rec_count_q(rec_count_q)
 );
