@@ -44,7 +44,7 @@
     task setup(int unsigned first, bit [1:0] window, int unsigned records_per_frame);
       per_frame = records_per_frame;
       void'(add_stream(first, MODEL_TS, window, 0));
-      void'(add_stream(first + 1, MODEL_TS_LZSS, 2'((window + 1) % 3), 0));
+      void'(add_stream(first + 1, MODEL_TS_LZSS, 2'((32'(window) + 1) % 3), 0));
       configure();
       env.set_frame_limit(per_frame * MODEL_TS_RECORD);
     endtask
@@ -147,7 +147,7 @@
         jitter.push_back(pairs[p+1]);
       end
       for (int p = 0; p < 6; p++) begin
-        int unsigned k = ((jitter.size() + 3) / per_frame + 1) * per_frame - (p % 2 ? 0 : 1);
+        int unsigned k = ((jitter.size() + 3) / per_frame + 1) * per_frame - (p % 2 != 0 ? 0 : 1);
         while (jitter.size() < k) jitter.push_back(0);
         at.push_back(k);
         jitter.push_back(p < 3 ? 20 * p + 3 : -20 * p);
@@ -201,7 +201,7 @@
       int unsigned anchor[$];
       int expected_delta[$];
       kz_ts_step steps[$];
-      int unsigned index = 0, reanchored = 0, off = 0, ahead = 0, behind = 0;
+      int unsigned index = 0, reanchored = 0, off = 0, ahead = 0, behind = 0, ramps = 0;
 
       setup(12, 2, segment);
 
@@ -247,11 +247,14 @@
         if (cases[4*c] != 0 || cases[4*c+1] != 0) off++;
         if (cases[4*c] != 0 && steps[k-1].r != 0) ahead++;
         if (cases[4*c+2] != 0 && steps[k+1].r != 0 && same_frame(steps, k + 1)) behind++;
+        for (int i = 1; i <= 3 && k + i < steps.size(); i++)
+          if (steps[k+i].rule == TS_RULE_RAMP) ramps++;
       end
       reached("re-anchor at the period change or gap", reanchored, count);
       reached("re-anchor whose delta takes the jitter", off, 10);
       reached("jittered sample before a re-anchor", ahead, 8);
       reached("jittered sample after a re-anchor", behind, 7);
+      reached("ramp re-anchor within three records of a re-anchor", ramps, 4);
     endtask
   endclass
 
@@ -271,7 +274,7 @@
       bit [31:0] t = 32'h0010_0000, level = 7;
       int unsigned change[$];
       kz_ts_step steps[$];
-      int unsigned learned = 0, ramp = 0, longest = 0, at_open = 0, at_second = 0;
+      int unsigned learned = 0, ramps = 0, at_open = 0, at_second = 0;
 
       setup(14, 1, 512);
       foreach (periods[p]) begin
@@ -300,15 +303,11 @@
         if (change[p] < steps.size() && steps[change[p]].index == 0) at_open++;
         if (change[p] < steps.size() && steps[change[p]].index == 1) at_second++;
       end
-      foreach (steps[k]) begin
-        ramp = same_frame(steps, k) && steps[k].kept() && steps[k-1].kept() &&
-            steps[k].r != steps[k-1].r ? ramp + 1 : 0;
-        if (ramp > longest) longest = ramp;
-      end
+      foreach (steps[k]) if (steps[k].rule == TS_RULE_RAMP) ramps++;
       reached("period learned by the end of its run", learned, periods.size());
       reached("period change on a frame's first record", at_open);
       reached("period change on a frame's second record", at_second);
-      reached("longest run of kept residuals", longest, 30);
+      reached("re-anchor on a ramp of residuals", ramps, 4);
     endtask
   endclass
 
@@ -339,8 +338,8 @@
             // room for the case inside the frame, because a frame's first residual is always 0
             while (planner.in_frame == 0 || planner.in_frame + 4 > per_frame) put(planner, 0);
             put(planner, 0);
-            if (way == 1) put(planner, e % 2 ? 1000 : -1000);
-            if (way == 2) put(planner, e % 2 ? 9 : -9);
+            if (way == 1) put(planner, e % 2 != 0 ? 1000 : -1000);
+            if (way == 2) put(planner, e % 2 != 0 ? 9 : -9);
             put(planner, edges[e]);
             put(planner, 0);
             pace();
@@ -398,8 +397,8 @@
           else if (i == 17) difference = 32;
           else if (i >= 20 && i < 28) begin
             // escape and 32-bit value code: 70 bits a record
-            residual = i % 2 ? 32'h4000_0000 : 32'hC000_0000;
-            difference = i % 2 ? 32'h7000_0000 : 32'h9000_0000;
+            residual = i % 2 != 0 ? 32'h4000_0000 : 32'hC000_0000;
+            difference = i % 2 != 0 ? 32'h7000_0000 : 32'h9000_0000;
           end else difference = rng.range(0, 6) - 3;
           record = planner.next(residual, difference, 32'd250);
           pair(18, record.timestamp(), record.value());
@@ -696,6 +695,207 @@
     endtask
   endclass
 
+  // ts_ramps: residuals that ramp by a fixed step after a re-anchor, after two nonzero residuals
+  // and after a frame open, and sequences that look like ramps and are not
+  class kz_test_ts_ramps extends kz_ts_test;
+    kz_ts_planner planner;
+    int unsigned checked[$];  // record index of each case's last residual
+    kz_ts_rule_e wanted[$];  // the rule that the specification gives it
+    string label[$];
+
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    function void put(bit [31:0] residual);
+      kz_record record = planner.next(residual, rng.range(0, 4));
+      pair(26, record.timestamp(), record.value());
+    endfunction
+
+    // A case inside one frame, after a record on the grid
+    function void case_of(string what, int residuals[$], kz_ts_rule_e rule);
+      while (planner.in_frame == 0 || planner.in_frame + residuals.size() + 2 > per_frame) put(0);
+      put(0);
+      foreach (residuals[i]) put(residuals[i]);
+      checked.push_back(sent[26] - 1);
+      wanted.push_back(rule);
+      label.push_back(what);
+      put(0);
+    endfunction
+
+    virtual task body();
+      kz_ts_step steps[$];
+      int unsigned ramps = 0;
+
+      setup(26, 2, 48);
+      planner = new(26, per_frame, 32'h0300_0000);
+      put(0);
+      put(1000);
+
+      // after a re-anchor: the second residual ramps on the anchor flag
+      case_of("anchor, -1, -2", '{1000, -1, -2}, TS_RULE_RAMP);
+      case_of("anchor, 5, 10", '{-1000, 5, 10}, TS_RULE_RAMP);
+      case_of("anchor, 31, 62", '{700, 31, 62}, TS_RULE_RAMP);
+      case_of("anchor, -32, -64", '{-700, -32, -64}, TS_RULE_RAMP);
+      case_of("anchor, 20, 40", '{100000, 20, 40}, TS_RULE_RAMP);
+      case_of("anchor, 40, 80 leaves the class", '{-2000, 40, 80}, TS_RULE_ANCHOR);
+      case_of("anchor, 5, 5", '{1000, 5, 5}, TS_RULE_MOVED);
+      case_of("anchor, 5, 11", '{-1000, 5, 11}, TS_RULE_KEPT);
+      case_of("anchor, 0, 5, 10", '{1000, 0, 5, 10}, TS_RULE_KEPT);
+
+      // three nonzero residuals
+      case_of("5, 8, 11", '{5, 8, 11}, TS_RULE_RAMP);
+      case_of("-3, -13, -23", '{-3, -13, -23}, TS_RULE_RAMP);
+      case_of("60, 61, 62", '{60, 61, 62}, TS_RULE_RAMP);
+      case_of("-50, -10, 30", '{-50, -10, 30}, TS_RULE_RAMP);
+      case_of("5, 8, 12", '{5, 8, 12}, TS_RULE_KEPT);
+
+      // not ramps: a clean record first, or a zero between
+      case_of("0, 7, 14", '{7, 14}, TS_RULE_KEPT);
+      case_of("0, -30, -60", '{-30, -60}, TS_RULE_KEPT);
+      case_of("7, 0, -7", '{7, 0, -7}, TS_RULE_KEPT);
+
+      // a ramp that starts with a frame: its history is cleared at the open
+      while (planner.in_frame != per_frame - 1) put(0);
+      put(1000);
+      put(0);
+      put(9);
+      put(18);
+      checked.push_back(sent[26] - 1);
+      wanted.push_back(TS_RULE_KEPT);
+      label.push_back("frame open, 9, 18");
+      put(27);
+      checked.push_back(sent[26] - 1);
+      wanted.push_back(TS_RULE_RAMP);
+      label.push_back("frame open, 9, 18, 27");
+      repeat (4) put(0);
+      finish(26, steps);
+
+      foreach (checked[i]) begin
+        int unsigned k = checked[i];
+        if (k >= steps.size()) continue;
+        tb_check(steps[k].rule == wanted[i], $sformatf(
+                 "%s: rule %s in the model, %s expected", label[i], steps[k].rule.name(),
+                 wanted[i].name()));
+      end
+      foreach (steps[k]) if (steps[k].rule == TS_RULE_RAMP) ramps++;
+      reached("re-anchor on a ramp", ramps, 9);
+    endtask
+  endclass
+
+  // ts_ramp_streams: many streams interleaved record by record and in bursts of one stream, with
+  // residuals drawn to make ramps, moved grids, re-anchors and class edges, and frames of 32 to 96
+  // records, before and after a reset
+  class kz_test_ts_ramp_streams extends kz_ts_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    // The next few residuals of a stream
+    function void draw(ref int pending[$]);
+      int step = int'(rng.range(1, 30)) * (rng.chance(500) ? 1 : -1);
+      int start = int'(rng.range(0, 40)) - 20;
+      int edges[12] = '{-64, 63, -65, 64, -256, 255, -257, 256, -2048, 2047, -2049, 2048};
+      case (rng.below(8))
+        0: repeat (rng.range(1, 6)) pending.push_back(0);
+        1: begin
+          // after a re-anchor
+          pending.push_back(rng.chance(500) ? 700 : -700);
+          for (int i = 1; i <= 3; i++) pending.push_back(i * step);
+        end
+        2: for (int i = 0; i < 4; i++) pending.push_back(start + i * step);
+        3: begin
+          pending.push_back(start);
+          pending.push_back(start);
+        end
+        4: pending.push_back(edges[rng.below(12)]);
+        5: begin
+          // looks like a ramp and is not
+          pending.push_back(0);
+          pending.push_back(step);
+          pending.push_back(2 * step);
+        end
+        6: pending.push_back(rng.chance(500) ? 100000 : -100000);
+        default: pending.push_back(int'(rng.range(0, 20)) - 10);
+      endcase
+    endfunction
+
+    task phase(int unsigned count, int unsigned records_each, output int unsigned rules[5],
+               output int unsigned bursts);
+      kz_ts_planner planners[$];
+      int pending[$][$];
+      int unsigned left[$], ids[$];
+      int unsigned total = 0;
+      int unsigned frame_records = rng.range(32, 96);
+      bit used[int unsigned];
+      foreach (rules[i]) rules[i] = 0;
+      bursts = 0;
+
+      env.set_frame_limit(frame_records * MODEL_TS_RECORD);
+      while (ids.size() < count) begin
+        int unsigned stream = rng.below(STREAMS);
+        if (used.exists(stream)) continue;
+        used[stream] = 1;
+        ids.push_back(stream);
+      end
+      foreach (ids[i]) begin
+        kz_ts_planner planner = new(ids[i], frame_records, rng.next());
+        kz_model_mode_e mode = rng.chance(500) ? MODEL_TS : MODEL_TS_LZSS;
+        env.set_mode(ids[i], 1, mode, 2'(rng.below(3)));
+        planners.push_back(planner);
+        pending.push_back('{});
+        left.push_back(records_each);
+        total += records_each;
+      end
+
+      // bursts of one stream back to back, or a new stream for every record
+      while (total != 0) begin
+        int unsigned pick = rng.below(count);
+        int unsigned burst = rng.chance(300) ? rng.range(2, 8) : 1;
+        if (left[pick] == 0) continue;
+        if (burst > 1) bursts++;
+        for (int b = 0; b < int'(burst) && left[pick] != 0; b++) begin
+          kz_record record;
+          int residual;
+          if (pending[pick].size() == 0) draw(pending[pick]);
+          residual = pending[pick].pop_front();
+          record = planners[pick].next(residual, rng.chance(900) ? rng.range(0, 8) - 4 : rng.next(),
+                                       rng.chance(100) ? rng.range(1, 5000) : 0);
+          void'(send(record, burst > 1 || rng.chance(700) ? 0 : rng.range(1, 10)));
+          left[pick]--;
+          total--;
+        end
+        while (env.source.queue.size() > 16) env.cycles(4);
+      end
+      env.settle();
+      env.final_check(READ_SEQUENTIAL);
+
+      foreach (ids[i]) begin
+        kz_ts_step steps[$];
+        trace(ids[i], steps);
+        tb_check(steps.size() == records_each, $sformatf(
+                 "stream %0d: %0d records in frames that matched the model, %0d sent", ids[i],
+                 steps.size(), records_each));
+        foreach (steps[k]) rules[steps[k].rule]++;
+      end
+    endtask
+
+    virtual task body();
+      int unsigned rules[5], more[5];
+      int unsigned bursts, more_bursts;
+      phase(24, 300, rules, bursts);
+      env.reset_block();
+      env.wait_init_done();
+      phase(40, 150, more, more_bursts);
+      foreach (rules[i]) rules[i] += more[i];
+      reached("re-anchor on a ramp", rules[TS_RULE_RAMP], 100);
+      reached("re-anchor", rules[TS_RULE_ANCHOR], 100);
+      reached("grid moved", rules[TS_RULE_MOVED], 50);
+      reached("grid kept", rules[TS_RULE_KEPT], 100);
+      reached("bursts of one stream", bursts + more_bursts, 100);
+    endtask
+  endclass
+
   // ts_bits_streams: bits per timestamp over many streams of random period, frame size and start
   class kz_test_ts_bits_streams extends kz_test_ts_bits;
     function new(string name, kz_env env);
@@ -710,13 +910,15 @@
     endfunction
 
     virtual task body();
-      int unsigned rounds = 16, per_round = 8, records_each = 2048;
+      int unsigned rounds = 16, records_each = 2048;
+      localparam int unsigned per_round = 8;
       int unsigned wraps = 0, all_bits = 0, all_records = 0;
       longint unsigned first_cycle = tb_cycle;
       watchdog_cycles = tb_cycle + 40_000_000;
+      void'($system("date '+TS_BITS start of the streams, wall clock %T'"));
 
       for (int round = 0; round < int'(rounds); round++) begin
-        kz_sensor_gen sensors[$];
+        kz_record series[8][$];
         int unsigned ids[$], periods[$];
         int unsigned frame_records = round == 0 ? 128 : (round == 1 ? 512 : rng.range(128, 512));
         string names[$];
@@ -734,11 +936,10 @@
           longint unsigned span = longint'(records_each) * period;
           bit [31:0] start = s % 3 == 0 ? 32'(64'h1_0000_0000 - rng.range(1, 32'(span - 1))) :
               rng.next();
-          kz_model_mode_e mode = s % 2 ? MODEL_TS_LZSS : MODEL_TS;
-          kz_sensor_gen sensor = new(rng.next(), stream, period, start);
+          kz_model_mode_e mode = s % 2 != 0 ? MODEL_TS_LZSS : MODEL_TS;
           if (longint'(start) + span >= 64'h1_0000_0000) wraps++;
           env.set_mode(stream, 1, mode, 2'(rng.below(3)));
-          sensors.push_back(sensor);
+          jittered_stream(stream, period, start, records_each, series[s]);
           ids.push_back(stream);
           periods.push_back(period);
           names.push_back($sformatf("stream %0d (%s, period %0d, frames of %0d records, start %08h)",
@@ -746,8 +947,8 @@
                                     frame_records, start));
         end
         for (int i = 0; i < int'(records_each); i++)
-          foreach (sensors[s]) begin
-            void'(send(sensors[s].next()));
+          foreach (series[s]) begin
+            void'(send(series[s][i]));
             if (env.source.queue.size() > 64) env.cycles(32);
           end
         env.settle();
@@ -764,6 +965,7 @@
                measured, records_each,
                all_records == 0 ? 99.0 : real'(all_bits) / real'(all_records), TS_BITS_TARGET,
                wraps, tb_cycle - first_cycle);
+      void'($system("date '+TS_BITS end of the streams, wall clock %T'"));
       tb_check(all_records != 0 && real'(all_bits) / real'(all_records) <= TS_BITS_TARGET,
                "mean bits per timestamp over the streams above the target");
       tb_check(wraps >= rounds * per_round / 3, $sformatf("only %0d streams cross 2^32", wraps));
@@ -780,6 +982,8 @@
     kz_test_ts_time_back time_back;
     kz_test_ts_open_reanchor open_reanchor;
     kz_test_ts_wrap_mid_frame wrap_mid_frame;
+    kz_test_ts_ramps ramps;
+    kz_test_ts_ramp_streams ramp_streams;
     kz_test_ts_bits_streams bits_streams;
     case (name)
       "ts_jitter_pair": begin
@@ -813,6 +1017,14 @@
       "ts_wrap_mid_frame": begin
         wrap_mid_frame = new(name, env);
         return wrap_mid_frame;
+      end
+      "ts_ramps": begin
+        ramps = new(name, env);
+        return ramps;
+      end
+      "ts_ramp_streams": begin
+        ramp_streams = new(name, env);
+        return ramp_streams;
       end
       "ts_bits_streams": begin
         bits_streams = new(name, env);
