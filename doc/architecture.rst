@@ -191,14 +191,19 @@ frees and evictions. The read port asks the decompressor for the byte range
 of the burst below the raw length and assembles beats from its byte stream,
 one byte per cycle.
 
-The decompressor has four stages joined by two-entry queues, each at one
-byte per cycle. The fetch stage reads the header and walks the page chain
-into a four-word buffer, with the SRAM data landing in a register. The
-LZSS stage parses one token a cycle and takes a group's flag byte together
-with its first token, so flag bytes cost no output cycle. Its copy engine
-writes every output byte into its own 512-byte history in flops and reads
-a match from it one byte per cycle, so overlapping copies need no special
-case. The time-series stage fills a 64-bit bit accumulator with up to two
+The decompressor has four stages joined by short queues. The fetch stage
+reads the header and walks the page chain into a four-word buffer, with the
+SRAM data landing in a register. The LZSS stage parses one token a cycle,
+or two literals of one group, and takes a group's flag byte together with
+its first token, so flag bytes cost no output cycle. Its copy engine keeps
+its own 512-byte history in flops, split into an even and an odd bank of
+256 bytes with one read and one write each, and copies a match two bytes a
+cycle. The history is written a cycle after its bytes leave the engine,
+and a match at distance 1 to 3 takes its newest bytes from two registers,
+so overlapping copies need no special case. Up to two bytes a cycle leave
+through a four-entry queue. This matters in TS+LZSS mode, where the codes
+of irregular records are longer than the records, so one coded byte a
+cycle would hold the output near 0.91 B/cycle. The time-series stage fills a 64-bit bit accumulator with up to two
 bytes a cycle, decodes a record's timestamp and value codes in steps, and
 hands the eight bytes on while it decodes the next record. In TS+LZSS mode
 the LZSS output feeds the time-series stage. The top checks the header,
@@ -347,8 +352,8 @@ Budgets
                                                in the CAM, level-balanced CRC trees
    LZSS input 0.95 B/cycle at 512 window       one byte per cycle with no stall at token, record or
                                                stream boundaries, shadow window set in the CAM
-   decode 0.95 B/cycle                         one byte per cycle, lookup overlapped with data, resume
-                                               on sequential bursts
+   decode 0.95 B/cycle                         one output byte per cycle from up to two coded bytes,
+                                               lookup overlapped with data, resume on sequential bursts
    1.5 bits per timestamp                      nominal-grid delta-of-delta with the starting delta in
                                                the header
    2% of flop bits enabled when idle           unit clock gates, explicit register enables, no
