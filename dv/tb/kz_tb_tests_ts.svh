@@ -1030,6 +1030,13 @@
         bits_streams = new(name, env);
         return bits_streams;
       end
-      default: return null;
+      default: begin
+        // further runs of ts_ramp_streams, such as one from a random state of every flop
+        if (name.len() > 16 && name.substr(0, 15) == "ts_ramp_streams_") begin
+          ramp_streams = new(name, env);
+          return ramp_streams;
+        end
+        return null;
+      end
     endcase
   endfunction
