@@ -896,6 +896,90 @@
     endtask
   endclass
 
+  // ts_read_resume: frames of ramp-heavy residuals read back in short sequential bursts, so that
+  // the decode continues from a burst end at every byte of a record
+  class kz_test_ts_read_resume extends kz_test_ts_ramp_streams;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    // Sequential bursts over the frame: one byte, three halfwords, 1 to 5 words or one record each
+    function void plan(int unsigned kind, int unsigned stream, bit [13:0] seq, int unsigned length,
+                       output kz_read_burst bursts[$]);
+      int unsigned offset = 0;
+      bursts.delete();
+      while (offset < length) begin
+        bit [2:0] size = kind == 0 ? 3'd0 : (kind == 1 ? 3'd1 : 3'd2);
+        int unsigned beats = kind == 0 ? 1 : (kind == 1 ? 3 : (kind == 2 ? rng.range(1, 5) : 2));
+        int unsigned left = (length - offset) >> size;
+        if (left == 0) begin
+          size  = 0;
+          beats = length - offset;
+        end else if (beats > left) beats = left;
+        bursts.push_back(kz_read_burst::make(read_address(stream, seq, offset), 8'(beats - 1), size));
+        offset += beats << size;
+      end
+    endfunction
+
+    virtual task body();
+      int unsigned ids[4] = '{30, 31, 32, 33};
+      kz_ts_planner planners[4];
+      int pending[4][$];
+      int unsigned frame_records = 64, resumed = 0, frames_read = 0;
+
+      env.set_frame_limit(frame_records * MODEL_TS_RECORD);
+      foreach (ids[i]) begin
+        env.set_mode(ids[i], 1, i % 2 != 0 ? MODEL_TS_LZSS : MODEL_TS, 2'(i % 3));
+        planners[i] = new(ids[i], frame_records, rng.next());
+      end
+      for (int k = 0; k < 4 * int'(frame_records); k++)
+        foreach (ids[i]) begin
+          if (pending[i].size() == 0) draw(pending[i]);
+          void'(send(planners[i].next(pending[i].pop_front(), rng.range(0, 8) - 4)));
+          while (env.source.queue.size() > 16) env.cycles(4);
+        end
+      env.settle();
+      env.close_all();
+
+      // every frame in each of the four burst shapes, one to four bursts in flight
+      foreach (ids[i])
+        for (int seq = 0; seq < 4; seq++) begin
+          kz_frame_seen written = env.frames.find(ids[i], 14'(seq));
+          bit [63:0] entry;
+          if (written == null || written.model == null) begin
+            tb_fail($sformatf("stream %0d frame %0d: no commit seen", ids[i], seq));
+            continue;
+          end
+          env.dir_entry(ids[i], 14'(seq), entry);
+          for (int kind = 0; kind < 4; kind++) begin
+            kz_read_burst bursts[$];
+            byte unsigned bytes[$];
+            bit have[$];
+            bytes = written.model.data;
+            while (bytes.size() < 4096) bytes.push_back(0);
+            foreach (bytes[b]) have.push_back(b < written.model.data.size());
+            plan(kind, ids[i], 14'(seq), written.model.data.size(), bursts);
+            env.host.max_outstanding = rng.range(1, 4);
+            env.issue_and_wait(bursts);
+            foreach (bursts[b]) env.check_burst(bursts[b], 1, entry[29:17], bytes, have, 1);
+            resumed += bursts.size() - 1;
+            frames_read++;
+          end
+        end
+      env.host.max_outstanding = 4;
+      reached("frames read in short bursts", frames_read, 64);
+      reached("bursts that continue the decode", resumed, 4000);
+      env.final_check(READ_SEQUENTIAL);
+      foreach (ids[i]) begin
+        kz_ts_step steps[$];
+        int unsigned ramps = 0;
+        trace(ids[i], steps);
+        foreach (steps[k]) if (steps[k].rule == TS_RULE_RAMP) ramps++;
+        reached($sformatf("stream %0d: re-anchor on a ramp", ids[i]), ramps, 10);
+      end
+    endtask
+  endclass
+
   // ts_bits_streams: bits per timestamp over many streams of random period, frame size and start
   class kz_test_ts_bits_streams extends kz_test_ts_bits;
     function new(string name, kz_env env);
@@ -984,6 +1068,7 @@
     kz_test_ts_wrap_mid_frame wrap_mid_frame;
     kz_test_ts_ramps ramps;
     kz_test_ts_ramp_streams ramp_streams;
+    kz_test_ts_read_resume read_resume;
     kz_test_ts_bits_streams bits_streams;
     case (name)
       "ts_jitter_pair": begin
@@ -1025,6 +1110,10 @@
       "ts_ramp_streams": begin
         ramp_streams = new(name, env);
         return ramp_streams;
+      end
+      "ts_read_resume": begin
+        read_resume = new(name, env);
+        return read_resume;
       end
       "ts_bits_streams": begin
         bits_streams = new(name, env);
