@@ -980,6 +980,88 @@
     endtask
   endclass
 
+  // ts_mode_switch: a stream that leaves the time-series modes for RAW and LZSS frames and comes
+  // back, and records that a TS frame drops. Only records coded in a time-series mode move the
+  // stream's state, so the delta carries over the other frames.
+  class kz_test_ts_mode_switch extends kz_ts_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    // Records of 8 bytes on a grid of the period from t, with a few jittered
+    task series(input int unsigned stream, input int unsigned count, input bit [31:0] period,
+                inout bit [31:0] t);
+      repeat (count) begin
+        t += period;
+        void'(send(kz_record::make_ts(stream, rng.chance(100) ? t + rng.range(1, 40) : t,
+                                      32'(rng.range(0, 300))), rng.chance(800) ? 0 : 3));
+        pace();
+      end
+    endtask
+
+    virtual task body();
+      kz_model_mode_e modes[7] = '{
+          MODEL_TS, MODEL_TS, MODEL_RAW, MODEL_TS_LZSS, MODEL_LZSS, MODEL_TS, MODEL_RAW
+      };
+      bit [31:0] periods[7] = '{1000, 1000, 0, 3000, 0, 1000, 0};
+      int unsigned stream = 36;
+      bit [31:0] t = 32'h5000_0000;
+      kz_frame_seen frames[$];
+      int unsigned carried = 0;
+
+      per_frame = 32;
+      env.set_frame_limit(per_frame * MODEL_TS_RECORD);
+      env.set_mode(stream, 1, MODEL_TS, 1);
+
+      // each frame's mode is written while the frame before it is open
+      foreach (modes[f]) begin
+        if (periods[f] == 0) begin
+          // 8-byte records whose timestamps would move a time-series state a long way
+          repeat (per_frame) begin
+            void'(send(kz_record::make_ts(stream, rng.next(), rng.next())));
+            pace();
+          end
+        end else begin
+          series(stream, per_frame / 2, periods[f], t);
+          if (modes[f] == MODEL_TS) begin
+            // records of a length that the TS frame drops
+            void'(send(make_record(stream, 12), 0, EXPECT_DROP_MODE));
+            void'(send(make_record(stream, 4), 0, EXPECT_DROP_MODE));
+          end
+          series(stream, per_frame / 2, periods[f], t);
+        end
+        if (f + 1 < $size(modes)) begin
+          // nothing buffered, so that the write applies from the next frame
+          env.settle();
+          env.set_mode(stream, 1, modes[f+1], 2'(f % 3));
+        end
+      end
+      env.settle();
+      env.final_check(READ_SEQUENTIAL);
+
+      // the delta at the end of the last time-series frame is the next one's start delta
+      frames = env.frames.frames[stream];
+      tb_check(frames.size() == $size(modes), $sformatf("stream %0d: %0d frames, expected %0d",
+                                                         stream, frames.size(), $size(modes)));
+      for (int f = 0; f < frames.size() && f < $size(modes); f++) begin
+        tb_check(frames[f].model != null && frames[f].good && frames[f].model.mode == modes[f],
+                 $sformatf("stream %0d frame %0d: not a %s frame that matched the model", stream,
+                           f, modes[f].name()));
+      end
+      if (frames.size() >= 6 && frames[5].model != null && frames[3].model != null) begin
+        kz_ts_step steps[$];
+        bit [31:0] end_delta[int];
+        trace(stream, steps);
+        foreach (steps[k]) end_delta[steps[k].frame] = steps[k].delta_after;
+        if (end_delta.exists(1) && frames[3].model.start_delta == end_delta[1]) carried++;
+        if (end_delta.exists(3) && frames[5].model.start_delta == end_delta[3]) carried++;
+        tb_check(end_delta.exists(1) && end_delta[1] == 1000 && end_delta.exists(3) &&
+                 end_delta[3] == 3000, "the time-series frames did not learn their periods");
+      end
+      reached("start delta carried over a RAW or LZSS frame", carried, 2);
+    endtask
+  endclass
+
   // ts_bits_streams: bits per timestamp over many streams of random period, frame size and start
   class kz_test_ts_bits_streams extends kz_test_ts_bits;
     function new(string name, kz_env env);
@@ -1069,6 +1151,7 @@
     kz_test_ts_ramps ramps;
     kz_test_ts_ramp_streams ramp_streams;
     kz_test_ts_read_resume read_resume;
+    kz_test_ts_mode_switch mode_switch;
     kz_test_ts_bits_streams bits_streams;
     case (name)
       "ts_jitter_pair": begin
@@ -1114,6 +1197,10 @@
       "ts_read_resume": begin
         read_resume = new(name, env);
         return read_resume;
+      end
+      "ts_mode_switch": begin
+        mode_switch = new(name, env);
+        return mode_switch;
       end
       "ts_bits_streams": begin
         bits_streams = new(name, env);
