@@ -961,7 +961,7 @@
             plan(kind, ids[i], 14'(seq), written.model.data.size(), bursts);
             env.host.max_outstanding = rng.range(1, 4);
             env.issue_and_wait(bursts);
-            foreach (bursts[b]) env.check_burst(bursts[b], 1, entry[29:17], bytes, have, 1);
+            foreach (bursts[b]) env.check_burst(bursts[b], 1, 32'(entry[29:17]), bytes, have, 1);
             resumed += bursts.size() - 1;
             frames_read++;
           end
