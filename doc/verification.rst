@@ -167,9 +167,11 @@ Tests
                            stream switch every 80-byte record
    rate_decode             sequential 1 KiB bursts over hot LZSS, TS and         decode rate per mode (Targets), bytes
                            TS+LZSS frames
-   ts_bits                 fixed-period streams with jitter, frames of 128,      bits per timestamp parsed from the payloads
-                           256 and 512 records                                   the design wrote, mean over the streams of
-                                                                                 each frame size (Targets)
+   ts_bits                 fixed-period streams with exactly 5% of the samples   bits per timestamp parsed from the payloads
+                           moved by 1 to 60 ticks either way, frames of 128,     the design wrote, every stream and the mean
+                           256 and 512 records                                   of each frame size (Targets)
+   ts_bits_streams         the same on 128 streams of periods 1 to 10^6 ticks,   every stream and the mean (Targets)
+                           52 of them across 2^32
    cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
    pressure_modes          LZSS and TS+LZSS frames whose worst cases fill the    pressure close, waiting record goes on, the
                            hot tier                                              frame it enters closed last, no deadlock
@@ -177,6 +179,40 @@ Tests
                            TS+LZSS and RAW; ``read_interleave_2`` on a second    printed with no target
                            seed
    ======================  ====================================================  ==============================================
+
+The time-series corner tests drive residuals chosen through the model's own
+state on a TS and a TS+LZSS stream at once. They check every frame bit for
+bit and every byte read back, and each fails when the model did not take
+the rule that its case names.
+
+.. table:: Time-series corner tests
+
+   ======================  ====================================================
+   test                    cases
+   ======================  ====================================================
+   ts_jitter_pair          jitter on two samples in a row, inside a frame, across
+                           an open and on a frame's first two records
+   ts_reanchor_jitter      jitter just before, at and after a re-anchor by a
+                           period change or a gap
+   ts_period_change        steps of 1, 63, 64 and 65 ticks either way, tenfold,
+                           to zero, on a frame's first and second record
+   ts_class_edges          every residual class edge from the grid, after a
+                           re-anchor and after isolated jitter
+   ts_value_edges          every zigzag edge, values across 2^32, 70-bit records
+   ts_time_back            timestamps going back a little, a lot, across 2^32,
+                           twice in a row and at an open
+   ts_open_reanchor        frames that open right after a re-anchor (zero,
+                           negative, escaped and jittered start delta)
+   ts_wrap_mid_frame       the wrap inside a frame on the grid, jittered, at a
+                           re-anchor, and with the grid base below zero at open
+   ts_ramps                19 ramp and near-ramp sequences worked out by hand
+   ts_ramp_streams         ramps from learned deltas on many streams, and again
+                           from a random start of every flop and memory
+   ts_read_resume          time-series frames read back in short sequential
+                           bursts that resume the decode
+   ts_mode_switch          TS, RAW, TS+LZSS, LZSS and TS again on one stream,
+                           with dropped records, the delta carried across
+   ======================  ====================================================
 
 ``idle_activity`` has a testbench of its own, which drives the ports of a
 netlist copy of the design instead of ``kz_top`` itself, because it must see
