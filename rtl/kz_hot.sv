@@ -62,6 +62,8 @@ module kz_hot
   logic                                head_en;
   logic [      PAGE_W-1:0]             head_d;
   logic                                count_en;
+  logic [PAGE_COUNT_W-1:0]             count_freed;
+  logic [PAGE_COUNT_W-1:0]             count_freed_less;
   logic [PAGE_COUNT_W-1:0]             free_count_d;
 
   assign alloc_ready_o = free_count_q != '0;
@@ -80,9 +82,12 @@ module kz_hot
   assign head_en = alloc_fire || list_restart;
   assign head_d = list_restart ? free_i.first_page : link_q[head_q];
 
+  // The allocation request settles late in the cycle, so both sums are formed
+  // ahead of it and it only picks one.
   assign count_en = alloc_fire || free_fire;
-  assign free_count_d = free_count_q - PAGE_COUNT_W'(alloc_fire)
-                      + (free_fire ? PAGE_COUNT_W'(free_i.pages) : '0);
+  assign count_freed = free_count_q + (free_fire ? PAGE_COUNT_W'(free_i.pages) : '0);
+  assign count_freed_less = count_freed - PAGE_COUNT_W'(1);
+  assign free_count_d = alloc_fire ? count_freed_less : count_freed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,12 +175,16 @@ module kz_hot
   // ==========================================================================
   logic [PAGE_COUNT_W-1:0] resv_q;
   logic                    resv_en;
+  logic [PAGE_COUNT_W-1:0] resv_moved;
+  logic [PAGE_COUNT_W-1:0] resv_moved_less;
   logic [PAGE_COUNT_W-1:0] resv_d;
 
+  // Late allocation request picks between two sums
   assign resv_en = resv_valid_i || release_valid_i || alloc_fire;
-  assign resv_d  = resv_q + (resv_valid_i ? PAGE_COUNT_W'(resv_pages_i) : '0)
-                 - (release_valid_i ? PAGE_COUNT_W'(release_pages_i) : '0)
-                 - PAGE_COUNT_W'(alloc_fire);
+  assign resv_moved = resv_q + (resv_valid_i ? PAGE_COUNT_W'(resv_pages_i) : '0)
+                    - (release_valid_i ? PAGE_COUNT_W'(release_pages_i) : '0);
+  assign resv_moved_less = resv_moved - PAGE_COUNT_W'(1);
+  assign resv_d = alloc_fire ? resv_moved_less : resv_moved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
