@@ -63,8 +63,9 @@ Each figure was measured on this release by the make target named beside it.
 | the same with a stream switch every 80-byte record | 0.995 B/cycle | 0.95 | `make test` (rate_lzss) |
 | decode of sequential bursts, hot RAW / LZSS / TS / TS+LZSS frames | 0.998 / 0.997 / 0.996 / 0.995 B/cycle | 0.95 | `make test` (rate_read, rate_decode) |
 | decode of sequential bursts of a stream's cold frames, RAW / LZSS, read latency 30 to 50 cycles | 0.972 / 0.970 B/cycle | 0.95 | `make test` (rate_cold) |
-| bits per timestamp in frames the design wrote, mean over streams at 128 / 256 / 512 records a frame (worst stream) | 1.410 / 1.394 / 1.431 (1.479) | 1.5 | `make test` (ts_bits) |
-| bits per timestamp of the rule, worst of 126 streams of 8,192 records | 1.472 | 1.5 | `make ts-bits` |
+| bits per timestamp in frames the design wrote, mean over streams at 128 / 256 / 512 records a frame (worst stream) | 1.412 / 1.409 / 1.409 (1.430) | 1.5 | `make test` (ts_bits) |
+| the same over 128 streams of periods 1 to 10^6 ticks, mean (worst stream) | 1.411 (1.429) | 1.5 | `make test` (ts_bits_streams) |
+| bits per timestamp of the rule, worst of 1,050 streams of 2,048 records at any frame size | 1.439 | 1.5 | `make ts-bits` |
 | CAM comparators enabled per cycle at the 128-byte window, most / mean | 0.250 / 0.245 | 0.25 | `make test` (cam_quarter) |
 | write bursts in flight on the master port, most reached | 8 | at most 8 | `make test` (migrate_bursts) |
 | a stream's 17th frame opens after its record was taken | 13 cycles | | `make test` (slots_rollover) |
@@ -131,10 +132,11 @@ Weaknesses found by tests, probes and reading:
   one coded byte a cycle (bound 0.942). Passing two literals a cycle would
   fix it. TS+LZSS streams that switch every record stall the CAM on history
   loads (0.847 B/cycle in the CAM unit test).
-- Single time-series streams can exceed 1.5 bits per timestamp (up to 1.64
-  in reference model runs of 2,048-record streams). The target is met as the
-  mean over streams. The rule keeps a delta learned from a jittered sample
-  until the residuals leave the 7-bit class.
+- The 1.5 bits per timestamp hold for every stream when exactly 5% of the
+  samples are jittered, as the tests generate them. A stream whose samples
+  are jittered with a 5% chance each can get more than 6.25% jittered
+  samples, and then no rule stays under 1.5, because each costs at least a
+  9-bit code.
 - Under `Q_POLICY` 2 the age timeout keeps counting if the clock is not
   stopped after an accept, so a frame can close while the block is stopped.
   `s_axi_wvalid_i` is neither Q-Channel activity nor a source of `qactive_o`.
