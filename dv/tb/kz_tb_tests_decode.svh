@@ -518,9 +518,9 @@
     endtask
   endclass
 
-  // ts_read_resume: sequential bursts over TS and TS+LZSS frames that resume inside records and
+  // ts_read_resume_match: sequential bursts over TS and TS+LZSS frames that resume inside records and
   // at records that a match helps produce, with skips forward, narrow beats and backpressure
-  class kz_test_ts_read_resume extends kz_decode_test;
+  class kz_test_ts_read_resume_match extends kz_decode_test;
     function new(string name, kz_env env);
       super.new(name, env);
     endfunction
@@ -838,7 +838,7 @@
   function automatic kz_test create_decode_test(string name, kz_env env);
     kz_test_rate_decode_random rate_decode_random;
     kz_test_ts_read_offsets ts_read_offsets;
-    kz_test_ts_read_resume ts_read_resume;
+    kz_test_ts_read_resume_match ts_read_resume_match;
     kz_test_ts_read_interleave ts_read_interleave;
     kz_test_ts_read_cold ts_read_cold;
     kz_test_rate_ts_input rate_ts_input;
@@ -852,9 +852,9 @@
         ts_read_offsets = new(name, env);
         return ts_read_offsets;
       end
-      "ts_read_resume": begin
-        ts_read_resume = new(name, env);
-        return ts_read_resume;
+      "ts_read_resume_match": begin
+        ts_read_resume_match = new(name, env);
+        return ts_read_resume_match;
       end
       "ts_read_interleave": begin
         ts_read_interleave = new(name, env);

@@ -896,6 +896,172 @@
     endtask
   endclass
 
+  // ts_read_resume: frames of ramp-heavy residuals read back in short sequential bursts, so that
+  // the decode continues from a burst end at every byte of a record
+  class kz_test_ts_read_resume extends kz_test_ts_ramp_streams;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    // Sequential bursts over the frame: one byte, three halfwords, 1 to 5 words or one record each
+    function void plan(int unsigned kind, int unsigned stream, bit [13:0] seq, int unsigned length,
+                       output kz_read_burst bursts[$]);
+      int unsigned offset = 0;
+      bursts.delete();
+      while (offset < length) begin
+        bit [2:0] size = kind == 0 ? 3'd0 : (kind == 1 ? 3'd1 : 3'd2);
+        int unsigned beats = kind == 0 ? 1 : (kind == 1 ? 3 : (kind == 2 ? rng.range(1, 5) : 2));
+        int unsigned left = (length - offset) >> size;
+        if (left == 0) begin
+          size  = 0;
+          beats = length - offset;
+        end else if (beats > left) beats = left;
+        bursts.push_back(kz_read_burst::make(read_address(stream, seq, offset), 8'(beats - 1), size));
+        offset += beats << size;
+      end
+    endfunction
+
+    virtual task body();
+      int unsigned ids[4] = '{30, 31, 32, 33};
+      kz_ts_planner planners[4];
+      int pending[4][$];
+      int unsigned frame_records = 64, resumed = 0, frames_read = 0;
+
+      env.set_frame_limit(frame_records * MODEL_TS_RECORD);
+      foreach (ids[i]) begin
+        env.set_mode(ids[i], 1, i % 2 != 0 ? MODEL_TS_LZSS : MODEL_TS, 2'(i % 3));
+        planners[i] = new(ids[i], frame_records, rng.next());
+      end
+      for (int k = 0; k < 4 * int'(frame_records); k++)
+        foreach (ids[i]) begin
+          if (pending[i].size() == 0) draw(pending[i]);
+          void'(send(planners[i].next(pending[i].pop_front(), rng.range(0, 8) - 4)));
+          while (env.source.queue.size() > 16) env.cycles(4);
+        end
+      env.settle();
+      env.close_all();
+
+      // every frame in each of the four burst shapes, one to four bursts in flight
+      foreach (ids[i])
+        for (int seq = 0; seq < 4; seq++) begin
+          kz_frame_seen written = env.frames.find(ids[i], 14'(seq));
+          bit [63:0] entry;
+          if (written == null || written.model == null) begin
+            tb_fail($sformatf("stream %0d frame %0d: no commit seen", ids[i], seq));
+            continue;
+          end
+          env.dir_entry(ids[i], 14'(seq), entry);
+          for (int kind = 0; kind < 4; kind++) begin
+            kz_read_burst bursts[$];
+            byte unsigned bytes[$];
+            bit have[$];
+            bytes = written.model.data;
+            while (bytes.size() < 4096) bytes.push_back(0);
+            foreach (bytes[b]) have.push_back(b < written.model.data.size());
+            plan(kind, ids[i], 14'(seq), written.model.data.size(), bursts);
+            env.host.max_outstanding = rng.range(1, 4);
+            env.issue_and_wait(bursts);
+            foreach (bursts[b]) env.check_burst(bursts[b], 1, 32'(entry[29:17]), bytes, have, 1);
+            resumed += bursts.size() - 1;
+            frames_read++;
+          end
+        end
+      env.host.max_outstanding = 4;
+      reached("frames read in short bursts", frames_read, 64);
+      reached("bursts that continue the decode", resumed, 4000);
+      env.final_check(READ_SEQUENTIAL);
+      foreach (ids[i]) begin
+        kz_ts_step steps[$];
+        int unsigned ramps = 0;
+        trace(ids[i], steps);
+        foreach (steps[k]) if (steps[k].rule == TS_RULE_RAMP) ramps++;
+        reached($sformatf("stream %0d: re-anchor on a ramp", ids[i]), ramps, 10);
+      end
+    endtask
+  endclass
+
+  // ts_mode_switch: a stream that leaves the time-series modes for RAW and LZSS frames and comes
+  // back, and records that a TS frame drops. Only records coded in a time-series mode move the
+  // stream's state, so the delta carries over the other frames.
+  class kz_test_ts_mode_switch extends kz_ts_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    // Records of 8 bytes on a grid of the period from t, with a few jittered
+    task series(input int unsigned stream, input int unsigned count, input bit [31:0] period,
+                inout bit [31:0] t);
+      repeat (count) begin
+        t += period;
+        void'(send(kz_record::make_ts(stream, rng.chance(100) ? t + rng.range(1, 40) : t,
+                                      32'(rng.range(0, 300))), rng.chance(800) ? 0 : 3));
+        pace();
+      end
+    endtask
+
+    virtual task body();
+      kz_model_mode_e modes[7] = '{
+          MODEL_TS, MODEL_TS, MODEL_RAW, MODEL_TS_LZSS, MODEL_LZSS, MODEL_TS, MODEL_RAW
+      };
+      bit [31:0] periods[7] = '{1000, 1000, 0, 3000, 0, 1000, 0};
+      int unsigned stream = 36;
+      bit [31:0] t = 32'h5000_0000;
+      kz_frame_seen frames[$];
+      int unsigned carried = 0;
+
+      per_frame = 32;
+      env.set_frame_limit(per_frame * MODEL_TS_RECORD);
+      env.set_mode(stream, 1, MODEL_TS, 1);
+
+      // each frame's mode is written while the frame before it is open
+      foreach (modes[f]) begin
+        if (periods[f] == 0) begin
+          // 8-byte records whose timestamps would move a time-series state a long way
+          repeat (per_frame) begin
+            void'(send(kz_record::make_ts(stream, rng.next(), rng.next())));
+            pace();
+          end
+        end else begin
+          series(stream, per_frame / 2, periods[f], t);
+          if (modes[f] == MODEL_TS) begin
+            // records of a length that the TS frame drops
+            void'(send(make_record(stream, 12), 0, EXPECT_DROP_MODE));
+            void'(send(make_record(stream, 4), 0, EXPECT_DROP_MODE));
+          end
+          series(stream, per_frame / 2, periods[f], t);
+        end
+        if (f + 1 < $size(modes)) begin
+          // nothing buffered, so that the write applies from the next frame
+          env.settle();
+          env.set_mode(stream, 1, modes[f+1], 2'(f % 3));
+        end
+      end
+      env.settle();
+      env.final_check(READ_SEQUENTIAL);
+
+      // the delta at the end of the last time-series frame is the next one's start delta
+      frames = env.frames.frames[stream];
+      tb_check(frames.size() == $size(modes), $sformatf("stream %0d: %0d frames, expected %0d",
+                                                         stream, frames.size(), $size(modes)));
+      for (int f = 0; f < frames.size() && f < $size(modes); f++) begin
+        tb_check(frames[f].model != null && frames[f].good && frames[f].model.mode == modes[f],
+                 $sformatf("stream %0d frame %0d: not a %s frame that matched the model", stream,
+                           f, modes[f].name()));
+      end
+      if (frames.size() >= 6 && frames[5].model != null && frames[3].model != null) begin
+        kz_ts_step steps[$];
+        bit [31:0] end_delta[int];
+        trace(stream, steps);
+        foreach (steps[k]) end_delta[steps[k].frame] = steps[k].delta_after;
+        if (end_delta.exists(1) && frames[3].model.start_delta == end_delta[1]) carried++;
+        if (end_delta.exists(3) && frames[5].model.start_delta == end_delta[3]) carried++;
+        tb_check(end_delta.exists(1) && end_delta[1] == 1000 && end_delta.exists(3) &&
+                 end_delta[3] == 3000, "the time-series frames did not learn their periods");
+      end
+      reached("start delta carried over a RAW or LZSS frame", carried, 2);
+    endtask
+  endclass
+
   // ts_bits_streams: bits per timestamp over many streams of random period, frame size and start
   class kz_test_ts_bits_streams extends kz_test_ts_bits;
     function new(string name, kz_env env);
@@ -984,6 +1150,8 @@
     kz_test_ts_wrap_mid_frame wrap_mid_frame;
     kz_test_ts_ramps ramps;
     kz_test_ts_ramp_streams ramp_streams;
+    kz_test_ts_read_resume read_resume;
+    kz_test_ts_mode_switch mode_switch;
     kz_test_ts_bits_streams bits_streams;
     case (name)
       "ts_jitter_pair": begin
@@ -1026,10 +1194,25 @@
         ramp_streams = new(name, env);
         return ramp_streams;
       end
+      "ts_read_resume": begin
+        read_resume = new(name, env);
+        return read_resume;
+      end
+      "ts_mode_switch": begin
+        mode_switch = new(name, env);
+        return mode_switch;
+      end
       "ts_bits_streams": begin
         bits_streams = new(name, env);
         return bits_streams;
       end
-      default: return null;
+      default: begin
+        // further runs of ts_ramp_streams, such as one from a random state of every flop
+        if (name.len() > 16 && name.substr(0, 15) == "ts_ramp_streams_") begin
+          ramp_streams = new(name, env);
+          return ramp_streams;
+        end
+        return null;
+      end
     endcase
   endfunction
