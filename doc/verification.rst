@@ -214,6 +214,30 @@ the rule that its case names.
                            with dropped records, the delta carried across
    ======================  ====================================================
 
+The decode tests read frames coded from random records, whose time-series
+codes are longer than the records, and text-like ones, through every window.
+Each byte and response is checked against the model.
+
+.. table:: Decode tests
+
+   ======================  ====================================================  ==============================================
+   test                    drives                                                checks
+   ======================  ====================================================  ==============================================
+   rate_decode_random      hot LZSS, TS and TS+LZSS frames of random records,    decode rate per mode (Targets), bytes
+                           sequential bursts, ``RREADY`` high
+   rate_decode_cold_ts     the same for cold TS and TS+LZSS frames after         decode rate per mode (Targets), bytes
+                           ``MIGRATE_ALL``
+   ts_read_offsets         reads at random offsets and lengths, narrow and       bytes, responses
+                           unaligned bursts, ends at record and frame ends
+   ts_read_resume_match    sequential bursts that stop inside a record and       bytes, resume reached inside a match
+                           inside a match
+   ts_read_interleave      bursts of several streams' frames interleaved, with   bytes, responses
+                           R backpressure
+   ts_read_cold            time-series frames read back from the cold tier       bytes, responses
+   rate_ts_input           TS+LZSS records on one stream and with a switch       frames bit for bit, input rate printed with
+                           every record, sensor-like and random                  no target
+   ======================  ====================================================  ==============================================
+
 ``idle_activity`` has a testbench of its own, which drives the ports of a
 netlist copy of the design instead of ``kz_top`` itself, because it must see
 every flop bit and its enable (see Targets).
