@@ -230,7 +230,7 @@ tests-check:
 # variable from random values, and each run draws them from its seed.
 VL_DIR := $(BUILD_DIR)/verilator
 VL_BIN := $(VL_DIR)/obj/Vkz_tb
-VL_TESTS ?= raw_random read_errors read_race q_deny rate_read random_init irq_sources cold_read cold_errors first_access
+VL_TESTS ?= raw_random read_errors read_race q_deny rate_read random_init irq_sources cold_read cold_errors first_access rate_decode_random ts_read_resume_match
 VL_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
             -Wno-fatal -Wno-lint -Wno-style --top-module kz_tb
 

@@ -62,7 +62,11 @@ Each figure was measured on this release by the make target named beside it.
 | LZSS input at the 512-byte window, text-like logs, one stream | 0.997 B/cycle | 0.95 | `make test` (rate_lzss) |
 | the same with a stream switch every 80-byte record | 0.995 B/cycle | 0.95 | `make test` (rate_lzss) |
 | decode of sequential bursts, hot RAW / LZSS / TS / TS+LZSS frames | 0.998 / 0.997 / 0.996 / 0.995 B/cycle | 0.95 | `make test` (rate_read, rate_decode) |
+| decode of sequential bursts of hot frames of random records, LZSS / TS / TS+LZSS | 0.997 / 0.996 / 0.995 B/cycle | 0.95 | `make test` (rate_decode_random) |
 | decode of sequential bursts of a stream's cold frames, RAW / LZSS, read latency 30 to 50 cycles | 0.972 / 0.970 B/cycle | 0.95 | `make test` (rate_cold) |
+| the same for cold frames of random records, TS / TS+LZSS | 0.957 / 0.953 B/cycle | 0.95 | `make test` (rate_decode_cold_ts) |
+| TS+LZSS input at the 512-byte window, sensor-like / random records, one stream | 0.997 / 0.910 B/cycle | | `make test` (rate_ts_input) |
+| the same with a stream switch every 8-byte record | 0.627 / 0.300 B/cycle | | `make test` (rate_ts_input) |
 | bits per timestamp in frames the design wrote, mean over streams at 128 / 256 / 512 records a frame (worst stream) | 1.412 / 1.409 / 1.409 (1.430) | 1.5 | `make test` (ts_bits) |
 | the same over 128 streams of periods 1 to 10^6 ticks, mean (worst stream) | 1.411 (1.429) | 1.5 | `make test` (ts_bits_streams) |
 | bits per timestamp of the rule, worst of 1,050 streams of 2,048 records at any frame size | 1.439 | 1.5 | `make ts-bits` |
@@ -81,7 +85,7 @@ and slang on the shipped file list, with and without the checkers),
 `make elab` (the synthesis tool's structural checks on the whole design),
 `make crc-tables` (the generated CRC tables are current), `make ts-bits`
 (the timestamp study), `make mutants` (the mutation table),
-`make test-verilator` (ten top-level tests built and run in Verilator
+`make test-verilator` (twelve top-level tests built and run in Verilator
 from a random start) and `make test` (every unit test and top-level test on
 fixed seeds, assertions on, and the idle flop-activity measurement, which
 runs its own whole-design synthesis). It takes about seven minutes on eight cores.
@@ -127,11 +131,13 @@ Weaknesses found by tests, probes and reading:
   window, first timestamp or starting delta passes the fetch, so a TS frame
   can read back OKAY with wrong values. Closing it needs the CRC over the
   header in the frame format.
-- TS+LZSS frames of random timestamps and values decode at 0.933 B/cycle,
-  because their codes are longer than the records and the LZSS stage gives
-  one coded byte a cycle (bound 0.942). Passing two literals a cycle would
-  fix it. TS+LZSS streams that switch every record stall the CAM on history
-  loads (0.847 B/cycle in the CAM unit test).
+- TS+LZSS input slows down when streams switch at every 8-byte record
+  (0.627 B/cycle on sensor-like records, 0.300 on random ones), because the
+  CAM loads up to 512 bytes of the next stream's history at each switch and
+  the records give it only a few coded bytes to overlap the load with. No
+  target is set for this case. Random records on one stream run at 0.910,
+  because their codes are longer than the records and the CAM takes one
+  byte a cycle.
 - The 1.5 bits per timestamp hold for every stream when exactly 5% of the
   samples are jittered, as the tests generate them. A stream whose samples
   are jittered with a 5% chance each can get more than 6.25% jittered
