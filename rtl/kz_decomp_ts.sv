@@ -173,8 +173,6 @@ module kz_decomp_ts
   // and an emit step that hands it on. The frame's last record takes a pad
   // step instead, which also checks the zero fill and the input end.
   logic    [RECORDS_W-1:0] records_left_q;
-  logic                    rec_valid_q;
-  record_t                 rec_q;
   logic                    rec_room;
   logic    [          2:0] pad_bits;
   logic                    pad_zero;
@@ -310,14 +308,27 @@ module kz_decomp_ts
   // STREAM STATE
   // ==========================================================================
   logic        reanchor;
+  logic        anchored;
+  logic        ramp;
+  logic [ 7:0] ramp_sum;
+  logic [ 6:0] prev2_r_q;
+  logic        prev_anchor_q;
+  logic        prev2_anchor_q;
   logic [31:0] gap;
 
   // The 32-bit sums of the state use the byte carry-select adder to stay
   // within the clock.
   assign gap = add_select(t_q, ~prev_t_q, 1'b1);
 
+  // A ramp has r + prev2_r = 2 prev_r. Both sides lie in -128 to 126, so an
+  // 8-bit sum decides it.
+  assign ramp_sum = {r_q[6], r_q[6:0]} + {prev2_r_q[6], prev2_r_q};
+  assign ramp = (class_q == CLASS_7) && (prev_r_q[6:0] != '0) && (r_q[6:0] != prev_r_q[6:0])
+             && ((prev2_r_q != '0) || prev2_anchor_q) && (ramp_sum == {prev_r_q[6:0], 1'b0});
+
   assign reanchor = (class_q == CLASS_9) || (class_q == CLASS_12) || (class_q == CLASS_32)
-                 || (delta_q == '0);
+                 || (delta_q == '0) || ramp;
+  assign anchored = (class_q != CLASS_ZERO) && reanchor;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,17 +373,23 @@ module kz_decomp_ts
   // The sum step moves the stream state by the record it ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_q    <= '0;
-      delta_q  <= '0;
-      prev_t_q <= '0;
-      prev_r_q <= '0;
-      prev_v_q <= '0;
+      ref_q          <= '0;
+      delta_q        <= '0;
+      prev_t_q       <= '0;
+      prev_r_q       <= '0;
+      prev_v_q       <= '0;
+      prev2_r_q      <= '0;
+      prev_anchor_q  <= 1'b0;
+      prev2_anchor_q <= 1'b0;
     end else if (init_i) begin
-      ref_q    <= anchor_i;
-      delta_q  <= start_delta_i;
-      prev_t_q <= anchor_i;
-      prev_r_q <= '0;
-      prev_v_q <= '0;
+      ref_q          <= anchor_i;
+      delta_q        <= start_delta_i;
+      prev_t_q       <= anchor_i;
+      prev_r_q       <= '0;
+      prev_v_q       <= '0;
+      prev2_r_q      <= '0;
+      prev_anchor_q  <= 1'b0;
+      prev2_anchor_q <= 1'b0;
     end else if (sum_go) begin
       if (class_q == CLASS_ZERO) begin
         ref_q <= t_q;
@@ -384,25 +401,33 @@ module kz_decomp_ts
       end else begin
         ref_q <= t_q;
       end
-      prev_t_q <= t_q;
-      prev_r_q <= r_q;
-      prev_v_q <= value_next;
+      prev_t_q       <= t_q;
+      prev_r_q       <= anchored ? '0 : r_q;
+      prev_v_q       <= value_next;
+      prev2_r_q      <= prev_r_q[6:0];
+      prev_anchor_q  <= anchored;
+      prev2_anchor_q <= prev_anchor_q;
     end
   end
 
   // ==========================================================================
   // RECORD OUTPUT
   // ==========================================================================
-  // A record waits in rec_q until the output register takes it. The frame's
-  // last record is written only by the pad step, with its verdict.
-  logic          out_valid_q;
-  record_t       out_q;
+  // Two record slots in a ring: one is handed on byte by byte while the next
+  // record is decoded into the other. A pop moves only the byte count and the
+  // read pointer, so the output handshake never reaches the record bits. The
+  // frame's last record is written only by the pad step, with its verdict.
+  record_t       rec_q       [2];
+  logic          rec_wr_q;
+  logic          rec_rd_q;
+  logic    [1:0] rec_count_q;
   logic    [2:0] out_byte_q;
+  record_t       out_head;
   logic          out_pop;
-  logic          out_load;
+  logic          out_done;
 
   assign rec_write = emit_go || pad_go || fail;
-  assign rec_room  = !rec_valid_q;
+  assign rec_room  = rec_count_q != 2'd2;
 
   always_comb begin
     rec_d            = '0;
@@ -411,53 +436,46 @@ module kz_decomp_ts
     rec_d.fault      = fail || (pad_go && !pad_ok);
   end
 
-  assign out_pop = out_valid_o && out_ready_i;
-  assign out_load = rec_valid_q && (!out_valid_q || (out_pop && !out_q.fault && out_byte_q == 3'd7));
+  assign out_head = rec_q[rec_rd_q];
+  assign out_pop  = out_valid_o && out_ready_i;
+  assign out_done = out_pop && !out_head.fault && (out_byte_q == 3'd7);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_valid_q <= 1'b0;
-    end else if (init_i) begin
-      rec_valid_q <= 1'b0;
-    end else if (rec_write || out_load) begin
-      rec_valid_q <= rec_write;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_q <= '0;
+      rec_q <= '{default: '0};
     end else if (rec_write) begin
-      rec_q <= rec_d;
+      rec_q[rec_wr_q] <= rec_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_byte_q  <= '0;
+      rec_wr_q    <= 1'b0;
+      rec_rd_q    <= 1'b0;
+      rec_count_q <= '0;
     end else if (init_i) begin
-      out_valid_q <= 1'b0;
-      out_byte_q  <= '0;
-    end else if (out_load) begin
-      out_valid_q <= 1'b1;
-      out_byte_q  <= '0;
-    end else if (out_pop && !out_q.fault) begin
-      out_valid_q <= out_byte_q != 3'd7;
-      out_byte_q  <= out_byte_q + 1'b1;
+      rec_wr_q    <= 1'b0;
+      rec_rd_q    <= 1'b0;
+      rec_count_q <= '0;
+    end else if (rec_write || out_done) begin
+      rec_wr_q    <= rec_wr_q ^ rec_write;
+      rec_rd_q    <= rec_rd_q ^ out_done;
+      rec_count_q <= rec_count_q + 2'(rec_write) - 2'(out_done);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_q <= '0;
-    end else if (out_load) begin
-      out_q <= rec_q;
+      out_byte_q <= '0;
+    end else if (init_i) begin
+      out_byte_q <= '0;
+    end else if (out_pop && !out_head.fault) begin
+      out_byte_q <= out_byte_q + 1'b1;
     end
   end
 
-  assign out_valid_o = out_valid_q;
-  assign out_elem_o.kind = out_q.fault ? ELEM_FAULT : ELEM_BYTE;
-  assign out_elem_o.data = out_q[8*out_byte_q+:8];
+  assign out_valid_o = rec_count_q != '0;
+  assign out_elem_o.kind = out_head.fault ? ELEM_FAULT : ELEM_BYTE;
+  assign out_elem_o.data = out_head[8*out_byte_q+:8];
 
 endmodule

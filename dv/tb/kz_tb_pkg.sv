@@ -127,6 +127,30 @@ package kz_tb_pkg;
   int unsigned cam_most = 0;  // most banks enabled in one cycle
   int unsigned cam_unknown = 0;
 
+  // filled in the top module while link_counting is set: per link of the encode path (ingest to
+  // time-series encoder, to CAM, to frame builder), cycles with a beat taken and with a beat waiting
+  bit link_counting = 0;
+  longint unsigned link_cycles = 0;
+  longint unsigned link_moves[3] = '{default: 0};
+  longint unsigned link_waits[3] = '{default: 0};
+
+  function automatic void link_clear();
+    link_cycles = 0;
+    foreach (link_moves[i]) begin
+      link_moves[i] = 0;
+      link_waits[i] = 0;
+    end
+  endfunction
+
+  function automatic void link_count(bit [2:0] valid, bit [2:0] ready);
+    if (!link_counting) return;
+    link_cycles++;
+    for (int i = 0; i < 3; i++) begin
+      if (valid[i] && ready[i]) link_moves[i]++;
+      if (valid[i] && !ready[i]) link_waits[i]++;
+    end
+  endfunction
+
   function automatic void cam_count(int unsigned banks, int unsigned enabled, bit unknown);
     cam_banks = banks;
     if (!cam_counting) return;
@@ -3949,9 +3973,11 @@ package kz_tb_pkg;
 
 `include "dv/tb/kz_tb_tests_tier.svh"
 `include "kz_tb_tests_modes.svh"
+`include "kz_tb_tests_ts.svh"
 `include "kz_tb_tests_power.svh"
 `include "kz_tb_tests_irq.svh"
 `include "kz_tb_tests_cold.svh"
+`include "kz_tb_tests_decode.svh"
 
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
@@ -4051,10 +4077,14 @@ package kz_tb_pkg;
         kz_test power_test = create_power_test(name, env);
         kz_test irq_test = create_irq_test(name, env);
         kz_test cold_test = create_cold_test(name, env);
+        kz_test ts_test = create_ts_test(name, env);
+        kz_test decode_test = create_decode_test(name, env);
         if (mode_test != null) return mode_test;
+        if (ts_test != null) return ts_test;
         if (power_test != null) return power_test;
         if (irq_test != null) return irq_test;
         if (cold_test != null) return cold_test;
+        if (decode_test != null) return decode_test;
         if (name.len() >= 11 && name.substr(0, 10) == "random_init") begin
           random_init = new(name, env);
           return random_init;
