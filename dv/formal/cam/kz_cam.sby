@@ -1,29 +1,27 @@
+# Proves the longest-nearest choice of every coded token at a 16-byte window with 2-bit bytes, where it
+# enters the output queue and where it leaves the CAM, by 1-step induction (depth 2) with smtbmc bitwuzla in 17 s.
+# Not covered are the frame facts of OPEN and CLOSE, passing beats, a second stream and the history memory, cut free.
 [tasks]
-front
-queue
+prove
+cover
 
 [options]
-mode prove
-depth 5
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 16
 multiclock off
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top kz_cam_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_cam_choice_chk.sv kz_cam_brute.sv kz_cam_formal.sv
+read_slang -D FORMAL --top kz_cam_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_cam_formal.sv
 prep -top kz_cam_formal
-# The front task proves the CAM state and the choice at the queue entry on
-# their own. The queue task assumes them, which is sound because they hold in
-# every reachable state, and proves the queue and the choice at the output.
-front: chformal -remove c:*queue_* c:out_held_a c:u_choice_chk.*
-queue: chformal -assert2assume c:inv_* c:g_*.inv_* c:entry_choice_a
+cutpoint w:u_dut.hist_load_wr w:u_dut.hist_load_word w:u_dut.hist_load_data w:u_dut.load_done
 
 [files]
 rtl rtl
 dv/formal/cam/sg13g2_lgcp_1.sv
-dv/formal/cam/kz_cam_choice_chk.sv
-dv/formal/cam/kz_cam_brute.sv
 dv/formal/cam/kz_cam_formal.sv
-dv/formal/cam/kz_cam_entry_inv.svh
-dv/formal/cam/kz_cam_queue_inv.svh
+dv/formal/cam/kz_cam_lemma.svh
