@@ -341,11 +341,11 @@ model:
 # ==============================================================================
 # FORMAL PROOFS
 # ==============================================================================
-# Not part of ci yet. Each proof runs in its own folder and passes only when
-# SymbiYosys ends it with PASS, so a failed, undecided or timed-out proof fails.
+# Each proof runs in its own folder and passes only when SymbiYosys ends it
+# with PASS, so a failed, undecided or timed-out proof fails.
 FORMAL := $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_TIMEOUT ?= 7200
+FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal
 formal:
@@ -437,7 +437,7 @@ mutant-run:
 # ==============================================================================
 # CI AND HOUSEKEEPING
 # ==============================================================================
-OPEN_TOOLS := verilator slang verible-verilog-format verible-verilog-lint yosys sby eqy python3
+OPEN_TOOLS := verilator slang verible-verilog-format verible-verilog-lint yosys sby eqy bitwuzla python3
 
 .PHONY: ci check-tools clean
 # The test summary comes last, so that its closing line ends the CI log.
@@ -448,6 +448,7 @@ ci:
 	$(MAKE) --no-print-directory crc-tables || { status=1; echo "crc-tables failed"; }; \
 	$(MAKE) --no-print-directory ts-bits || { status=1; echo "ts-bits failed"; }; \
 	$(MAKE) --no-print-directory mutants || { status=1; echo "mutants failed"; }; \
+	$(MAKE) --no-print-directory formal || { status=1; echo "formal failed"; }; \
 	$(MAKE) --no-print-directory test-verilator || { status=1; echo "test-verilator failed"; }; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status

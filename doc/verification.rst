@@ -545,36 +545,39 @@ also written as concurrent SVA in the unit's checker and runs in every
 simulation. A bounded proof states its depth, which must cover a full pass
 of the state it checks. An undecided or timed-out proof fails.
 
-The CAM choice proof runs on a CAM of four 4-byte banks (a 16-byte window)
-with one stream and bytes of two bits. Every token that leaves the CAM is
-compared with a brute-force search of the bytes around it: the longest match
-of 3 to 34 bytes, the nearest of equally long ones, never past the end of
-the record, and no farther back than the window or the token's position in
-its frame. It is written as a k-induction proof (``smtbmc`` with bitwuzla,
-depth 5), which holds after any number of cycles once it is decided. It is
-not decided yet, and ``dv/known_issues.list`` gives its state. The induction
-step may assume the harness's other assertions, which state the CAM's own
-state in terms of the coded bytes that the harness keeps, newest first:
+The CAM choice proof runs on a CAM of four 4-byte banks (a 16-byte window,
+with windows of 4, 8 and 16 bytes in place of 128, 256 and 512) with one
+stream and bytes of two bits. The harness does not search every distance
+at once. A free input picks one coded byte, and a register that is never
+written holds a free distance, so a proof for the picked byte and that
+distance holds for every byte and every distance. The harness keeps its
+own copy of the window, follows the run of equal bytes at the chosen
+distance from the picked byte (up to 34 bytes and the end of the record),
+and checks the token that starts at the picked byte:
 
-- the stream context, the beats in the input, context and match stages and
-  every window byte that the frame has written hold the bytes and frame
-  facts they should,
-- the match vectors hold exactly the distances at which the pending run
-  matches, and the pending length, the last two bytes and the token
-  position agree with the bytes,
-- the tokens that enter the output queue are already the brute-force
-  choice,
-- every output queue slot continues the token position, frame and window of
-  the slot ahead of it, the frame facts queue stays in step with the OPEN
-  beats, and the queue has room for the three stages before it.
+- a match at the chosen distance has exactly the run's length,
+- a match farther back than the chosen distance is longer than the run
+  there, and a nearer one is at least as long, which is the nearest of
+  the longest,
+- a literal carries the picked byte, and the run at the chosen distance is
+  shorter than 3,
+- a distance counts only within the window and the bytes of the frame
+  before the picked byte, and the token is decided only once the run has
+  ended.
 
-The proof runs as two tasks. The first proves the first three groups on
-their own. The second assumes them and proves the last group and the choice
-at the output, which is sound once the first task is proved, because its
-assertions then hold in every reachable state. With one stream the window
-set is swapped only at the stream's first byte, so the history RAMs never
-feed a compare. The clock gate cell is a wire in this proof, which is exact
-because every register behind it has its own enable.
+The same token is checked again where it leaves the CAM, after the output
+queue. The proof is 1-step induction (``smtbmc`` with bitwuzla, depth 2)
+over the choice and a set of asserted lemmas that tie the CAM's window,
+match vectors, pipeline and output queue to the harness's copy, and it
+took 21 s. None of them is assumed. A cover task reaches a checked match,
+a longest match, a literal and a checked beat at the output. The history
+memory outputs are cut free, which only adds behaviour, and the frame facts
+of OPEN and CLOSE, passing beats and a second stream are left out. The
+clock gate cell is a wire in this proof, which is exact because every
+register behind it has its own enable. Copies of the design with a
+priority encoder that takes the farther half on a tie, or with a match
+stage that never extends a match (deliberate test bugs), fail the
+induction, and bounded runs give their traces at steps 13 and 9.
 
 The tiering protocol has a Murphi model of one stream with two entries,
 sequences modulo 4, three hot pages, frames of up to two pages, three cold
@@ -656,9 +659,9 @@ Sign-off
    lint            Verilator ``-Wall`` and slang, with and without the checkers        CI, now
    elab            no unintended latch, loop, undriven or multiply driven net          CI, now
    test            unit and top-level tests, assertions on, targets measured           CI, now
-   test-verilator  ten top-level tests run in Verilator from a random start            CI, now
+   test-verilator  twelve top-level tests run in Verilator from a random start         CI, now
    coverage        90% of lines and branches, required cover point bins hit            CI, planned
-   formal          the SymbiYosys proofs above (the CAM choice proof exists)           outside CI, now
+   formal          the SymbiYosys proofs above (the CAM choice proof exists)           CI, now
    mutants         every fault of the table killed, proved equivalent or waived        CI, now
    model           the Murphi models                                                   outside CI, now
    synth           the full design synthesized and timed                               outside CI, now
@@ -666,9 +669,9 @@ Sign-off
                    routed netlist equal to the RTL, ``netlist_reset``
    ==============  ==================================================================  ================
 
-Every lint waiver and coverage exclusion carries its reason. CI runs
-``lint``, ``elab`` and ``test`` today and aims at ten minutes. Once every
-unit runs at the top level it adds ``coverage``, ``formal`` and ``mutants``
-and aims at half an hour. A release has every feature built and
+Every lint waiver and coverage exclusion carries its reason. Every unit
+now runs at the top level, and CI runs ``lint``, ``elab``, ``test``,
+``test-verilator``, ``mutants`` and ``formal``. ``coverage`` is not built
+yet. CI aims at half an hour. A release has every feature built and
 no known data corruption or hang. The tools that run each target are
 listed under ``tools/``.

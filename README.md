@@ -76,6 +76,7 @@ Each figure was measured on this release by the make target named beside it.
 | flop bits enabled per cycle with ingest idle and no migration due, worst cycle | 0.013% (5 of 39,208 counted flop bits, 38,378 flops in synthesis) | at most 2% | `make test` (idle_activity) |
 | CRC-32 network, 64 / 8 data bits | 505 XORs depth 6 / 70 XORs depth 4 | | `make crc-tables` |
 | whole design, slow corner | 215,095 cells, 38,378 flops, 21 SRAM macros, setup slack +0.454 ns in netlist timing (0 failing endpoints), +0.050 ns in the layout estimate | 80 MHz | `make synth` |
+| CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction in 21 s | | `make formal` |
 | mutants of the table (30 rows) | 26 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
 
 ## Building and testing
@@ -85,14 +86,14 @@ and slang on the shipped file list, with and without the checkers),
 `make elab` (the synthesis tool's structural checks on the whole design),
 `make crc-tables` (the generated CRC tables are current), `make ts-bits`
 (the timestamp study), `make mutants` (the mutation table),
-`make test-verilator` (twelve top-level tests built and run in Verilator
-from a random start) and `make test` (every unit test and top-level test on
-fixed seeds, assertions on, and the idle flop-activity measurement, which
-runs its own whole-design synthesis). It takes about seven minutes on eight cores.
-`.ci/run` installs what it needs and runs it.
-`make model` runs the Murphi model (Debian package rumur), `make formal`
-the CAM choice proof and `make synth` the synthesis, all outside CI. The
-tools and the step each one runs are listed in `tools/README.rst`.
+`make formal` (the CAM choice proof), `make test-verilator` (twelve
+top-level tests built and run in Verilator from a random start) and
+`make test` (every unit test and top-level test on fixed seeds, assertions
+on, and the idle flop-activity measurement, which runs its own whole-design
+synthesis). It takes about ten minutes on eight cores. `.ci/run` installs
+what it needs and runs it. `make model` runs the Murphi model (Debian
+package rumur) and `make synth` the synthesis, both outside CI. The tools
+and the step each one runs are listed in `tools/README.rst`.
 
 | folder | contents |
 |---|---|
@@ -109,19 +110,15 @@ tools and the step each one runs are listed in `tools/README.rst`.
 
 Checks not run or not in CI:
 
-- Coverage and the formal proofs are not part of CI. Equivalence checking
-  of the netlists, the layout of this release, DRC and LVS, and a
-  gate-level simulation have not been run.
+- Coverage is not built. Equivalence checking of the netlists, the layout
+  of this release, DRC and LVS, and a gate-level simulation have not been
+  run. Of the proofs that the verification plan lists, only the CAM choice
+  proof exists. Tier-table ownership is checked by the Murphi model and in
+  simulation, not by a SymbiYosys proof.
 
 Failing checks and missed targets:
 
-- The CAM choice proof (`make formal`, 16-byte window, bytes of two bits,
-  one stream) is undecided. It is now a k-induction proof at depth 5 in two
-  tasks, with invariants of the CAM's window, match state and output queue
-  stated against the harness's record of the coded bytes. Both base cases
-  pass, and planted farther-on-tie and literal-only copies fail them at
-  steps 13 and 10, but the induction steps gave no answer within 14 to 32
-  minutes. The earlier bounded proof reached step 16 of 64 in 33 minutes.
+- None in this release.
 
 Weaknesses found by tests, probes and reading:
 
