@@ -16,8 +16,9 @@ is not built.
    =====  ========  ===============================================  ===============================================  ================================
    DR-1   serious   Plain delta-of-delta gives three nonzero codes   Nominal grid with the previous timestamp and     timestamp simulation
                     per jittered sample, about 2.3 bits per          residual in the context, re-anchor from the      (``make ts-bits``), model
-                    timestamp. A grid kept with only a reference     actual interval, two equal residuals move the
-                    and a delta cycles after an early jitter.        grid, starting delta in the header.              self-test
+                    timestamp. A grid kept with only a reference     actual interval, two equal residuals move the    self-test, ``ts_bits``,
+                    and a delta cycles after an early jitter.        grid, a ramp of residuals re-anchors, starting   ``ts_bits_streams``,
+                                                                     delta in the header.                             ``ts_ramps``
    DR-2   serious   A 16-cycle window reload per stream switch       Two CAM window sets, the next stream's history   ``rate_lzss`` (one stream, and a
                     gives 0.83 B/cycle at 80-byte records.           loaded in free SRAM cycles, one-cycle swap.      stream switch every record),
                                                                                                                       ``cam`` unit test
