@@ -40,7 +40,7 @@ Units
                      reservation counters, arbitration
    kz_tier           tier table, init sweep, hot queue, events           1P 1024x64
    kz_migrate        watermark policy, AXI4 writes, retries, cold ring   1P 1024x32
-   kz_cold_fetch     AXI4 reads, staging buffers, CRC, header check   1P 1024x64 x2
+   kz_cold_fetch     AXI4 reads, staging buffers, CRC, header check      1P 1024x64 x2
    kz_decomp         header check, page walk, decode, resume state       flops
    kz_read_port      AXI4 slave, lookups, pins, beat assembly            flops
    kz_power          Q-Channel, unit clock enables                       flops

@@ -305,9 +305,9 @@ every flop bit and its enable (see Targets).
                            corrupted next frame, back-to-back frames           failed prefetch counts nothing, same answers
    rate_cold               sequential 1 KiB bursts over COLD RAW and LZSS      cold decode rate against 0.95 bytes per       exists
                            frames of random data, read latency 30 to 50        cycle, bytes
-   q_cold_fetch            ``qreqn_i`` falling with a demand fetch open, with  accept only after the fetch's last read beat,  exists
-                           a prefetch running, and with a fetch longer than    no master read while stopped, deny on the
-                           ``Q_TIMEOUT``                                       time-out, every read exact
+   q_cold_fetch            ``qreqn_i`` falling with a demand fetch open, with  accept only after the fetch's last read       exists
+                           a prefetch running, and with a fetch longer than    beat, no master read while stopped, deny on
+                           ``Q_TIMEOUT``                                       the time-out, every read exact
    ======================  ==================================================  ============================================  =======
 
 Every tiering test ends by closing all frames and, except where it checks
