@@ -59,21 +59,21 @@ Each figure was measured on this release by the make target named beside it.
 | figure | result | target | measured by |
 |---|---|---|---|
 | RAW write rate, one stream / stream switch every record | 0.994 / 0.990 B/cycle | | `make test` (rate_write) |
-| LZSS input at the 512-byte window, text-like logs, one stream | 0.997 B/cycle | 0.95 | `make test` (rate_lzss) |
+| LZSS input at the 512-byte window, text-like logs, one stream | 0.998 B/cycle | 0.95 | `make test` (rate_lzss) |
 | the same with a stream switch every 80-byte record | 0.995 B/cycle | 0.95 | `make test` (rate_lzss) |
-| decode of sequential bursts, hot RAW / LZSS / TS / TS+LZSS frames | 0.998 / 0.997 / 0.996 / 0.995 B/cycle | 0.95 | `make test` (rate_read, rate_decode) |
+| decode of sequential bursts, hot RAW / LZSS / TS / TS+LZSS frames | 0.998 / 0.997 / 0.996 / 0.996 B/cycle | 0.95 | `make test` (rate_read, rate_decode) |
 | decode of sequential bursts of hot frames of random records, LZSS / TS / TS+LZSS | 0.997 / 0.996 / 0.995 B/cycle | 0.95 | `make test` (rate_decode_random) |
-| decode of sequential bursts of a stream's cold frames, RAW / LZSS, read latency 30 to 50 cycles | 0.972 / 0.970 B/cycle | 0.95 | `make test` (rate_cold) |
+| decode of sequential bursts of a stream's cold frames, RAW / LZSS, read latency 30 to 50 cycles | 0.972 / 0.969 B/cycle | 0.95 | `make test` (rate_cold) |
 | the same for cold frames of random records, TS / TS+LZSS | 0.957 / 0.953 B/cycle | 0.95 | `make test` (rate_decode_cold_ts) |
 | TS+LZSS input at the 512-byte window, sensor-like / random records, one stream | 0.997 / 0.910 B/cycle | | `make test` (rate_ts_input) |
 | the same with a stream switch every 8-byte record | 0.627 / 0.300 B/cycle | | `make test` (rate_ts_input) |
-| bits per timestamp in frames the design wrote, mean over streams at 128 / 256 / 512 records a frame (worst stream) | 1.412 / 1.409 / 1.409 (1.430) | 1.5 | `make test` (ts_bits) |
-| the same over 128 streams of periods 1 to 10^6 ticks, mean (worst stream) | 1.411 (1.429) | 1.5 | `make test` (ts_bits_streams) |
+| bits per timestamp in frames the design wrote, mean over streams at 128 / 256 / 512 records a frame (worst stream) | 1.416 / 1.410 / 1.410 (1.434) | 1.5 | `make test` (ts_bits) |
+| the same over 128 streams of periods 1 to 10^6 ticks, mean (worst stream) | 1.412 (1.439) | 1.5 | `make test` (ts_bits_streams) |
 | bits per timestamp of the rule, worst of 1,050 streams of 2,048 records at any frame size | 1.439 | 1.5 | `make ts-bits` |
-| CAM comparators enabled per cycle at the 128-byte window, most / mean | 0.250 / 0.245 | 0.25 | `make test` (cam_quarter) |
+| CAM comparators enabled per cycle at the 128-byte window, most / mean | 0.250 / 0.241 | 0.25 | `make test` (cam_quarter) |
 | write bursts in flight on the master port, most reached | 8 | at most 8 | `make test` (migrate_bursts) |
-| a stream's 17th frame opens after its record was taken | 13 cycles | | `make test` (slots_rollover) |
-| flop bits enabled per cycle with ingest idle and no migration due, worst cycle | 0.013% (5 of 39,208 counted flop bits, 38,378 flops in synthesis) | at most 2% | `make test` (idle_activity) |
+| a stream's 17th frame opens after its record was taken | 13 cycles | | `make test` (migrate_drain) |
+| flop bits enabled per cycle with ingest idle and no migration due, worst cycle | 0.013% (5 of 39,361 counted flop bits, 38,529 flops in synthesis) | at most 2% | `make test` (idle_activity) |
 | CRC-32 network, 64 / 8 data bits | 505 XORs depth 6 / 70 XORs depth 4 | | `make crc-tables` |
 | whole design, slow corner | 215,095 cells, 38,378 flops, 21 SRAM macros, setup slack +0.454 ns in netlist timing (0 failing endpoints), +0.050 ns in the layout estimate | 80 MHz | `make synth` |
 | CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction in 21 s | | `make formal` |
