@@ -75,7 +75,7 @@ Each figure was measured on this release by the make target named beside it.
 | a stream's 17th frame opens after its record was taken | 13 cycles | | `make test` (migrate_drain) |
 | flop bits enabled per cycle with ingest idle and no migration due, worst cycle | 0.013% (5 of 39,361 counted flop bits, 38,529 flops in synthesis) | at most 2% | `make test` (idle_activity) |
 | CRC-32 network, 64 / 8 data bits | 505 XORs depth 6 / 70 XORs depth 4 | | `make crc-tables` |
-| whole design, slow corner | 215,095 cells, 38,378 flops, 21 SRAM macros, setup slack +0.454 ns in netlist timing (0 failing endpoints), +0.050 ns in the layout estimate | 80 MHz | `make synth` |
+| whole design, slow corner | 216,526 cells, 38,529 flops, 21 SRAM macros, setup slack +0.272 ns in netlist timing (0 failing endpoints), +0.046 ns in the layout estimate | 80 MHz | `make synth` |
 | CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction in 21 s | | `make formal` |
 | mutants of the table (30 rows) | 26 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
 
@@ -154,13 +154,14 @@ Weaknesses found by tests, probes and reading:
   to 3 stall cycles, and an LZSS close up to 2 cycles more.
 - The hot-tier SRAM takes about 9 ns from the clock to read data at the slow
   corner, so its read clients register it with almost no logic in front.
-- Whole-design timing is thin (+0.454 ns netlist, +0.050 ns in the layout
+- Whole-design timing is thin (+0.272 ns netlist, +0.046 ns in the layout
   estimate) and moves by several tenths of a nanosecond between runs of
   near-identical RTL, because synthesis trades spare time for area and
-  shares adders behind state multiplexers. Two such shared adders in
-  migration missed the clock by 1.3 ns in this release until the RTL gave
-  each its own enable. The tier table's grant reaches its clients about
-  7 ns after the clock, so adders that follow a grant stay marginal.
+  shares adders behind state multiplexers. In this release the hot tier's
+  page counters, fed by the frame builder's late allocation request, missed
+  the clock by 0.85 ns after changes elsewhere, until the RTL formed both
+  sums ahead of the request. The tier table's grant reaches its clients
+  about 7 ns after the clock, so adders that follow a grant stay marginal.
 - The Murphi model has one stream, because runs with two streams did not
   finish within the five-minute limit of `make model`.
 - The elaboration check reports race warnings on the gated clocks, because
