@@ -76,7 +76,7 @@ Each figure was measured on this release by the make target named beside it.
 | flop bits enabled per cycle with ingest idle and no migration due, worst cycle | 0.013% (5 of 39,361 counted flop bits, 38,529 flops in synthesis) | at most 2% | `make test` (idle_activity) |
 | CRC-32 network, 64 / 8 data bits | 505 XORs depth 6 / 70 XORs depth 4 | | `make crc-tables` |
 | whole design, slow corner | 216,526 cells, 38,529 flops, 21 SRAM macros, setup slack +0.272 ns in netlist timing (0 failing endpoints), +0.046 ns in the layout estimate | 80 MHz | `make synth` |
-| CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction in 21 s | | `make formal` |
+| CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction in 16 to 21 s | | `make formal` |
 | mutants of the table (30 rows) | 26 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
 
 ## Building and testing
@@ -90,7 +90,7 @@ and slang on the shipped file list, with and without the checkers),
 top-level tests built and run in Verilator from a random start) and
 `make test` (every unit test and top-level test on fixed seeds, assertions
 on, and the idle flop-activity measurement, which runs its own whole-design
-synthesis). It takes about ten minutes on eight cores. `.ci/run` installs
+synthesis). It took 22 minutes on eight cores that other jobs shared. `.ci/run` installs
 what it needs and runs it. `make model` runs the Murphi model (Debian
 package rumur) and `make synth` the synthesis, both outside CI. The tools
 and the step each one runs are listed in `tools/README.rst`.
