@@ -26,6 +26,7 @@ package kz_model_pkg;
 
   localparam bit [15:0] MODEL_MAGIC = 16'h5A4B;
   localparam int unsigned MODEL_HEADER_BYTES = 24;
+  localparam int unsigned MODEL_HEADER_CHECKED = 18;  // bytes under the header check
   localparam int unsigned MODEL_PAGE_BYTES = 256;
   localparam int unsigned MODEL_MAX_RAW = 4096;
   localparam int unsigned MODEL_MIN_RECORD = 4;
@@ -199,6 +200,29 @@ package kz_model_pkg;
       int unsigned crc = 0;
       foreach (data[i]) crc = kz_zlib_crc32_byte(crc, data[i]);
       return crc;
+    endfunction
+
+    // Header check: CRC-16/CCITT-FALSE, one bit at a time, most significant bit first
+    static function bit [15:0] header16(kz_bytes_t data, int unsigned count);
+      bit [15:0] crc = 16'hFFFF;
+      for (int unsigned i = 0; i < count && i < data.size(); i++) begin
+        crc ^= {data[i], 8'h00};
+        repeat (8) crc = crc[15] ? (crc << 1) ^ 16'h1021 : crc << 1;
+      end
+      return crc;
+    endfunction
+
+    static function bit header16_self_check();
+      kz_bytes_t text;
+      string digits = "123456789";
+      bit [15:0] crc;
+      for (int i = 0; i < digits.len(); i++) text.push_back(digits[i]);
+      crc = header16(text, text.size());
+      if (crc != 16'h29B1) begin
+        $error("header CRC-16 of \"123456789\" is %04h, the published check value is 29B1", crc);
+        return 0;
+      end
+      return 1;
     endfunction
   endclass
 
@@ -657,6 +681,7 @@ package kz_model_pkg;
       kz_bytes_t header;
       bit [15:0] raw16 = 16'(raw_len);
       bit [15:0] payload16 = 16'(payload_len);
+      bit [15:0] check;
       header = {};
       header.push_back(MODEL_MAGIC[7:0]);
       header.push_back(MODEL_MAGIC[15:8]);
@@ -670,8 +695,9 @@ package kz_model_pkg;
       for (int i = 0; i < 4; i++) header.push_back(start_delta[8*i+:8]);
       header.push_back(payload16[7:0]);
       header.push_back(payload16[15:8]);
-      header.push_back(8'h00);
-      header.push_back(8'h00);
+      check = kz_crc::header16(header, MODEL_HEADER_CHECKED);
+      header.push_back(check[7:0]);
+      header.push_back(check[15:8]);
       for (int i = 0; i < 4; i++) header.push_back(crc[8*i+:8]);
       return header;
     endfunction
@@ -743,7 +769,9 @@ package kz_model_pkg;
       frame.crc = {bytes[23], bytes[22], bytes[21], bytes[20]};
       if (bytes[3][7:2] != 0) return $sformatf("header byte 3 reserved bits %02h", bytes[3]);
       if (bytes[5][7:6] != 0) return $sformatf("sequence bits 15:14 set (%02h)", bytes[5]);
-      if (bytes[18] != 0 || bytes[19] != 0) return "header bytes 18-19 not zero";
+      if ({bytes[19], bytes[18]} != kz_crc::header16(bytes, MODEL_HEADER_CHECKED))
+        return $sformatf("header check %02h%02h, CRC-16 of bytes 0-17 %04h", bytes[19], bytes[18],
+                         kz_crc::header16(bytes, MODEL_HEADER_CHECKED));
       if (frame.raw_len < MODEL_MIN_RECORD || frame.raw_len > MODEL_MAX_RAW)
         return $sformatf("raw length %0d out of range", frame.raw_len);
       if (frame.payload_len != bytes.size() - MODEL_HEADER_BYTES)

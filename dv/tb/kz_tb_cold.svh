@@ -1143,6 +1143,12 @@
       payload_len = 32'({image[17], image[16]});
       if (ceil_div(MODEL_HEADER_BYTES + payload_len, COLD_BLOCK_BYTES) != pages)
         return "payload length against the block count";
+      if ({image[19], image[18]} != kz_crc::header16(image, MODEL_HEADER_CHECKED))
+        return "header check";
+      if (image[3][7:2] != 0) return "byte 3 bits 7:2";
+      if (image[3][1:0] == 2'd3) return "window code 3";
+      if (!image[2][7] && {image[15], image[14], image[13], image[12]} != 0)
+        return "starting delta in a RAW or LZSS frame";
       for (int unsigned i = 0; i < payload_len; i++)
       payload.push_back(image[MODEL_HEADER_BYTES+i]);
       crc = kz_crc::zlib(payload);

@@ -283,12 +283,17 @@
     function void check_crc(kz_frame_seen frame, string where);
       kz_bytes_t payload;
       bit [31:0] field, computed;
+      bit [15:0] check;
       for (int i = MODEL_HEADER_BYTES; i < frame.image.size(); i++) payload.push_back(frame.image[i]);
       field = {frame.image[23], frame.image[22], frame.image[21], frame.image[20]};
       computed = kz_crc::zlib(payload);
       if (field != computed)
         fail($sformatf("%s: CRC field %08h, zlib over the %0d payload bytes gives %08h", where,
                        field, payload.size(), computed));
+      check = kz_crc::header16(frame.image, MODEL_HEADER_CHECKED);
+      if ({frame.image[19], frame.image[18]} != check)
+        fail($sformatf("%s: header check %02h%02h, CRC-16 of header bytes 0-17 gives %04h", where,
+                       frame.image[19], frame.image[18], check));
     endfunction
 
     // Finds the frame's records in the stream's log: from the frame's own bytes when they decode,
@@ -381,7 +386,7 @@
           "first timestamp",
           "starting delta",
           "payload length",
-          "reserved",
+          "header check",
           "CRC"
       };
       int unsigned starts[11] = '{0, 2, 3, 4, 6, 8, 12, 16, 18, 20, 24};

@@ -2170,6 +2170,7 @@ package kz_tb_pkg;
     endtask
 
     task run();
+      if (!kz_crc::header16_self_check()) tb_fail("the model's header CRC-16 fails its check value");
       env.start();
       env.bring_up();
       body();

@@ -525,7 +525,7 @@ module tb;
     frame.add_record(kz_record::make_ts(63, 32'h0BAD_F00D + 1000, 32'hD656_A396));
     bytes = frame.encode(state);
     check_bytes("TS+LZSS frame", bytes, {
-                hex("4b 5a ff 02 ff 3f 10 00 0d f0 ad 0b e8 03 00 00 07 00 00 00"),
+                hex("4b 5a ff 02 ff 3f 10 00 0d f0 ad 0b e8 03 00 00 07 00 f9 dd"),
                 word_bytes(crc32_bitwise(hex("02 6a 00 00 6a 6a 00"))),
                 hex("02 6a 00 00 6a 6a 00")
                 });
@@ -544,12 +544,14 @@ module tb;
 
     check(kz_crc::zlib(check_text) == 32'hCBF4_3926, "zlib CRC of 123456789");
     check(crc32_bitwise(check_text) == 32'hCBF4_3926, "bitwise CRC of 123456789");
+    check(kz_crc::header16(check_text, 9) == 16'h29B1, "header CRC-16 of 123456789");
+    check(kz_crc::header16_self_check(), "header CRC-16 self-check");
 
     frame = new(5, MODEL_RAW, 1, 14'h2A5B);
     frame.add_record(kz_record::make(5, hex("78 56 34 12 68 65 6c 6c 6f")));
     bytes = frame.encode();
     check_bytes("RAW frame", bytes, {
-                hex("4b 5a 05 01 5b 2a 09 00 78 56 34 12 00 00 00 00 09 00 00 00"),
+                hex("4b 5a 05 01 5b 2a 09 00 78 56 34 12 00 00 00 00 09 00 8f 51"),
                 word_bytes(crc32_bitwise(hex("78 56 34 12 68 65 6c 6c 6f"))),
                 hex("78 56 34 12 68 65 6c 6c 6f")
                 });
@@ -562,7 +564,7 @@ module tb;
     frame.add_record(kz_record::make(2, hex("00 00 00 00 41 41 41 41")));
     frame.add_record(kz_record::make(2, hex("41 41 41 41 41 41")));
     check_bytes("LZSS frame", frame.encode(), {
-                hex("4b 5a 42 00 00 01 0e 00 00 00 00 00 00 00 00 00 09 00 00 00"),
+                hex("4b 5a 42 00 00 01 0e 00 00 00 00 00 00 00 00 00 09 00 d4 ac"),
                 word_bytes(crc32_bitwise(hex("1a 00 00 00 41 00 00 00 06"))),
                 hex("1a 00 00 00 41 00 00 00 06")
                 });
@@ -581,8 +583,11 @@ module tb;
     broken[16] = 8'h08;
     check(kz_frame::decode(broken, decoded) != "", "decode accepts a wrong payload length");
     broken = bytes;
-    broken[18] = 8'h01;
-    check(kz_frame::decode(broken, decoded) != "", "decode accepts bytes 18-19");
+    broken[18] ^= 8'h01;
+    check(kz_frame::decode(broken, decoded) != "", "decode accepts a wrong header check");
+    broken = bytes;
+    broken[9] ^= 8'h20;
+    check(kz_frame::decode(broken, decoded) != "", "decode accepts a header bit under the check");
     broken = bytes;
     broken[12] = 8'h01;
     check(kz_frame::decode(broken, decoded) != "", "decode accepts a RAW starting delta");
@@ -827,8 +832,8 @@ module tb;
     bit_index = rng.below(8 * 24);
     broken[bit_index/8][bit_index%8] ^= 1'b1;
     error = kz_frame::decode(broken, decoded);
-    check(error != "" || frame.compare(decoded) != "", $sformatf(
-          "header bit %0d flip unnoticed in %s", bit_index, frame.to_string()));
+    check(error != "", $sformatf("header bit %0d flip decodes in %s", bit_index,
+                                 frame.to_string()));
 
     // Truncation or an extra byte
     broken = bytes;
