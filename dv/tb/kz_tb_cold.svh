@@ -1053,11 +1053,8 @@
         if (draw < read_slverr_per_mille) read.resp = RESP_SLVERR;
         else if (draw < read_slverr_per_mille + read_decerr_per_mille) read.resp = RESP_DECERR;
         else if (draw < read_slverr_per_mille + read_decerr_per_mille + corrupt_per_mille) begin
-          // The fetch checks leave header bytes 2 to 3, 8 to 15 and 18 to 19 out, so random
-          // flips in a frame's first block stay in the payload.
-          bit first = read.attempt != null && read.block == read.attempt.start_block;
           read.corrupt = 1;
-          read.corrupt_beat = $urandom_range(first ? 3 : 0, 31);
+          read.corrupt_beat = $urandom_range(0, 31);
           read.corrupt_mask = 64'h1 << $urandom_range(63);
         end
       end
