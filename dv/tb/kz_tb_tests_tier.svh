@@ -69,10 +69,19 @@
       kz_scoreboard sb = env.sb;
       bit [31:0] mode_value = env.mode_shadow[stream];
       kz_model_mode_e mode = kz_model_mode_e'(mode_value[2:1]);
-      kz_frame frame = new(stream, mode, mode_value[4:3], seq);
+      kz_frame_seen written = env.frames.find(stream, seq);
+      kz_frame frame;
       int unsigned position = 0;
       int unsigned index = sb.next_record[stream];
       string where = $sformatf("stream %0d frame %0d", stream, seq);
+
+      // The frame monitor knows the MODE in force at the open, which a later write may have
+      // changed
+      if (written != null && written.model != null) begin
+        mode = written.model.mode;
+        mode_value[4:3] = written.model.window;
+      end
+      frame = new(stream, mode, mode_value[4:3], seq);
 
       while (position < bytes.size()) begin
         kz_record record;
