@@ -102,7 +102,7 @@
 
     function bit any_valid();
       return axis.tvalid === 1'b1 || host.arvalid === 1'b1 || host.awvalid === 1'b1 ||
-          apb.psel === 1'b1;
+          host.wvalid === 1'b1 || apb.psel === 1'b1;
     endfunction
 
     task start();
@@ -116,15 +116,17 @@
     // QACTIVE follows the valids without a clock edge
     task levels();
       forever begin
-        @(axis.tvalid or host.arvalid or host.awvalid or apb.psel or q.qactive or ctl.rst_n);
+        @(axis.tvalid or host.arvalid or host.awvalid or host.wvalid or apb.psel or q.qactive or
+          ctl.rst_n);
         #1ps;
         if (ctl.rst_n === 1'b1 && any_valid() && q.qactive !== 1'b1)
           tb_fail($sformatf(
-                  "QACTIVE %b with a port valid high (tvalid %b arvalid %b awvalid %b psel %b)",
+                  "QACTIVE %b with a port valid high (tvalid %b arvalid %b awvalid %b wvalid %b psel %b)",
                   q.qactive,
                   axis.tvalid,
                   host.arvalid,
                   host.awvalid,
+                  host.wvalid,
                   apb.psel
                   ));
       end
@@ -622,7 +624,8 @@
   endclass
 
   // q_accept_age: Q_POLICY 2 accept with the clock left running and the age timeout set. The age
-  // close runs while stopped with QACTIVE high, the frames commit, and the ports stay closed.
+  // epoch holds while stopped, so no frame closes and QACTIVE stays low, and the frames close by
+  // age after the exit.
   class kz_test_q_accept_age extends kz_power_test;
     function new(string name, kz_env env);
       super.new(name, env);
@@ -635,6 +638,8 @@
       bit [31:0] committed_before, committed_after;
       int unsigned active_cycles = 0;
       int unsigned age = 20000;
+      int unsigned commits;
+      longint unsigned exit_cycle;
       watch.start();
       sources = random_sources(6);
       streams = numbers(sources);
@@ -647,26 +652,39 @@
       env.settle();
       stream_states(streams, earlier);
       env.counter(CNT_FRAMES_COMMITTED, committed_before);
+      commits = env.frames.commits;
+      watch.quiet_stopped = 1;
       q_lower();
       q_expect(Q_ACCEPTED, Q_ANSWER_EDGES, Q_ANSWER_EDGES, "frames open with the age timeout set");
 
-      // stopped with the clock running: the epochs end and the frames close
+      // stopped with the clock running: the epoch holds and nothing closes
       for (int cycle = 0; cycle < 3 * age; cycle++) begin
         env.cycles(1);
         if (env.q.vif.cb.qactive === 1'b1) active_cycles++;
       end
+      tb_check_equal(active_cycles, 0, "cycles with QACTIVE high in the stopped state");
+      tb_check_equal(env.frames.commits, commits, "frames committed while stopped");
       env.counter(CNT_FRAMES_COMMITTED, committed_after);
       stream_states(streams, later);
-      tb_check(active_cycles != 0, "QACTIVE never high while the age close ran in the stopped state");
-      tb_check_equal(committed_after - committed_before, streams.size(),
-                     "frames committed by the age timeout while stopped");
+      tb_check_equal(committed_after, committed_before, "FRAMES_COMMITTED while stopped");
+      expect_states(streams, earlier, "while stopped");
+      expect_stopped(1, "after three timeouts stopped");
+      watch.quiet_stopped = 0;
+      q_raise("after three timeouts stopped");
+      exit_cycle = tb_cycle;
+
+      // after the exit the epoch goes on and the frames close by age
+      while (env.frames.commits < commits + streams.size() &&
+             tb_cycle - exit_cycle < 2 * age + CLOSE_SLACK)
+        env.cycles(1);
+      tb_check_equal(env.frames.commits - commits, streams.size(),
+                     "frames closed by age after the exit");
+      stream_states(streams, later);
       foreach (streams[i])
-        tb_check(earlier[i][0] && !later[i][0] && later[i][21:8] == earlier[i][21:8], $sformatf(
-                 "stream %0d: OPEN %0b NEXT_SEQ %0d while stopped, OPEN %0b NEXT_SEQ %0d at the accept",
-                 streams[i], later[i][0], later[i][21:8], earlier[i][0], earlier[i][21:8]));
-      expect_stopped(1, "after the age close");
-      tb_note($sformatf("QACTIVE high in %0d cycles of the stopped state", active_cycles));
-      q_raise("after the age close");
+        tb_check(!later[i][0] && later[i][21:8] == earlier[i][21:8], $sformatf(
+                 "stream %0d after the exit: OPEN %0b NEXT_SEQ %0d, NEXT_SEQ %0d at the accept",
+                 streams[i], later[i][0], later[i][21:8], earlier[i][21:8]));
+      tb_note($sformatf("frames closed by age %0d cycles after the exit", tb_cycle - exit_cycle));
       env.reg_write(ADDR_TIMEOUT, 0);
       send_records(sources, 2);
       board.final_check(0);
