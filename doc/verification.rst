@@ -40,6 +40,9 @@ The model is written in SystemVerilog classes. It follows each stream's
 frames from the register writes and the records, and encodes every mode and
 window bit-exactly, then decodes its own output back and compares it with
 the input. The CRC of every frame comes from zlib's ``crc32`` over DPI-C.
+The header check in bytes 18-19 comes from the model's own bitwise CRC-16,
+which every test first checks against the published check value 0x29B1 of
+the string "123456789".
 The model also holds the tier table, the hot queue and the cold ring, and
 predicts counters and interrupt bits. Where the specification leaves an
 order free (a ``MODE`` write in the cycle of an open, records in the buffer
@@ -59,8 +62,9 @@ The scoreboard holds the three invariants of the requirements in every test.
   keeps a shadow of the pages that the frame builder writes into the hot
   tier and, at every commit to the tier table, rebuilds the frame from its
   page chain. It checks the header, the payload and the tier entry against
-  the model's frame of the same records, and the CRC field against zlib
-  over the payload. It runs in every test. Frames are also compared where
+  the model's frame of the same records, the CRC field against zlib
+  over the payload and the header check against a CRC-16 of header bytes
+  0 to 17. It runs in every test. Frames are also compared where
   they leave the block on the cold port.
 - Every committed frame is owned by exactly one tier, and no frame is lost
   or duplicated across commit, migration, fault, requeue and eviction. The
@@ -290,12 +294,15 @@ every flop bit and its enable (see Targets).
    cold_read               COLD frames of every mode and window read in        bytes, beat answers past the raw length, a    exists
                            stream order and at random, beat sizes 0 to 2,      staged frame read again without a fetch,
                            unaligned starts, reads racing other migrations     every AR burst legal
-   cold_errors             SLVERR and DECERR on every beat or on one, flipped  all beats SLVERR, one fetch per burst,         exists
+   cold_errors             SLVERR and DECERR on every beat or on one, flipped  all beats SLVERR, one fetch per burst,        exists
                            payload, magic, CRC and last bits, headers of       exact ``CRC_ERRORS`` and ``READ_ERRORS``,
                            another sequence, raw length, stream or page        ``CRC_ERROR`` interrupt, the frame good once
                            count, faults past the frame's image, then random   the fault is gone, faults past it unseen,
-                           read faults on single bursts                        each random burst judged by the latest fetch
-                                                                               of its frame before its first beat
+                           read faults on single bursts, a flip anywhere in    each random burst judged by the latest fetch
+                           the frame, header included                          of its frame before its first beat
+   cold_header_bytes       one bit of each header byte 0 to 23 flipped on      SLVERR on the burst, ``CRC_ERRORS`` up by     exists
+                           its way from the cold ring, the bit moving with     one, ``CRC_ERROR`` interrupt, the frame good
+                           the byte, on COLD frames of every mode              once the flip is gone
    cold_stale_tag          a staged frame retired by sequence + 16, which      old sequence SLVERR with no fetch, new one    exists
                            then goes COLD in the same block, a staged frame    fetched and exact, evicted entry EMPTY and
                            evicted, repeated reads of a corrupted frame, a     SLVERR, a fetch on every read after a
@@ -308,6 +315,9 @@ every flop bit and its enable (see Targets).
    q_cold_fetch            ``qreqn_i`` falling with a demand fetch open, with  accept only after the fetch's last read       exists
                            a prefetch running, and with a fetch longer than    beat, no master read while stopped, deny on
                            ``Q_TIMEOUT``                                       the time-out, every read exact
+   cold_demand_priority    a demand miss on a COLD frame while the prefetch    AR handshake to first R beat at most one      exists
+                           of a 19-block frame runs, and the same miss         burst's time (read latency and 32 beats)
+                           alone, cold read latency 40 cycles                  above the miss alone, bytes
    ======================  ==================================================  ============================================  =======
 
 Every tiering test ends by closing all frames and, except where it checks
@@ -327,8 +337,21 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
    q_accept                ``Q_POLICY`` 2 with frames of every mode open on a  accept on edge 4, ports closed, ``Q_STOPPED``,    exists
                            quiet block, the clock stopped while accepted,      ``QACTIVE`` with the clock stopped, the same
                            records presented while stopped                     frames go on and decode exactly
-   q_accept_age            ``Q_POLICY`` 2 accept with the age timeout set and  frames closed and committed while stopped,      exists
-                           the clock left running                              ``QACTIVE`` high meanwhile, ports closed
+   q_accept_age            ``Q_POLICY`` 2 accept with the age timeout set and  no close and ``QACTIVE`` low while stopped,     exists
+                           the clock left running for three timeouts           every frame closed by age after the exit
+   q_stopped_still         ``Q_POLICY`` 2 accept with frames open,             no output port moves, ``QACTIVE`` low, no       exists
+                           ``TIMEOUT`` 200, the clock running for twenty       commit, counters kept, the age close later by
+                           timeouts, and a run of the same records without     exactly the stopped cycles
+                           the stop
+   q_wvalid_deny           ``WVALID`` with ``AWVALID`` low while a held read   deny one edge after ``WVALID``                  exists
+                           keeps a request pending
+   q_wvalid_active         ``WVALID`` alone while stopped, with the clock      ``QACTIVE`` high at once and while the beat     exists
+                           stopped and running                                 waits, the beat taken after the exit
+   q_apb_stopped           ``MODE``, ``CTRL``, ``TIMEOUT``, an illegal write   writes in force at once, ``irq_o`` follows,     exists
+                           and ``IRQ_STATUS`` clears while stopped, then       commands held with ``QACTIVE`` high, nothing
+                           ``FLUSH``, ``FLUSH_ALL``, ``MIGRATE_ALL``,          closed or moved while stopped, the fifth
+                           ``REQUEUE`` of a FAULTED frame and a fifth          ignored with ``CFG_ERROR``, the four run in
+                           command                                             order after the exit
    q_flush                 ``Q_POLICY`` 1 with 24 streams open, then records   every frame closed and committed before the     exists
                            still in the buffer at the request, then a short    accept, ``NEXT_SEQ`` kept
                            frame open on each of the 64 streams
