@@ -1088,9 +1088,10 @@
                 "AR to block %0d (0x%08h), which holds no migrated frame", read.block, read.addr));
         return;
       end
+      // A fetch may start again at the first block: a demand miss of another frame drops a
+      // prefetch after any of its bursts.
       offset = read.block - attempt.start_block;
-      if (offset != attempt.fetch_next && !attempt.evicted && !attempt.retired &&
-          !(offset == 0 && attempt.fetch_error))
+      if (offset != attempt.fetch_next && !attempt.evicted && !attempt.retired && offset != 0)
         tb_fail($sformatf(
                 "%s: AR to its block %0d while block %0d of its fetch is due",
                 attempt.name(),
