@@ -25,7 +25,7 @@ include tools/tools.mk
 # files by name, with its own package ahead of the rest.
 RTL_HEAD := rtl/kz_pkg.sv rtl/kz_crc_tables_pkg.sv rtl/kz_ram_1p.sv rtl/kz_ram_2p.sv \
             rtl/kz_fifo.sv rtl/kz_axis_slice.sv rtl/kz_rst_sync.sv rtl/kz_sync.sv rtl/kz_icg.sv rtl/kz_crc32_d8.sv \
-            rtl/kz_crc32_d64.sv
+            rtl/kz_crc32_d64.sv rtl/kz_crc16_hdr.sv
 RTL_UNITS := regs power ingest ts_enc cam frame_build hot tier migrate read_port decomp cold_fetch
 unit_files = $(sort $(filter %_pkg.sv,$(wildcard rtl/kz_$(1)*.sv))) \
              $(sort $(filter-out %_pkg.sv,$(wildcard rtl/kz_$(1)*.sv)))

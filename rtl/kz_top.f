@@ -9,6 +9,7 @@ rtl/kz_sync.sv
 rtl/kz_icg.sv
 rtl/kz_crc32_d8.sv
 rtl/kz_crc32_d64.sv
+rtl/kz_crc16_hdr.sv
 rtl/kz_regs.sv
 rtl/kz_power.sv
 rtl/kz_ingest_pkg.sv
