@@ -124,6 +124,9 @@ module kz_frame_build_close
   // ==========================================================================
   kz_hdr_t                       header;
   logic    [HDR_WORDS-1:0][63:0] header_words;
+  logic    [         15:0]       check;
+  logic    [         15:0]       check_q;
+  logic                          check_ready_q;
 
   always_comb begin
     header             = '0;
@@ -136,23 +139,48 @@ module kz_frame_build_close
     header.first_ts    = tail_info_q.first_ts;
     header.start_delta = tail_info_q.start_delta;
     header.payload_len = 16'(tail_pos_q - POS_W'(HDR_BYTES));
+    header.check       = check_q;
     header.crc         = ~tail_crc_q;
   end
 
   assign header_words = header;
 
+  // The check over bytes 0-17 is registered in the first tail cycle, long
+  // before the last header word can leave behind the other two.
+  kz_crc16_hdr u_check (
+      .data_i (header[143:0]),
+      .check_o(check)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_ready_q <= 1'b0;
+    end else if (tail_load || (tail_valid_q && !check_ready_q)) begin
+      check_ready_q <= !tail_load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q <= '0;
+    end else if (tail_valid_q && !check_ready_q) begin
+      check_q <= check;
+    end
+  end
+
   // ==========================================================================
   // PAGE WRITES
   // ==========================================================================
-  // The header word holding the CRC waits for the tail bytes. The others go
-  // out in any cycle that the payload words leave free.
+  // The header word holding the checks waits for the tail bytes and the
+  // header check. The others go out in any cycle that the payload words leave
+  // free.
   logic   [WRITES-1:0] write_eligible;
   logic                write_issue;
   write_e              write_sel;
   logic   [       1:0] header_index;
   logic   [WRITES-1:0] writes_left;
 
-  assign write_eligible = tail_writes_q & {tail_crc_done, 3'b111};
+  assign write_eligible = tail_writes_q & {tail_crc_done && check_ready_q, 3'b111};
   assign wr_valid_o     = tail_valid_q && (write_eligible != '0);
   assign write_issue    = wr_valid_o && wr_ready_i;
 

@@ -98,7 +98,7 @@ package kz_pkg;
   // ==========================================================================
   typedef struct packed {
     logic [31:0]              crc;          // bytes 20-23, zlib CRC-32 of the payload
-    logic [15:0]              reserved;     // bytes 18-19, zero
+    logic [15:0]              check;        // bytes 18-19, CRC-16 of bytes 0-17
     logic [15:0]              payload_len;  // bytes 16-17
     logic [31:0]              start_delta;  // bytes 12-15, zero outside TS modes
     logic [31:0]              first_ts;     // bytes 8-11

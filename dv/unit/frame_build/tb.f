@@ -3,6 +3,7 @@ dv/model/kz_model_pkg.sv
 rtl/kz_crc_tables_pkg.sv
 rtl/kz_crc32_d8.sv
 rtl/kz_crc32_d64.sv
+rtl/kz_crc16_hdr.sv
 rtl/kz_ram_1p.sv
 rtl/kz_hot.sv
 rtl/kz_frame_build_pkg.sv

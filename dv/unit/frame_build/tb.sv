@@ -16,6 +16,7 @@ module tb;
   localparam int unsigned PRESSURE_WAIT = 300;  // cycles before a frame is closed for room
   localparam int unsigned TAIL_RESERVE = HDR_BYTES + TAIL_BYTES;
   localparam real RATE_MIN = 0.95;  // token beats per cycle on literal runs
+  localparam int unsigned CHECKED_BYTES = 18;  // header bytes under the header check
 
   logic clk;
   logic rst_n;
@@ -332,6 +333,30 @@ module tb;
         fail($sformatf("packing function disagrees with the model on a %0d-byte input", length));
       end
     end
+  endtask
+
+  // ==========================================================================
+  // HEADER CHECK REFERENCE
+  // ==========================================================================
+  // CRC-16 with polynomial 0x1021 and initial value 0xFFFF, one bit at a
+  // time, each byte most significant bit first
+  function automatic logic [15:0] header_check(const ref byte unsigned image[$],
+                                               input int unsigned count);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int unsigned index = 0; index < count; index++) begin
+      crc ^= {image[index], 8'h00};
+      repeat (8) crc = crc[15] ? ((crc << 1) ^ 16'h1021) : (crc << 1);
+    end
+    return crc;
+  endfunction
+
+  task automatic check_header_reference();
+    byte unsigned text[$];
+    string        digits;
+    digits = "123456789";
+    for (int index = 0; index < digits.len(); index++) text.push_back(digits[index]);
+    expect_equal("CRC-16 of the check string", header_check(text, text.size()), 16'h29B1);
   endtask
 
   // ==========================================================================
@@ -884,7 +909,7 @@ module tb;
       expect_equal("first_ts", header.first_ts, frame.first_ts);
       expect_equal("start_delta", header.start_delta, frame.start_delta);
       expect_equal("payload_len", header.payload_len, payload_len);
-      expect_equal("reserved", header.reserved, 0);
+      expect_equal("header check", header.check, header_check(image, CHECKED_BYTES));
 
       // payload and CRC
       want_crc = 0;
@@ -1094,6 +1119,7 @@ module tb;
     phase = base_phase("reset");
     rst_n = 1'b0;
     check_packing_function(300);
+    check_header_reference();
     repeat (3) @(posedge clk);
     #1ns;
     rst_n = 1'b1;
