@@ -237,6 +237,7 @@ module kz_ingest
       .stream_cfg_i          (stream_cfg_i),
       .cmd_i                 (cmd_i),
       .power_flush_i         (power_flush_i),
+      .power_stopped_i       (port_block_i),
       .buf_class_head_valid_i(buf_class_head_valid),
       .buf_class_head_i      (buf_class_head),
       .buf_class_overflow_i  (buf_class_overflow),

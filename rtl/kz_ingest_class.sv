@@ -9,6 +9,7 @@ module kz_ingest_class
     input kz_stream_cfg_t [STREAMS-1:0] stream_cfg_i,
     input kz_cmd_t                      cmd_i,
     input logic                         power_flush_i,
+    input logic                         power_stopped_i,
 
     input  logic                   buf_class_head_valid_i,
     input  kz_ingest_desc_t        buf_class_head_i,
@@ -739,6 +740,7 @@ module kz_ingest_class
   // STREAM TABLE
   // ==========================================================================
   logic [STREAM_W-1:0] close_stream;
+  logic                streams_busy;
   logic                streams_wake;
 
   assign close_stream = (state_q == ST_CLOSE) ? target_q : stream;
@@ -749,6 +751,7 @@ module kz_ingest_class
       .cfg_timeout_i               (cfg_i.timeout),
       .cmd_i                       (cmd_i),
       .power_flush_i               (power_flush_i),
+      .power_stopped_i             (power_stopped_i),
       .class_streams_open_i        (open_commit),
       .class_streams_close_i       (close_now),
       .class_streams_block_i       (block_set),
@@ -772,6 +775,7 @@ module kz_ingest_class
       .status_req_stream_i         (status_req_stream_i),
       .status_rsp_valid_o          (status_rsp_valid_o),
       .status_rsp_o                (status_rsp_o),
+      .streams_class_busy_o        (streams_busy),
       .streams_class_wake_o        (streams_wake)
   );
 
@@ -826,13 +830,14 @@ module kz_ingest_class
     end
   end
 
+  // The gap holds while the block is stopped, like every other timer
   always_comb begin
     pressure_hold_en = 1'b0;
     pressure_hold_d  = pressure_hold_q - 1'b1;
     if (out_class_close_done_i) begin
       pressure_hold_en = 1'b1;
       pressure_hold_d  = PRESSURE_W'(PRESSURE_GAP);
-    end else if (pressure_hold_q != '0) begin
+    end else if ((pressure_hold_q != '0) && !power_stopped_i) begin
       pressure_hold_en = 1'b1;
     end
   end
@@ -872,10 +877,11 @@ module kz_ingest_class
   // POWER
   // ==========================================================================
   assign class_open_o = open_map != '0;
-  assign class_idle_o = (state_q == ST_SELECT) && !open_pend_any;
+  assign class_idle_o = (state_q == ST_SELECT) && !open_pend_any && !streams_busy;
 
   // Flops that move with no request at the ports while the unit is idle
-  assign class_wake_o = !class_idle_o || streams_wake || (pressure_hold_q != '0) || urgent_q
+  assign class_wake_o = !class_idle_o || streams_wake
+                      || ((pressure_hold_q != '0) && !power_stopped_i) || urgent_q
                       || resv_valid_q || drain_valid_q || check_answer_q || ts_read_q
                       || ts_capture_q;
 

@@ -8,6 +8,7 @@ module kz_ingest_streams
     input logic    [31:0] cfg_timeout_i,
     input kz_cmd_t        cmd_i,
     input logic           power_flush_i,
+    input logic           power_stopped_i,
 
     input logic                      class_streams_open_i,
     input logic                      class_streams_close_i,
@@ -36,6 +37,7 @@ module kz_ingest_streams
     output logic                             status_rsp_valid_o,
     output kz_stream_status_t                status_rsp_o,
 
+    output logic streams_class_busy_o,
     output logic streams_class_wake_o
 );
 
@@ -139,6 +141,8 @@ module kz_ingest_streams
   // The epoch restarts when the first frame opens, at its end, and when the
   // timeout was just enabled or lowered below the cycles left. With no frame
   // open the counter holds, since only the restart at the next open counts.
+  // While the block is stopped the counter and the end flag hold, and an end
+  // flag already raised waits, so the stopped cycles do not age a frame.
   assign epoch_restart = !open_any_q || epoch_end || (epoch_left_q == '0)
                        || (epoch_left_q > timeout_q);
 
@@ -151,7 +155,9 @@ module kz_ingest_streams
     epoch_count  = 1'b0;
     epoch_left_d = timeout_q;
     epoch_end_d  = epoch_left_q == 32'd2;
-    if (!open_any_q && !class_streams_open_i) begin
+    if (power_stopped_i) begin
+      epoch_end_d = epoch_end_q;
+    end else if (!open_any_q && !class_streams_open_i) begin
       epoch_end_d = 1'b0;
     end else if (timeout_q == '0) begin
       epoch_load   = epoch_left_q != '0;
@@ -196,7 +202,7 @@ module kz_ingest_streams
     end
   end
 
-  assign epoch_end = epoch_end_q;
+  assign epoch_end = epoch_end_q && !power_stopped_i;
 
   // ==========================================================================
   // UPDATE
@@ -314,9 +320,16 @@ module kz_ingest_streams
   // ==========================================================================
   // POWER
   // ==========================================================================
+  // A flush command still to mark its frames, or an epoch end that closes
+  // old frames, is a close on its way, so the block is not quiescent.
+  assign streams_class_busy_o = flush_all_q || flush_one_q
+                              || (epoch_end && ((age_q & open_q) != '0));
+
   // Flops that move with no request at the ports
-  assign streams_class_wake_o = (open_any_q && ((timeout_q != '0) || (epoch_left_q != '0)))
-                              || epoch_end_q || status_valid_q || flush_q
+  assign streams_class_wake_o = (!power_stopped_i
+                                 && ((open_any_q && ((timeout_q != '0) || (epoch_left_q != '0)))
+                                     || epoch_end_q))
+                              || status_valid_q || flush_q
                               || flush_all_q || flush_one_q || (timeout_q != cfg_timeout_i);
 
   logic unused_cmd;
