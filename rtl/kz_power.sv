@@ -22,6 +22,7 @@ module kz_power
     input logic axis_tvalid_i,
     input logic axi_arvalid_i,
     input logic axi_awvalid_i,
+    input logic axi_wvalid_i,
     input logic psel_i,
 
     // Unit state
@@ -42,6 +43,7 @@ module kz_power
 
     // Wake terms of the other units
     input logic                cmd_valid_i,
+    input logic                cmd_held_i,
     input logic                tier_evt_valid_i,
     input logic                regs_idle_i,
     input logic                regs_event_i,
@@ -52,7 +54,6 @@ module kz_power
     input logic                ingest_wake_i,
     input logic                 tier_idle_i,
     input logic [TIER_REQS-1:0] tier_req_valid_i,
-    input logic                 axi_wvalid_i,
     input logic                 decomp_idle_i,
     input logic                 read_event_i,
     input logic                 cold_idle_i,
@@ -110,9 +111,12 @@ module kz_power
   logic quiescent;
   logic open_deny;
 
-  assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || psel_i;
+  assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || axi_wvalid_i || psel_i;
 
+  // A command held while stopped, or on its way to its unit, counts as work
   assign units_idle = init_done_i
+                   && !cmd_held_i
+                   && !cmd_valid_i
                    && ingest_idle_i
                    && ts_idle_i
                    && cam_idle_i

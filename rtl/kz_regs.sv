@@ -25,6 +25,7 @@ module kz_regs
     output kz_cfg_t                      cfg_o,
     output kz_stream_cfg_t [STREAMS-1:0] stream_cfg_o,
     output kz_cmd_t                      cmd_o,
+    output logic                         cmd_held_o,
 
     // Events
     input  kz_count_t count_i,
@@ -217,6 +218,7 @@ module kz_regs
   logic                              legal_cmd;
   logic                              legal_mode;
   logic                              cfg_error_set;
+  logic                              cmd_overflow;
 
   assign wdata_q_policy = kz_q_policy_e'(pwdata_q[CTRL_Q_POLICY_LSB+:2]);
   assign wdata_frame_limit = pwdata_q[RAW_LEN_W-1:0];
@@ -245,7 +247,8 @@ module kz_regs
                                     || (hit_hot_wm && !legal_hot_wm)
                                     || (hit_cold_blocks && !legal_cold_blocks)
                                     || (hit_cmd && !legal_cmd)
-                                    || (hit_mode && !legal_mode));
+                                    || (hit_mode && !legal_mode))
+                      || cmd_overflow;
 
   // ==========================================================================
   // CONFIGURATION REGISTERS
@@ -358,28 +361,67 @@ module kz_regs
   assign stream_cfg_o = mode_q;
 
   // ==========================================================================
-  // COMMAND PULSE
+  // COMMANDS
   // ==========================================================================
-  kz_cmd_e       cmd_op_q;
-  kz_frame_idx_t cmd_arg_q;
-  logic          cmd_take;
-  logic          cmd_op_en;
+  // A command written while the block is stopped is held and goes out after
+  // the exit. A write that finds commands held queues behind them, so the
+  // commands keep write order, and a held command goes out only after a
+  // cycle with no pulse, which keeps every pulse one cycle long.
+  localparam int unsigned HELD_COMMANDS = 4;
 
-  assign cmd_take  = apb_write && hit_cmd && legal_cmd;
-  assign cmd_op_en = cmd_take || (cmd_op_q != CMD_NONE);
+  kz_cmd_e                                     cmd_op_q;
+  kz_frame_idx_t                               cmd_arg_q;
+  logic                                        cmd_write;
+  logic                                        cmd_queued;
+  logic                                        cmd_direct;
+  logic                                        cmd_op_en;
+  kz_cmd_t                                     held_in;
+  kz_cmd_t                                     held_head;
+  logic                                        held_ready;
+  logic                                        held_valid;
+  logic                                        held_pop;
+  logic          [$clog2(HELD_COMMANDS+1)-1:0] held_count;
+
+  assign cmd_write    = apb_write && hit_cmd && legal_cmd;
+  assign cmd_queued   = q_stopped_i || held_valid || (cmd_op_q != CMD_NONE);
+  assign cmd_direct   = cmd_write && !cmd_queued;
+  assign cmd_overflow = cmd_write && cmd_queued && !held_ready;
+  assign held_pop     = held_valid && !q_stopped_i && (cmd_op_q == CMD_NONE);
+
+  assign held_in.op   = wdata_cmd_op;
+  assign held_in.arg  = pwdata_q[CMD_ARG_LSB+:FRAME_IDX_W];
+
+  kz_fifo #(
+      .WIDTH($bits(kz_cmd_t)),
+      .DEPTH(HELD_COMMANDS)
+  ) u_held_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cmd_write && cmd_queued),
+      .in_ready_o (held_ready),
+      .in_data_i  (held_in),
+      .out_valid_o(held_valid),
+      .out_ready_i(held_pop),
+      .out_data_o (held_head),
+      .count_o    (held_count)
+  );
+
+  assign cmd_op_en = cmd_direct || held_pop || (cmd_op_q != CMD_NONE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cmd_op_q <= CMD_NONE;
-    else if (cmd_op_en) cmd_op_q <= cmd_take ? wdata_cmd_op : CMD_NONE;
+    else if (cmd_op_en) cmd_op_q <= cmd_direct ? wdata_cmd_op : held_pop ? held_head.op : CMD_NONE;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) cmd_arg_q <= '0;
-    else if (cmd_take) cmd_arg_q <= pwdata_q[CMD_ARG_LSB+:FRAME_IDX_W];
+    else if (cmd_direct) cmd_arg_q <= held_in.arg;
+    else if (held_pop) cmd_arg_q <= held_head.arg;
   end
 
-  assign cmd_o.op  = cmd_op_q;
-  assign cmd_o.arg = cmd_arg_q;
+  assign cmd_o.op   = cmd_op_q;
+  assign cmd_o.arg  = cmd_arg_q;
+  assign cmd_held_o = held_valid;
 
   // ==========================================================================
   // EVENT COUNTERS
@@ -653,9 +695,13 @@ module kz_regs
   // ==========================================================================
   // POWER
   // ==========================================================================
-  // No access in progress or registered, no request pulse out and no
-  // HOT_HIGH crossing still to register
+  // No access in progress or registered, no request pulse out, no held
+  // command to send and no HOT_HIGH crossing still to register
   assign power_idle_o = (apb_state_q == APB_IDLE) && !apb_captured_q && !dir_req_q && !status_req_q
-                     && (cmd_op_q == CMD_NONE) && (hot_above == hot_above_q);
+                     && (cmd_op_q == CMD_NONE) && (!held_valid || q_stopped_i)
+                     && (hot_above == hot_above_q);
+
+  logic unused_held;
+  assign unused_held = ^held_count;
 
 endmodule

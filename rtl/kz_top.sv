@@ -297,6 +297,7 @@ module kz_top
   logic                                  regs_power_idle;
   logic                                  regs_power_event;
   logic                                  regs_power_cmd_valid;
+  logic                                  regs_power_cmd_held;
   logic                                  hot_power_idle;
   logic                                  ts_clk;
   logic                                  cam_clk;
@@ -437,6 +438,7 @@ module kz_top
       .cfg_o              (regs_cfg),
       .stream_cfg_o       (regs_stream_cfg),
       .cmd_o              (regs_cmd),
+      .cmd_held_o         (regs_power_cmd_held),
       .count_i            (units_regs_count),
       .irq_src_i          (units_regs_irq),
       .irq_o              (irq_o),
@@ -834,6 +836,7 @@ module kz_top
       .axis_tvalid_i     (s_axis_tvalid_i),
       .axi_arvalid_i     (s_axi_arvalid_i),
       .axi_awvalid_i     (s_axi_awvalid_i),
+      .axi_wvalid_i      (s_axi_wvalid_i),
       .psel_i            (psel_i),
       .ingest_idle_i     (ingest_power_idle),
       .ingest_open_i     (ingest_power_open),
@@ -848,6 +851,7 @@ module kz_top
       .cam_beat_valid_i  (ts_cam_valid),
       .build_beat_valid_i(cam_build_valid),
       .cmd_valid_i       (regs_power_cmd_valid),
+      .cmd_held_i        (regs_power_cmd_held),
       .tier_evt_valid_i  (tier_evt.valid),
       .regs_idle_i       (regs_power_idle),
       .regs_event_i      (regs_power_event),
@@ -860,7 +864,6 @@ module kz_top
       .check_rsp_valid_i (tier_ingest_check_rsp_valid),
       .tier_idle_i       (tier_power_idle),
       .tier_req_valid_i  (tier_power_req_valid),
-      .axi_wvalid_i      (s_axi_wvalid_i),
       .decomp_idle_i     (decomp_power_idle),
       .read_event_i      (read_power_event),
       .cold_idle_i       (cold_power_idle),

@@ -29,6 +29,7 @@ module kz_power_chk
     input logic      cam_beat_valid_i,
     input logic      build_beat_valid_i,
     input logic      cmd_valid_i,
+    input logic      cmd_held_i,
     input logic      tier_evt_valid_i,
     input logic      regs_idle_i,
     input logic      regs_event_i,
@@ -83,8 +84,8 @@ module kz_power_chk
     irq_other.q_deny     = 1'b0;
   end
 
-  assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || psel_i;
-  assign units_idle = init_done_i && ingest_idle_i && ts_idle_i && cam_idle_i && build_idle_i
+  assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || axi_wvalid_i || psel_i;
+  assign units_idle = init_done_i && !cmd_held_i && !cmd_valid_i && ingest_idle_i && ts_idle_i && cam_idle_i && build_idle_i
                    && migrate_idle_i && bursts_idle_i && read_idle_i;
   assign quiescent = units_idle && !port_active
                   && ((cfg_i.q_policy == Q_POLICY_RETAIN) || !ingest_open_i);
@@ -328,6 +329,20 @@ module kz_power_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) qactive_o == (port_active || !units_idle))
   else $error("kz_power: qactive_o differs from port and unit activity");
 
+  // A stopped block with quiet ports and no held command runs no unit clock,
+  // so no unit flop changes. The first stopped cycle is left out, because
+  // the Q_ACCEPTS pulse is counted and the ingest port closes in it.
+  logic unit_clocks;
+
+  assign unit_clocks = ts_clk_en_o || cam_clk_en_o || build_clk_en_o || regs_clk_en_o
+                    || hot_clk_en_o || migrate_clk_en_o || ingest_clk_en_o || tier_clk_en_o
+                    || read_clk_en_o || cold_clk_en_o;
+
+  a_stopped_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stopped_o && $past(stopped_o) && !port_active && !cmd_held_i |-> !unit_clocks)
+  else $error("kz_power: unit clock enabled while stopped and quiet");
+
 endmodule
 
 bind kz_power kz_power_chk u_power_chk (
@@ -356,6 +371,7 @@ bind kz_power kz_power_chk u_power_chk (
     .cam_beat_valid_i  (cam_beat_valid_i),
     .build_beat_valid_i(build_beat_valid_i),
     .cmd_valid_i       (cmd_valid_i),
+    .cmd_held_i        (cmd_held_i),
     .tier_evt_valid_i  (tier_evt_valid_i),
     .regs_idle_i       (regs_idle_i),
     .regs_event_i      (regs_event_i),

@@ -5,6 +5,7 @@ module kz_regs_chk
     input logic                                  clk_i,
     input logic                                  rst_ni,
     input logic                                  init_done_i,
+    input logic                                  q_stopped_i,
     input logic                                  psel_i,
     input logic                                  penable_i,
     input logic                                  pwrite_i,
@@ -17,6 +18,7 @@ module kz_regs_chk
     input kz_stream_cfg_t [   STREAMS-1:0]       stream_cfg_o,
     input kz_cmd_t                               cmd_o,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                  cmd_held_o,
     input logic                                  irq_o,
     input logic                                  status_req_valid_o,
     input logic           [  STREAM_W-1:0]       status_req_stream_o,
@@ -189,8 +191,24 @@ module kz_regs_chk
   a_cmd_from_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_o.op != CMD_NONE |-> $past(
       psel_i && penable_i && pwrite_i && paddr_i == REG_CMD
+  ) || $past(
+      cmd_held_o && !q_stopped_i
   ))
-  else $error("kz_regs: command without a CMD write");
+  else $error("kz_regs: command without a CMD write or a held command");
+
+  a_cmd_not_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) q_stopped_i && $past(
+      q_stopped_i
+  ) |-> cmd_o.op == CMD_NONE)
+  else $error("kz_regs: command sent while stopped");
+
+  a_held_from_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      cmd_held_o
+  ) |-> $past(
+      q_stopped_i || cmd_o.op != CMD_NONE
+  ))
+  else $error("kz_regs: command held outside the stopped state");
 
   // ==========================================================================
   // CONFIGURATION RANGES
@@ -259,6 +277,7 @@ bind kz_regs kz_regs_chk u_regs_chk (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .init_done_i        (init_done_i),
+    .q_stopped_i        (q_stopped_i),
     .psel_i             (psel_i),
     .penable_i          (penable_i),
     .pwrite_i           (pwrite_i),
@@ -269,6 +288,7 @@ bind kz_regs kz_regs_chk u_regs_chk (
     .cfg_o              (cfg_o),
     .stream_cfg_o       (stream_cfg_o),
     .cmd_o              (cmd_o),
+    .cmd_held_o         (cmd_held_o),
     .irq_o              (irq_o),
     .status_req_valid_o (status_req_valid_o),
     .status_req_stream_o(status_req_stream_o),
