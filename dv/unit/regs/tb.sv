@@ -58,6 +58,7 @@ module tb;
   kz_cfg_t                              cfg;
   kz_stream_cfg_t    [     STREAMS-1:0] stream_cfg;
   kz_cmd_t                              cmd;
+  logic                                 cmd_held;
   kz_count_t                            tb_count;
   kz_count_t                            regs_count;
   kz_irq_t                              tb_irq;
@@ -98,6 +99,7 @@ module tb;
       .cfg_o              (cfg),
       .stream_cfg_o       (stream_cfg),
       .cmd_o              (cmd),
+      .cmd_held_o         (cmd_held),
       .count_i            (regs_count),
       .irq_src_i          (regs_irq),
       .irq_o              (irq),
@@ -236,8 +238,16 @@ module tb;
     int         cycle;
   } cmd_rec_t;
 
-  cmd_rec_t cmd_expected[$];
-  cmd_rec_t cmd_seen[$];
+  // Commands of the specification: a legal CMD write acts in the next cycle,
+  // unless it finds the block stopped, commands held or a command going out,
+  // in which case it is held (at most four). Held commands go out one every
+  // second cycle while the block is not stopped.
+  localparam int unsigned HELD_MAX = 4;
+
+  cmd_rec_t cmd_held_model[$];
+  cmd_rec_t cmd_written[$];  // legal CMD writes not yet stepped, by cycle
+  cmd_rec_t cmd_pulse;  // command expected in the cycle being checked
+  bit       cmd_pulse_valid;
 
   // Statistics, so that an empty run fails
   int unsigned n_reads;
@@ -245,6 +255,10 @@ module tb;
   int unsigned n_slverr;
   int unsigned n_cfg_error;
   int unsigned n_cmd;
+  int unsigned n_cmd_held;
+  int unsigned n_cmd_overflow;
+  int unsigned n_cmd_behind;  // written after the exit behind held commands
+  int unsigned n_held_stopped_high;  // cycles with commands held while stopped
   int unsigned n_dir;
   int unsigned n_status;
   int unsigned n_counter_races;
@@ -278,8 +292,9 @@ module tb;
       irq_cleared[b] = -1;
     end
     foreach (counter_total[i]) counter_total[i] = 0;
-    cmd_expected.delete();
-    cmd_seen.delete();
+    cmd_held_model.delete();
+    cmd_written.delete();
+    cmd_pulse_valid = 1'b0;
   endfunction
 
   function automatic bit irq_bit_at(input int bit_index, input int at_cycle);
@@ -392,7 +407,7 @@ module tb;
       A_Q_TIMEOUT: m_q_timeout = data;
       A_CMD: begin
         if (data[2:0] == 3'd0 || data[2:0] > 3'd4) cfg_error(at_cycle);
-        else cmd_expected.push_back('{op: data[2:0], arg: data[25:16], cycle: at_cycle});
+        else cmd_written.push_back('{op: data[2:0], arg: data[25:16], cycle: at_cycle});
       end
       A_IRQ_STATUS: begin
         for (int b = 0; b < NUM_IRQS; b++) begin
@@ -575,27 +590,61 @@ module tb;
     in_access = 1'b0;
   endfunction
 
+  // Steps the command model through cycle cycle - 1, whose CMD write is known
+  // by now, and checks the command and the held flag of this cycle.
   function automatic void check_cmd();
-    if (cmd.op !== CMD_NONE) begin
-      cmd_seen.push_back('{op: cmd.op, arg: cmd.arg, cycle: cycle});
+    int       last = cycle - 1;
+    bit       stopped = stopped_at[last % HISTORY];
+    bit       pulse_out = cmd_pulse_valid;
+    bit       written = 1'b0;
+    bit       release_now;
+    cmd_rec_t write;
+    cmd_rec_t next;
+    bit       next_valid = 1'b0;
+
+    if (cmd_written.size() > 0 && cmd_written[0].cycle == last) begin
+      write   = cmd_written.pop_front();
+      written = 1'b1;
     end
-    while (cmd_seen.size() > 0 && cmd_expected.size() > 0) begin
-      cmd_rec_t seen = cmd_seen.pop_front();
-      cmd_rec_t expected = cmd_expected.pop_front();
-      n_cmd++;
-      if (seen.op !== expected.op || seen.arg !== expected.arg) begin
-        fail($sformatf(
-             "command %0d/%03h, expected %0d/%03h", seen.op, seen.arg, expected.op, expected.arg));
+    if (cmd_written.size() > 0 && cmd_written[0].cycle < last) begin
+      fail("CMD write left behind by the command model");
+      cmd_written.delete();
+    end
+
+    release_now = !stopped && cmd_held_model.size() > 0 && !pulse_out;
+    if (written) begin
+      if (stopped || cmd_held_model.size() > 0 || pulse_out) begin
+        if (cmd_held_model.size() >= HELD_MAX) begin
+          n_cmd_overflow++;
+          cfg_error(last);
+        end else begin
+          if (!stopped) n_cmd_behind++;
+          else n_cmd_held++;
+          cmd_held_model.push_back(write);
+        end
+      end else begin
+        next = write;
+        next_valid = 1'b1;
       end
     end
-    if (cmd_seen.size() > 0 && cycle - cmd_seen[0].cycle > 2) begin
-      fail($sformatf("command %0d pulse without a CMD write", cmd_seen[0].op));
-      cmd_seen.delete();
+    if (release_now) begin
+      next = cmd_held_model.pop_front();
+      next_valid = 1'b1;
     end
-    if (cmd_expected.size() > 0 && cycle - cmd_expected[0].cycle > 3) begin
-      fail($sformatf("CMD write of op %0d gave no pulse", cmd_expected[0].op));
-      cmd_expected.delete();
+    cmd_pulse = next;
+    cmd_pulse_valid = next_valid;
+
+    if (cmd_pulse_valid) begin
+      n_cmd++;
+      if (cmd.op !== cmd_pulse.op || cmd.arg !== cmd_pulse.arg)
+        fail($sformatf("command %0d/%03h, expected %0d/%03h", cmd.op, cmd.arg, cmd_pulse.op,
+                       cmd_pulse.arg));
+    end else if (cmd.op !== CMD_NONE) begin
+      fail($sformatf("command %0d pulse, none expected", cmd.op));
     end
+    if (cmd_held !== (cmd_held_model.size() > 0))
+      fail($sformatf("held flag %b with %0d commands held", cmd_held, cmd_held_model.size()));
+    if (q_stopped && cmd_held) n_held_stopped_high++;
   endfunction
 
   function automatic void check_outputs();
@@ -935,6 +984,33 @@ module tb;
     q_stopped <= 1'b0;
   endtask
 
+  // Commands and other writes while stopped: a few CMD writes, sometimes more
+  // than four, then the exit with more CMD writes close behind it
+  function automatic logic [31:0] pick_cmd();
+    logic [31:0] word = $urandom & 32'h03FF_0000;
+    word[2:0] = $urandom_range(0, 9) == 0 ? 3'($urandom_range(5, 7)) : 3'($urandom_range(1, 4));
+    return word;
+  endfunction
+
+  task automatic stopped_commands();
+    int writes = $urandom_range(0, 3) == 0 ? $urandom_range(5, 7) : $urandom_range(1, 4);
+    q_stopped <= 1'b1;
+    gap();
+    for (int k = 0; k < writes; k++) begin
+      case ($urandom_range(0, 5))
+        0: apb_write(A_MODE + 12'($urandom_range(0, 63) * 4), $urandom);
+        1: apb_write(A_IRQ_STATUS, $urandom);
+        default: ;
+      endcase
+      apb_write(A_CMD, pick_cmd());
+      if ($urandom_range(0, 1) == 0) gap();
+    end
+    wait_cycles($urandom_range(0, 4));
+    q_stopped <= 1'b0;
+    for (int k = $urandom_range(0, 3); k > 0; k--) apb_write(A_CMD, pick_cmd());
+    gap();
+  endtask
+
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
@@ -1088,6 +1164,13 @@ module tb;
     wait_cycles(8);
     for (int i = 0; i < NUM_COUNTERS; i++) apb_read(A_COUNTER + 12'(i * 4));
 
+    // commands written while stopped
+    irq_density = 1;
+    for (int k = 0; k < 120; k++) stopped_commands();
+    irq_density = 0;
+    wait_cycles(12);
+    apb_read(A_IRQ_STATUS);
+
     apb_read(A_IRQ_STATUS);
 
     // counters across the 32-bit wrap
@@ -1111,7 +1194,10 @@ module tb;
     // ========================================================================
     // SUMMARY
     // ========================================================================
-    if (cmd_expected.size() != 0) fail("CMD writes without their pulse at the end");
+    if (cmd_held_model.size() != 0 || cmd_written.size() != 0)
+      fail("CMD writes without their pulse at the end");
+    if (n_cmd_held < 20 || n_cmd_overflow == 0 || n_cmd_behind == 0 || n_held_stopped_high == 0)
+      fail("held commands, their overflow or writes behind them were never reached");
     if (n_reads < 1000 || n_writes < 500) fail("too few accesses checked");
     if (n_slverr == 0 || n_cfg_error == 0 || n_cmd == 0 || n_dir == 0 || n_status == 0) begin
       fail("a register feature was never exercised");
@@ -1126,6 +1212,8 @@ module tb;
     $display(
         "tb: %0d counter reads met an increment, %0d W1C met a new event, %0d waited for init, %0d reads of Q_STOPPED set",
         n_counter_races, n_w1c_races, n_waits_before_init, n_stopped_reads);
+    $display("tb: %0d commands held, %0d refused with four held, %0d queued behind held ones",
+             n_cmd_held, n_cmd_overflow, n_cmd_behind);
     if (errors == 0) $display("tb: PASS after %0d cycles", cycle);
     else $error("tb: FAIL with %0d errors", errors);
     $finish;
