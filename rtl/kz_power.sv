@@ -113,10 +113,16 @@ module kz_power
 
   assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || axi_wvalid_i || psel_i;
 
-  // A command held while stopped, or on its way to its unit, counts as work
+  // A command held while stopped, or on its way to its unit, counts as work.
+  // So do the hot tier, the tier table and the decompressor, whose requests,
+  // table updates and event history can trail the other units by a few
+  // cycles and would otherwise run on in the stopped state.
   assign units_idle = init_done_i
                    && !cmd_held_i
                    && !cmd_valid_i
+                   && hot_idle_i
+                   && tier_idle_i
+                   && decomp_idle_i
                    && ingest_idle_i
                    && ts_idle_i
                    && cam_idle_i

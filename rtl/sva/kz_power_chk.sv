@@ -85,7 +85,8 @@ module kz_power_chk
   end
 
   assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || axi_wvalid_i || psel_i;
-  assign units_idle = init_done_i && !cmd_held_i && !cmd_valid_i && ingest_idle_i && ts_idle_i && cam_idle_i && build_idle_i
+  assign units_idle = init_done_i && !cmd_held_i && !cmd_valid_i && hot_idle_i && tier_idle_i
+                   && decomp_idle_i && ingest_idle_i && ts_idle_i && cam_idle_i && build_idle_i
                    && migrate_idle_i && bursts_idle_i && read_idle_i;
   assign quiescent = units_idle && !port_active
                   && ((cfg_i.q_policy == Q_POLICY_RETAIN) || !ingest_open_i);
@@ -330,18 +331,23 @@ module kz_power_chk
   else $error("kz_power: qactive_o differs from port and unit activity");
 
   // A stopped block with quiet ports and no held command runs no unit clock,
-  // so no unit flop changes. The first stopped cycle is left out, because
-  // the Q_ACCEPTS pulse is counted and the ingest port closes in it.
-  logic unit_clocks;
+  // so no unit flop changes. In the first stopped cycle only the register
+  // block, which counts the accept, and the ingest, whose port closes, run.
+  logic other_clocks;
 
-  assign unit_clocks = ts_clk_en_o || cam_clk_en_o || build_clk_en_o || regs_clk_en_o
-                    || hot_clk_en_o || migrate_clk_en_o || ingest_clk_en_o || tier_clk_en_o
-                    || read_clk_en_o || cold_clk_en_o;
+  assign other_clocks = ts_clk_en_o || cam_clk_en_o || build_clk_en_o || hot_clk_en_o
+                     || migrate_clk_en_o || tier_clk_en_o || read_clk_en_o || cold_clk_en_o;
 
   a_stopped_still :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stopped_o && $past(stopped_o) && !port_active && !cmd_held_i |-> !unit_clocks)
+    stopped_o && $past(stopped_o) && !port_active && !cmd_held_i
+    |-> !other_clocks && !regs_clk_en_o && !ingest_clk_en_o)
   else $error("kz_power: unit clock enabled while stopped and quiet");
+
+  a_stopped_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(stopped_o) && !port_active && !cmd_held_i |-> !other_clocks)
+  else $error("kz_power: unit clock other than registers or ingest enabled at the accept");
 
 endmodule
 
