@@ -42,13 +42,15 @@ module tb;
   logic                  axis_tvalid;
   logic                  axi_arvalid;
   logic                  axi_awvalid;
+  logic                  axi_wvalid;
   logic                  psel;
+  logic                  cmd_held;
   logic      [UNITS-1:0] unit_idle;  // init_done, ingest, ts, cam, build, migrate, bursts, read
   logic                  ingest_open;
   logic      [      3:0] link_valid;  // announce, beats into ts_enc, cam and frame builder
   logic      [      2:0] clk_en;  // ts_enc, cam, frame builder
-  logic      [     15:0] wake;  // command, tier event, regs busy, unit event, hot busy, migrate wake, drain,
-                                 // ingest wake, status request, check answer, tier busy, W valid,
+  logic      [     14:0] wake;  // command, tier event, regs busy, unit event, hot busy, migrate wake, drain,
+                                 // ingest wake, status request, check answer, tier busy,
                                  // decompressor busy, read event, cold fetch busy, stage valid
   logic      [      8:0] tier_req;
   logic      [      6:0] hot_req;
@@ -72,6 +74,7 @@ module tb;
       .axis_tvalid_i     (axis_tvalid),
       .axi_arvalid_i     (axi_arvalid),
       .axi_awvalid_i     (axi_awvalid),
+      .axi_wvalid_i      (axi_wvalid),
       .psel_i            (psel),
       .ingest_idle_i     (unit_idle[1]),
       .ingest_open_i     (ingest_open),
@@ -86,6 +89,7 @@ module tb;
       .cam_beat_valid_i  (link_valid[2]),
       .build_beat_valid_i(link_valid[3]),
       .cmd_valid_i       (wake[0]),
+      .cmd_held_i        (cmd_held),
       .tier_evt_valid_i  (wake[1]),
       .regs_idle_i       (!wake[2]),
       .regs_event_i      (wake[3]),
@@ -98,11 +102,10 @@ module tb;
       .check_rsp_valid_i (wake[9]),
       .tier_idle_i       (!wake[10]),
       .tier_req_valid_i  (tier_req),
-      .axi_wvalid_i      (wake[11]),
-      .decomp_idle_i     (!wake[12]),
-      .read_event_i      (wake[13]),
-      .cold_idle_i       (!wake[14]),
-      .stage_valid_i     (wake[15]),
+      .decomp_idle_i     (!wake[11]),
+      .read_event_i      (wake[12]),
+      .cold_idle_i       (!wake[13]),
+      .stage_valid_i     (wake[14]),
       .ts_clk_en_o       (clk_en[0]),
       .cam_clk_en_o      (clk_en[1]),
       .build_clk_en_o    (clk_en[2]),
@@ -155,11 +158,17 @@ module tb;
   cause_e            m_cause;  // answer given at the last edge
 
   function automatic bit m_port_active();
-    return axis_tvalid || axi_arvalid || axi_awvalid || psel;
+    return axis_tvalid || axi_arvalid || axi_awvalid || axi_wvalid || psel;
+  endfunction
+
+  // Every unit condition of quiescence: the idle inputs, no command held or
+  // just sent, and the hot tier, tier table and decompressor with no work
+  function automatic bit m_units_idle();
+    return (&unit_idle) && !cmd_held && !wake[0] && !wake[4] && !wake[10] && !wake[11];
   endfunction
 
   function automatic bit m_quiescent();
-    return (&unit_idle) && !m_port_active() && (cfg.q_policy == Q_POLICY_RETAIN || !ingest_open);
+    return m_units_idle() && !m_port_active() && (cfg.q_policy == Q_POLICY_RETAIN || !ingest_open);
   endfunction
 
   function automatic void m_reset();
@@ -284,9 +293,9 @@ module tb;
     expected[2] = !unit_idle[5] || wake[5] || wake[0] || wake[6] || wake[1];
     expected[3] = wake[7] || axis_tvalid || wake[0] || wake[8] || wake[9] || ingest_flush;
     expected[4] = wake[10] || (tier_req != '0);
-    expected[5] = !unit_idle[7] || wake[12] || axi_arvalid || axi_awvalid || wake[11] || wake[1]
-               || wake[13];
-    expected[6] = wake[14] || wake[15] || wake[1];
+    expected[5] = !unit_idle[7] || wake[11] || axi_arvalid || axi_awvalid || axi_wvalid || wake[1]
+               || wake[12];
+    expected[6] = wake[13] || wake[14] || wake[1];
     expected    = expected | {7{reset_last}};
     if (!rst_n && unit_clk_en !== '1) fail($sformatf("unit clock enables %b in reset", unit_clk_en));
     if (rst_n && unit_clk_en !== expected)
@@ -295,19 +304,46 @@ module tb;
   end
 
   // QACTIVE follows the inputs within the cycle, also in reset
+  int unsigned n_qactive_wvalid;
+  int unsigned n_qactive_held;
+
   always @(negedge clk) begin
     #1;
-    if (qactive !== (m_port_active() || !(&unit_idle)))
+    if (qactive !== (m_port_active() || !m_units_idle()))
       fail($sformatf(
-           "QACTIVE %b with valids %b%b%b%b and idle %b",
+           "QACTIVE %b with valids %b%b%b%b%b, idle %b, command held %b, wake %b",
            qactive,
            axis_tvalid,
            axi_arvalid,
            axi_awvalid,
+           axi_wvalid,
            psel,
-           unit_idle
+           unit_idle,
+           cmd_held,
+           wake
            ));
     if (!qactive) n_qactive_low++;
+    if (qactive && axi_wvalid && !axis_tvalid && !axi_arvalid && !axi_awvalid && !psel)
+      n_qactive_wvalid++;
+    if (qactive && cmd_held && m_state == M_STOPPED) n_qactive_held++;
+  end
+
+  // Stopped with every unit quiet, no port valid and no command held, no
+  // unit clock may run. The check starts a cycle after the inputs went quiet,
+  // since the announce of the cycle before still wakes the encode path.
+  bit          stopped_quiet;
+  int unsigned quiet_cycles;
+  int unsigned n_still;
+
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && m_state == M_STOPPED && stopped_quiet) quiet_cycles++;
+    else quiet_cycles = 0;
+    if (quiet_cycles >= 2 && !reset_last && !m_port_active() && !cmd_held) begin
+      n_still++;
+      if (clk_en !== '0 || unit_clk_en !== '0)
+        fail($sformatf("clock enables %b %b while stopped and quiet", clk_en, unit_clk_en));
+    end
   end
 
   // ==========================================================================
@@ -320,6 +356,7 @@ module tb;
   bit          valid_window;  // valids may be raised
 
   int unsigned busy_left;
+  int unsigned held_left;
   int unsigned busy_unit;
   int unsigned init_left;
   int unsigned close_left;
@@ -329,6 +366,7 @@ module tb;
     axis_tvalid = 1'b0;
     axi_arvalid = 1'b0;
     axi_awvalid = 1'b0;
+    axi_wvalid  = 1'b0;
     psel        = 1'b0;
     unit_idle   = '1;
   endtask
@@ -369,15 +407,34 @@ module tb;
     for (int r = 0; r < $bits(hot_req); r++) hot_req[r] = $urandom_range(0, 49) == 0;
     for (int r = 0; r < $bits(tier_req); r++) tier_req[r] = $urandom_range(0, 49) == 0;
 
+    // A stopped block whose units have settled, as the wake rules leave it
+    if (stopped_quiet && m_state == M_STOPPED) begin
+      unit_idle  = '1;
+      link_valid = '0;
+      wake       = '0;
+      hot_req    = '0;
+      tier_req   = '0;
+    end
+
+    // Commands held for a while, as CMD writes in the stopped state leave them
+    if (held_left > 0) begin
+      held_left--;
+    end else if ($urandom_range(0, 299) == 0) begin
+      held_left = $urandom_range(1, 40);
+    end
+    cmd_held = held_left > 0;
+
     if (valid_window) begin
       axis_tvalid = $urandom_range(0, 999) < valid_permille;
       axi_arvalid = $urandom_range(0, 999) < valid_permille;
       axi_awvalid = $urandom_range(0, 999) < valid_permille;
+      axi_wvalid  = $urandom_range(0, 999) < valid_permille;
       psel        = $urandom_range(0, 999) < valid_permille;
     end else begin
       axis_tvalid = 1'b0;
       axi_arvalid = 1'b0;
       axi_awvalid = 1'b0;
+      axi_wvalid  = 1'b0;
       psel        = 1'b0;
     end
   end
@@ -502,6 +559,7 @@ module tb;
     if (!qacceptn && cfg.q_policy == Q_POLICY_FLUSH && flush_closes) n_flush_accept++;
 
     // Hold the answer; valids while stopped must not leave the state
+    stopped_quiet  = $urandom_range(0, 1) == 1;
     valid_window   = !qacceptn && ($urandom_range(0, 1) == 1);
     valid_permille = 300;
     wait_cycles($urandom_range(0, 20));
@@ -509,6 +567,7 @@ module tb;
     valid_window = 1'b0;
     qreqn = 1'b1;
     wait_run();
+    stopped_quiet = 1'b0;
     if ($urandom_range(0, 3) == 0) ingest_open = 1'b0;
   endtask
 
@@ -521,6 +580,8 @@ module tb;
     ingest_open = 1'b0;
     valid_window = 1'b0;
     valid_permille = 0;
+    stopped_quiet = 1'b0;
+    held_left = 0;
     busy_left = 0;
     close_left = 0;
     commit_left = 0;
@@ -535,6 +596,12 @@ module tb;
     wait_cycles(3);
     rst_n = 1'b1;
     init_left = 40;
+
+    // The stopped-state checks of the checker hold for the whole block, whose
+    // units settle by themselves. The random wake inputs here do not, so the
+    // testbench checks the same rule once its inputs have gone quiet.
+    $assertoff(0, tb.u_power.u_power_chk.a_stopped_still);
+    $assertoff(0, tb.u_power.u_power_chk.a_stopped_first);
 
     for (int i = 0; i < REQUESTS; i++) one_request();
     wait_cycles(10);
@@ -567,6 +634,10 @@ module tb;
     $display("cycles with the clock gated: tier table %0d, read path %0d, cold fetch %0d",
              n_unit_gated[4], n_unit_gated[5], n_unit_gated[6]);
     for (int u = 0; u < 7; u++) if (n_unit_gated[u] == 0) fail("a unit clock was never gated");
+    $display("cycles checked stopped and quiet %0d, QACTIVE from W valid alone %0d, from a held command while stopped %0d",
+             n_still, n_qactive_wvalid, n_qactive_held);
+    if (n_still == 0 || n_qactive_wvalid == 0 || n_qactive_held == 0)
+      fail("the stopped state, W valid or held commands were not exercised");
     if (errors == 0) $display("TEST power PASSED");
     else $display("TEST power FAILED with %0d errors", errors);
     $finish;
