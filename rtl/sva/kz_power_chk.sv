@@ -29,6 +29,7 @@ module kz_power_chk
     input logic      cam_beat_valid_i,
     input logic      build_beat_valid_i,
     input logic      cmd_valid_i,
+    input logic      cmd_held_i,
     input logic      tier_evt_valid_i,
     input logic      regs_idle_i,
     input logic      regs_event_i,
@@ -83,8 +84,9 @@ module kz_power_chk
     irq_other.q_deny     = 1'b0;
   end
 
-  assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || psel_i;
-  assign units_idle = init_done_i && ingest_idle_i && ts_idle_i && cam_idle_i && build_idle_i
+  assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || axi_wvalid_i || psel_i;
+  assign units_idle = init_done_i && !cmd_held_i && !cmd_valid_i && hot_idle_i && tier_idle_i
+                   && decomp_idle_i && ingest_idle_i && ts_idle_i && cam_idle_i && build_idle_i
                    && migrate_idle_i && bursts_idle_i && read_idle_i;
   assign quiescent = units_idle && !port_active
                   && ((cfg_i.q_policy == Q_POLICY_RETAIN) || !ingest_open_i);
@@ -328,6 +330,25 @@ module kz_power_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) qactive_o == (port_active || !units_idle))
   else $error("kz_power: qactive_o differs from port and unit activity");
 
+  // A stopped block with quiet ports and no held command runs no unit clock,
+  // so no unit flop changes. In the first stopped cycle only the register
+  // block, which counts the accept, and the ingest, whose port closes, run.
+  logic other_clocks;
+
+  assign other_clocks = ts_clk_en_o || cam_clk_en_o || build_clk_en_o || hot_clk_en_o
+                     || migrate_clk_en_o || tier_clk_en_o || read_clk_en_o || cold_clk_en_o;
+
+  a_stopped_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stopped_o && $past(stopped_o) && !port_active && !cmd_held_i
+    |-> !other_clocks && !regs_clk_en_o && !ingest_clk_en_o)
+  else $error("kz_power: unit clock enabled while stopped and quiet");
+
+  a_stopped_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(stopped_o) && !port_active && !cmd_held_i |-> !other_clocks)
+  else $error("kz_power: unit clock other than registers or ingest enabled at the accept");
+
 endmodule
 
 bind kz_power kz_power_chk u_power_chk (
@@ -356,6 +377,7 @@ bind kz_power kz_power_chk u_power_chk (
     .cam_beat_valid_i  (cam_beat_valid_i),
     .build_beat_valid_i(build_beat_valid_i),
     .cmd_valid_i       (cmd_valid_i),
+    .cmd_held_i        (cmd_held_i),
     .tier_evt_valid_i  (tier_evt_valid_i),
     .regs_idle_i       (regs_idle_i),
     .regs_event_i      (regs_event_i),
