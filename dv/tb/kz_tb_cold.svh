@@ -223,7 +223,7 @@
       for (int lane = 0; lane < 8; lane++) header.push_back(write.data[i][8*lane+:8]);
       if (header.size() < MODEL_HEADER_BYTES) return 0;
       if ({header[1], header[0]} != MODEL_MAGIC || header[3][7:2] != 0 || header[5][7:6] != 0 ||
-          header[18] != 0 || header[19] != 0)
+          {header[19], header[18]} != kz_crc::header16(header, MODEL_HEADER_CHECKED))
         return 0;
       raw_len = 32'({header[7], header[6]});
       payload_len = 32'({header[17], header[16]});
