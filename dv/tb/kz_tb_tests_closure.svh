@@ -323,7 +323,9 @@
       end
       while (first.first_cycle == 0) env.cycles(1);
       anchor = first.first_cycle;
+      while (tb_cycle < anchor + LOWER_AT / 2) env.cycles(1);
       read_counters(counts_before);
+      tb_check(tb_cycle < anchor + LOWER_AT, "counter reads ran past the request");
       while (tb_cycle < anchor + LOWER_AT) env.cycles(1);
 
       if (stop) begin
@@ -599,6 +601,7 @@
       expect_irq_bit(IRQ_CFG_ERROR, 0, "with four commands held");
       requeue(refused, 0);
       env.cfg_error_expected = 1;
+      env.sb.cfg_error_seen = 1;
       expect_irq_bit(IRQ_CFG_ERROR, 1, "after a fifth command while stopped");
 
       for (int c = 0; c < 2000; c++) begin
