@@ -54,6 +54,8 @@ module kz_cold_fetch
   // FETCH ENGINE
   // ==========================================================================
   logic                             engine_start;
+  logic                             engine_stop;
+  logic                             engine_one_burst;
   kz_fetch_job_t                    engine_job;
   kz_fetch_job_t                    engine_job_q;
   logic                             engine_busy;
@@ -71,6 +73,8 @@ module kz_cold_fetch
       .cold_base_i    (cfg_i.cold_base),
       .start_i        (engine_start),
       .job_i          (engine_job),
+      .stop_i         (engine_stop),
+      .one_burst_i    (engine_one_burst),
       .job_o          (engine_job_q),
       .busy_o         (engine_busy),
       .done_o         (engine_done),
@@ -346,6 +350,9 @@ module kz_cold_fetch
   logic                             pf_fits;
   logic                             pf_pending;
   logic            [STAGE_BUFS-1:0] pf_hit;
+  logic                             pf_running;
+  logic                             pf_same;
+  logic                             pf_yield;
 
   assign next_seq = req_q.seq + 1'b1;
   assign next_idx = frame_idx(req_q.idx[FRAME_IDX_W-1-:STREAM_W], next_seq);
@@ -366,6 +373,15 @@ module kz_cold_fetch
   assign pf_start = (pf_state_q == CF_PF_WAIT) && !engine_busy && !held[pf_buf_q] && !pf_evt_q
                  && (req_state_q != CF_REQ_WAIT);
 
+  // A running prefetch keeps one burst in flight. A demand miss of another
+  // frame stops it at that burst, and a demand of the same frame lets it run
+  // on with the full burst count and waits for its result, unless a tier
+  // event has already voided that result.
+  assign pf_running = (pf_state_q == CF_PF_FETCH) && engine_busy && !engine_done;
+  assign pf_same = (req_q.idx == engine_job_q.idx) && (req_q.seq == engine_job_q.seq)
+                && (req_q.entry.loc == engine_job_q.entry.loc);
+  assign pf_yield = pf_running && (req_state_q == CF_REQ_WAIT) && (wait_hit == '0) && (!pf_same || job_evt_q);
+
   always_comb begin
     pf_state_d = pf_state_q;
     unique case (pf_state_q)
@@ -381,7 +397,7 @@ module kz_cold_fetch
           pf_state_d = CF_PF_IDLE;
         end
       end
-      default: if (engine_done) pf_state_d = CF_PF_IDLE;
+      default: if (engine_done || pf_yield) pf_state_d = CF_PF_IDLE;
     endcase
   end
 
@@ -438,6 +454,8 @@ module kz_cold_fetch
   // ENGINE START
   // ==========================================================================
   assign engine_start = demand_start || pf_start;
+  assign engine_stop = pf_yield;
+  assign engine_one_burst = (pf_state_q == CF_PF_FETCH) && !((req_state_q == CF_REQ_WAIT) && pf_same);
 
   always_comb begin
     if (demand_start) begin

@@ -1,6 +1,7 @@
 // Cold fetch engine: AXI4 read bursts of one frame, staging writes, CRC and header checks.
 module kz_cold_fetch_axi
   import kz_pkg::*;
+  import kz_crc_tables_pkg::H144_CONSTANT;
   import kz_cold_fetch_pkg::*;
 (
     input logic        clk_i,
@@ -9,6 +10,8 @@ module kz_cold_fetch_axi
 
     input  logic          start_i,
     input  kz_fetch_job_t job_i,
+    input  logic          stop_i,
+    input  logic          one_burst_i,
     output kz_fetch_job_t job_o,
     output logic          busy_o,
     output logic          done_o,
@@ -60,7 +63,10 @@ module kz_cold_fetch_axi
     state_d = state_q;
     unique case (state_q)
       CF_ENG_IDLE: if (start_i) state_d = CF_ENG_RUN;
-      CF_ENG_RUN:  if (data_done) state_d = CF_ENG_DONE;
+      CF_ENG_RUN: begin
+        if (stop_i) state_d = CF_ENG_IDLE;
+        else if (data_done) state_d = CF_ENG_DONE;
+      end
       default:     state_d = CF_ENG_IDLE;
     endcase
   end
@@ -94,14 +100,18 @@ module kz_cold_fetch_axi
   logic [ COLD_BLOCK_W-1:0] ar_block_q;
   logic                     ar_valid_q;
   logic [BURST_COUNT_W-1:0] open_q;
+  logic [BURST_COUNT_W-1:0] open_d;
+  logic [BURST_COUNT_W-1:0] open_limit;
   logic                     ar_room;
   logic                     ar_issue;
   logic                     burst_end;
+  logic                     any_burst_end;
 
   // A burst is loaded only into an empty address register, so ARREADY reaches
   // no more than the valid flop. Two cycles per burst of 32 beats are enough.
-  assign ar_room  = !ar_valid_q;
-  assign ar_issue = run && (ar_left_q != '0) && ar_room && (open_q < BURST_COUNT_W'(BURSTS_MAX));
+  assign ar_room    = !ar_valid_q;
+  assign open_limit = one_burst_i ? BURST_COUNT_W'(1) : BURST_COUNT_W'(BURSTS_MAX);
+  assign ar_issue   = run && !stop_i && (ar_left_q != '0) && ar_room && (open_q < open_limit);
 
   // The cold base is added at issue, which keeps the adder off the start path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,11 +148,19 @@ module kz_cold_fetch_axi
     end
   end
 
+  // bursts issued and not ended, those of a stopped job included
+  always_comb begin
+    open_d = open_q;
+    if (ar_issue != any_burst_end) begin
+      open_d = ar_issue ? open_q + 1'b1 : open_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
-    end else if (ar_issue != burst_end) begin
-      open_q <= ar_issue ? open_q + 1'b1 : open_q - 1'b1;
+    end else if (ar_issue != any_burst_end) begin
+      open_q <= open_d;
     end
   end
 
@@ -163,6 +181,8 @@ module kz_cold_fetch_axi
   logic                    r_error_q;
   logic                    r_last_q;
   logic [STAGE_WORD_W-1:0] word_q;
+  logic [BURST_BEAT_W-1:0] r_beat_q;  // beat of the burst on the bus, any job
+  logic [BURST_COUNT_W-1:0] drop_q;  // bursts of a stopped job still to come
   logic                    beat;
 
   assign m_axi_rready_o = 1'b1;
@@ -189,7 +209,29 @@ module kz_cold_fetch_axi
 
   assign bursts_idle_o = (open_q == '0) && !ar_valid_q && !r_valid_q;
 
-  assign beat          = run && r_valid_q && (rx_left_q != '0);
+  // Every burst has 32 beats, so a beat count over all bursts finds their
+  // ends also while a stopped job's bursts drain.
+  assign any_burst_end = r_valid_q && (r_beat_q == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_beat_q <= '0;
+    end else if (r_valid_q) begin
+      r_beat_q <= r_beat_q + 1'b1;
+    end
+  end
+
+  // A stop leaves the job's bursts in flight, and their beats are dropped
+  // ahead of the next job's.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= '0;
+    end else if (stop_i || (any_burst_end && (drop_q != '0))) begin
+      drop_q <= stop_i ? open_d : drop_q - 1'b1;
+    end
+  end
+
+  assign beat          = run && r_valid_q && (drop_q == '0) && (rx_left_q != '0);
   assign burst_end     = beat && (word_q[BURST_BEAT_W-1:0] == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,21 +259,32 @@ module kz_cold_fetch_axi
   logic    [16:0] hdr_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           hdr_first;
+  logic           hdr_mid_word;
   logic           hdr_len_word;
   logic           hdr_first_ok;
+  logic           hdr_mid_ok;
   logic           hdr_pages_ok;
+  logic           hdr_check_ok;
   logic           beat_error;
   logic           error_q;
   logic           first_ok_q;
+  logic           mid_ok_q;
   logic           pages_ok_q;
+  logic           check_ok_q;
+  logic           ts_mode_q;
   logic    [31:0] crc_want_q;
 
   assign hdr_view = kz_hdr_t'({HDR_WORDS{r_data_q}});
   assign hdr_first = beat && (word_q == STAGE_WORD_W'(0));
+  assign hdr_mid_word = beat && (word_q == STAGE_WORD_W'(1));
   assign hdr_len_word = beat && (word_q == STAGE_WORD_W'(2));
 
+  // entry fields, zero fields and window code
   assign hdr_first_ok = (hdr_view.magic == HDR_MAGIC) && (hdr_view.stream == job_q.idx[FRAME_IDX_W-1-:STREAM_W])
-                     && (hdr_view.seq == job_q.entry.seq) && (hdr_view.raw_len == 16'(job_q.entry.raw_len));
+                     && (hdr_view.seq == job_q.entry.seq) && (hdr_view.raw_len == 16'(job_q.entry.raw_len))
+                     && (hdr_view.window_pad == '0) && (hdr_view.seq_pad == '0)
+                     && (hdr_view.window != kz_window_e'(2'd3));
+  assign hdr_mid_ok = ts_mode_q || (hdr_view.start_delta == '0);
   assign hdr_rounded = {1'b0, hdr_view.payload_len} + PAGE_ROUND;
   assign hdr_pages_ok = hdr_rounded[16:8] == 9'(job_q.entry.pages);
   assign beat_error = r_error_q || (r_last_q != (word_q[BURST_BEAT_W-1:0] == '1));
@@ -247,20 +300,60 @@ module kz_cold_fetch_axi
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_ok_q <= 1'b0;
+      ts_mode_q  <= 1'b0;
     end else if (start_i || hdr_first) begin
       first_ok_q <= !start_i && hdr_first_ok;
+      ts_mode_q  <= hdr_view.mode[1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mid_ok_q <= 1'b0;
+    end else if (start_i || hdr_mid_word) begin
+      mid_ok_q <= !start_i && hdr_mid_ok;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pages_ok_q <= 1'b0;
+      check_ok_q <= 1'b0;
       crc_want_q <= '0;
     end else if (start_i || hdr_len_word) begin
       pages_ok_q <= !start_i && hdr_pages_ok;
+      check_ok_q <= !start_i && hdr_check_ok;
       crc_want_q <= hdr_view.crc;
     end
   end
+
+  // ==========================================================================
+  // HEADER CHECK
+  // ==========================================================================
+  // The CRC-16 network is linear apart from its constant, so the three
+  // header words go through it one at a time, each in its own input bits,
+  // and the constant is taken out again for the second and third.
+  logic [143:0] check_data;
+  logic [ 15:0] check_word;
+  logic [ 15:0] check_sum_q;
+
+  assign check_data = {hdr_len_word ? r_data_q[15:0] : 16'h0000, hdr_mid_word ? r_data_q : 64'h0,
+                       hdr_first ? r_data_q : 64'h0};
+
+  kz_crc16_hdr u_check (
+      .data_i (check_data),
+      .check_o(check_word)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_sum_q <= '0;
+    end else if (hdr_first || hdr_mid_word) begin
+      check_sum_q <= hdr_first ? check_word : check_sum_q ^ check_word ^ H144_CONSTANT;
+    end
+  end
+
+  assign hdr_check_ok = (check_sum_q ^ check_word ^ H144_CONSTANT) == hdr_view.check;
 
   // ==========================================================================
   // PAYLOAD CRC
@@ -345,8 +438,8 @@ module kz_cold_fetch_axi
     if (!rst_ni) begin
       tail_count_q <= '0;
       tail_data_q  <= '0;
-    end else if (start_i || tail_load || tail_step) begin
-      if (start_i) begin
+    end else if (start_i || stop_i || tail_load || tail_step) begin
+      if (start_i || stop_i) begin
         tail_count_q <= '0;
       end else if (tail_load) begin
         tail_count_q <= left_q[2:0];
@@ -361,6 +454,7 @@ module kz_cold_fetch_axi
   // ==========================================================================
   // RESULT
   // ==========================================================================
-  assign pass_o = !error_q && first_ok_q && pages_ok_q && (left_q == '0) && (~crc_q == crc_want_q);
+  assign pass_o = !error_q && first_ok_q && mid_ok_q && pages_ok_q && check_ok_q && (left_q == '0)
+               && (~crc_q == crc_want_q);
 
 endmodule

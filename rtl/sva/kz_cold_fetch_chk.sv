@@ -34,6 +34,12 @@ module kz_cold_fetch_chk
     input kz_count_t                                           count_o,
     input kz_irq_t                                             irq_o,
     input logic                                                engine_start,
+    input logic                                                engine_stop,
+    input logic                                                engine_one_burst,
+    input logic                                                engine_done,
+    input logic                                                pf_fetching,
+    input logic                                                ar_issue,
+    input logic          [BURST_COUNT_W-1:0]                   drop_q,
     input logic                                                engine_busy,
     input logic                                                engine_buf,
     input logic                                                wr_valid,
@@ -143,6 +149,26 @@ module kz_cold_fetch_chk
   else $error("kz_cold_fetch: fetch started while the engine is busy");
 
   // ==========================================================================
+  // DEMAND PRIORITY
+  // ==========================================================================
+  a_stop_prefetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    engine_stop |-> pf_fetching && engine_busy && !engine_done && !engine_start)
+  else $error("kz_cold_fetch: engine stopped outside a running prefetch");
+
+  a_prefetch_one_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_issue && engine_one_burst |-> open_q == '0)
+  else $error("kz_cold_fetch: prefetch burst issued with %0d open", open_q);
+
+  a_one_burst_only_prefetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) engine_one_burst |-> pf_fetching)
+  else $error("kz_cold_fetch: burst limit of a prefetch on a demand fetch");
+
+  a_drop_within_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_q <= open_q)
+  else $error("kz_cold_fetch: %0d bursts to drop, %0d open", drop_q, open_q);
+
+  // ==========================================================================
   // TIER LOOKUP
   // ==========================================================================
   a_lookup_held :
@@ -238,6 +264,12 @@ bind kz_cold_fetch kz_cold_fetch_chk u_cold_fetch_chk (
     .count_o          (count_o),
     .irq_o            (irq_o),
     .engine_start     (engine_start),
+    .engine_stop      (engine_stop),
+    .engine_one_burst (engine_one_burst),
+    .engine_done      (engine_done),
+    .pf_fetching      (pf_state_q == CF_PF_FETCH),
+    .ar_issue         (u_axi.ar_issue),
+    .drop_q           (u_axi.drop_q),
     .engine_busy      (engine_busy),
     .engine_buf       (engine_job.buf_sel),
     .wr_valid         (wr_valid),

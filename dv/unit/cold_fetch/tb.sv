@@ -131,8 +131,36 @@ module tb;
     FAULT_RAW_LEN,
     FAULT_PAGES,
     FAULT_PAYLOAD,
-    FAULT_CRC
+    FAULT_CRC,
+    FAULT_CHECK,  // a header bit that only the header check covers
+    FAULT_WINDOW_PAD,
+    FAULT_SEQ_PAD,
+    FAULT_DELTA,  // starting delta in a RAW or LZSS frame
+    FAULT_WINDOW_3
   } fault_e;
+
+  localparam fault_e FAULT_LAST = FAULT_WINDOW_3;
+  localparam int unsigned CHECKED_BYTES = 18;  // header bytes under the header check
+
+  // CRC-16 with polynomial 0x1021 and initial value 0xFFFF, one bit at a
+  // time, each byte most significant bit first
+  function automatic logic [15:0] header_check(const ref byte unsigned image[],
+                                               input int unsigned count);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int unsigned index = 0; index < count; index++) begin
+      crc ^= {image[index], 8'h00};
+      repeat (8) crc = crc[15] ? ((crc << 1) ^ 16'h1021) : (crc << 1);
+    end
+    return crc;
+  endfunction
+
+  function automatic void seal_header(ref byte unsigned image[]);
+    logic [15:0] check;
+    check = header_check(image, CHECKED_BYTES);
+    image[18] = check[7:0];
+    image[19] = check[15:8];
+  endfunction
 
   class frame_c;
     int unsigned                id;
@@ -218,11 +246,11 @@ module tb;
     frame.image[5] = {2'b00, seq[SEQ_W-1:8]};
     frame.image[6] = raw_len[7:0];
     frame.image[7] = raw_len[15:8];
-    for (int i = 8; i < 16; i++) frame.image[i] = byte'($urandom);
+    for (int i = 8; i < 12; i++) frame.image[i] = byte'($urandom);
+    for (int i = 12; i < 16; i++) frame.image[i] = frame.image[2][7] ? byte'($urandom) : 8'h00;
     frame.image[16] = frame.payload_len[7:0];
     frame.image[17] = frame.payload_len[15:8];
-    frame.image[18] = 8'h00;
-    frame.image[19] = 8'h00;
+    seal_header(frame.image);
     for (int i = 0; i < 4; i++) frame.image[20+i] = crc[8*i+:8];
     foreach (payload[i]) frame.image[HDR_BYTES+i] = payload[i];
 
@@ -251,6 +279,35 @@ module tb;
         end
       end
       FAULT_CRC: frame.image[20+$urandom_range(0, 3)] ^= 8'(1 << $urandom_range(0, 7));
+      FAULT_CHECK: begin
+        int unsigned byte_index;
+        case ($urandom_range(0, 3))
+          0: byte_index = $urandom_range(8, 11);
+          1: byte_index = $urandom_range(18, 19);
+          2: byte_index = frame.image[2][7] ? $urandom_range(12, 15) : $urandom_range(8, 11);
+          default: byte_index = 2;
+        endcase
+        // a mode bit flip keeps the mode class, so that only the check sees it
+        frame.image[byte_index] ^= 8'(1 << (byte_index == 2 ? 6 : $urandom_range(0, 7)));
+      end
+      FAULT_WINDOW_PAD: begin
+        frame.image[3] ^= 8'(1 << $urandom_range(2, 7));
+        seal_header(frame.image);
+      end
+      FAULT_SEQ_PAD: begin
+        frame.image[5] ^= 8'(1 << $urandom_range(6, 7));
+        seal_header(frame.image);
+      end
+      FAULT_DELTA: begin
+        frame.image[2][7] = 1'b0;
+        for (int i = 12; i < 16; i++) frame.image[i] = 8'h00;
+        frame.image[12+$urandom_range(0, 3)] = 8'(1 << $urandom_range(0, 7));
+        seal_header(frame.image);
+      end
+      FAULT_WINDOW_3: begin
+        frame.image[3][1:0] = 2'd3;
+        seal_header(frame.image);
+      end
       default: ;
     endcase
 
@@ -283,7 +340,7 @@ module tb;
 
   function automatic fault_e draw_fault(input int unsigned bad_percent);
     if ($urandom_range(0, 99) >= bad_percent) return FAULT_NONE;
-    return fault_e'($urandom_range(int'(FAULT_MAGIC), int'(FAULT_CRC)));
+    return fault_e'($urandom_range(int'(FAULT_MAGIC), int'(FAULT_LAST)));
   endfunction
 
   // ==========================================================================
@@ -295,6 +352,7 @@ module tb;
   int unsigned    lookup_percent;
   int unsigned    event_percent;
   int unsigned    events_sent;
+  longint unsigned evt_cycle[kz_frame_idx_t];  // latest event of each index
 
   // Table changes take a cycle in which no lookup is granted, and their event
   // follows a cycle later, as in the tier table.
@@ -334,6 +392,7 @@ module tb;
           evt.valid <= 1'b1;
           evt.kind  <= change.kind;
           evt.idx   <= change.idx;
+          evt_cycle[change.idx] = cycle;
           events_sent++;
         end
       end else begin
@@ -349,6 +408,8 @@ module tb;
   // be a frame's first block, and the others follow it.
   class fetch_c;
     frame_c      frame;
+    bit          demand;  // its frame's request was open at its first burst
+    longint unsigned answer_cycle;  // latest answer before its first burst
     int unsigned bursts;
     bit          tainted;
     bit          slverr;
@@ -364,6 +425,7 @@ module tb;
     logic [1:0]  error_code;
     int          flip_beat;
     int          flip_bit;
+    longint unsigned due;  // first beat not before this cycle
   } burst_t;
 
   burst_t      burst_queue         [$];
@@ -374,13 +436,18 @@ module tb;
   int unsigned ar_percent;
   int unsigned r_gap_percent;
   int unsigned latency_max;
+  int unsigned read_latency;  // from the AR handshake to the first beat, at least
   int unsigned resp_error_permille;
   int unsigned flip_permille;
   int unsigned bursts_seen;
   int unsigned fetches_seen;
   int unsigned tainted_fetches;
+  int unsigned cut_fetches;
+  frame_c      demand_frame;  // frame of the open stage request
+  longint unsigned last_answer_cycle;
 
-  // Picks a bit whose flip the checks must see: magic, CRC field or payload.
+  // Picks a bit whose flip the checks must see: any header bit or a payload
+  // bit.
   function automatic void draw_flip(input frame_c frame, input int unsigned block_in_frame,
                                     output int beat, output int bit_index);
     int unsigned first;
@@ -393,7 +460,7 @@ module tb;
     if (first < last && $urandom_range(0, 3) != 0) begin
       byte_index = $urandom_range(first, last - 1) - block_in_frame * PAGE_BYTES;
     end else if (block_in_frame == 0) begin
-      byte_index = $urandom_range(0, 1) ? $urandom_range(0, 1) : $urandom_range(20, 23);
+      byte_index = $urandom_range(0, HDR_BYTES - 1);
     end else begin
       beat = -1;
       bit_index = 0;
@@ -415,6 +482,25 @@ module tb;
         int unsigned block;
         block = ((araddr >> 8) - cfg.cold_base) & 24'hFF_FFFF;
         bursts_seen++;
+
+        // Only a prefetch may stop short, and only for a demand of another
+        // frame, or of its own frame when a tier event of its index since the
+        // answer that started it has made its result void.
+        if (issue_left != 0 && block != issue_next_block && block_owner.exists(block)) begin
+          bit voided;
+          voided = issue_fetch.frame != null && evt_cycle.exists(issue_fetch.frame.idx)
+                && evt_cycle[issue_fetch.frame.idx] >= issue_fetch.answer_cycle;
+          expect_true((voided || (!issue_fetch.demand && issue_fetch.frame != demand_frame))
+                      && demand_frame != null && block_owner[block] == demand_frame,
+                      $sformatf("fetch of frame %0d (demand %0d) stopped after %0d bursts for block %0d of frame %0d, open request of frame %0d",
+                                issue_fetch.frame == null ? -1 : int'(issue_fetch.frame.id),
+                                issue_fetch.demand, issue_fetch.bursts, block,
+                                block_owner[block].id,
+                                demand_frame == null ? -1 : int'(demand_frame.id)));
+          cut_fetches++;
+          issue_left = 0;
+        end
+
         if (issue_left == 0) begin
           issue_fetch = new();
           if (!block_owner.exists(block)) begin
@@ -424,6 +510,8 @@ module tb;
           end else begin
             issue_fetch.frame = block_owner[block];
             issue_fetch.frame.fetch_starts++;
+            issue_fetch.demand = issue_fetch.frame == demand_frame;
+            issue_fetch.answer_cycle = last_answer_cycle;
             issue_left = issue_fetch.frame.entry.pages;
           end
           issue_next_block = block;
@@ -431,6 +519,17 @@ module tb;
         end
         expect_true(block == issue_next_block, $sformatf(
                     "read burst at block %0d, expected %0d", block, issue_next_block));
+
+        // A prefetch that no demand waits for has one burst in flight at most.
+        if (issue_fetch.frame != demand_frame) begin
+          foreach (burst_queue[i]) begin
+            expect_true(burst_queue[i].fetch != issue_fetch, $sformatf(
+                        "prefetch of frame %0d issues a burst with another in flight",
+                        issue_fetch.frame == null ? -1 : int'(issue_fetch.frame.id)));
+          end
+        end
+        issue_fetch.bursts++;
+        burst.due = cycle + read_latency;
         burst.word_addr = araddr >> 3;
         burst.fetch = issue_fetch;
         burst.last_of_fetch = issue_left == 1;
@@ -503,7 +602,7 @@ module tb;
         end
         if (r_wait != 0) begin
           r_wait--;
-        end else if ($urandom_range(0, 99) >= r_gap_percent) begin
+        end else if (burst_queue[0].due <= cycle && $urandom_range(0, 99) >= r_gap_percent) begin
           burst_t        head;
           logic   [63:0] value;
           head  = burst_queue[0];
@@ -590,7 +689,7 @@ module tb;
   int unsigned crc_irqs;
   int unsigned fast_answers;
   int unsigned late_releases;
-  int unsigned error_causes[8];  // error answers by frame fault
+  int unsigned error_causes[int'(FAULT_LAST)+1];  // error answers by frame fault
   int unsigned bus_slverr_errors;  // error answers of good frames by bus fault
   int unsigned bus_decerr_errors;
   int unsigned bus_flip_errors;
@@ -618,6 +717,7 @@ module tb;
     @(posedge clk);
     while (!req_ready) @(posedge clk);
     req_valid <= 1'b0;
+    demand_frame = frame;
     start = cycle;
     while (!rsp_valid) begin
       @(posedge clk);
@@ -625,6 +725,8 @@ module tb;
         $fatal(1, "tb: no answer for frame %0d after %0d cycles", frame.id, REQUEST_LIMIT);
     end
     latency = int'(cycle - start);
+    demand_frame = null;
+    last_answer_cycle = cycle;
     ok = !rsp_error;
     buf_sel = rsp_buf;
     if (ok) begin
@@ -735,7 +837,8 @@ module tb;
   // Commits a new frame into the entry after the stream's newest one. The old
   // occupant retires and the new frame is COLD at once in fresh blocks.
   function automatic frame_c advance_stream(
-      input int unsigned stream, input int unsigned bad_percent, input fault_e fault = FAULT_NONE);
+      input int unsigned stream, input int unsigned bad_percent, input fault_e fault = FAULT_NONE,
+      input int unsigned pages = 0);
     logic          [SEQ_W-1:0] seq;
     kz_frame_idx_t             idx;
     frame_c                    frame;
@@ -744,7 +847,7 @@ module tb;
     seq   = stream_seq[stream] + 1'b1;
     idx   = frame_idx(STREAM_W'(stream), seq);
     block = alloc_blocks(21);
-    frame = make_frame(idx, seq, block, fault != FAULT_NONE ? fault : draw_fault(bad_percent));
+    frame = make_frame(idx, seq, block, fault != FAULT_NONE ? fault : draw_fault(bad_percent), pages);
     place_frame(frame);
     stream_seq[stream] = seq;
     change.idx = idx;
@@ -970,7 +1073,7 @@ module tb;
   // One frame of every fault kind, each read twice on a quiet bus: every
   // read answers an error and counts.
   task automatic test_faults();
-    for (int kind = int'(FAULT_MAGIC); kind <= int'(FAULT_CRC); kind++) begin
+    for (int kind = int'(FAULT_MAGIC); kind <= int'(FAULT_LAST); kind++) begin
       frame_c      frame;
       int unsigned errors_before;
       frame = advance_stream(STREAMS_USED - 1, 0, fault_e'(kind));
@@ -982,6 +1085,96 @@ module tb;
                   "fault %0d: %0d error answers for two reads", kind, answers_error - errors_before
                   ));
     end
+  endtask
+
+  // A demand miss that comes while a long prefetch of another frame runs may
+  // wait for the prefetch's burst in flight, and no longer: its latency is at
+  // most one burst's time (read latency and 32 beats) above that of the same
+  // miss on an idle bus. A demand of the frame being prefetched takes that
+  // prefetch and is no slower than a fetch of its own.
+  int unsigned priority_rounds;
+  int unsigned priority_worst;  // most cycles above the idle-bus latency
+
+  task automatic test_demand_priority(input int unsigned latency, input int unsigned rounds);
+    localparam int unsigned LONG_STREAM = STREAMS_USED - 2;
+    localparam int unsigned SHORT_STREAM = STREAMS_USED - 3;
+    frame_c      frame;
+    bit          ok;
+    logic        buf_sel;
+    int unsigned idle_short;
+    int unsigned idle_long;
+    int unsigned took;
+    int unsigned cuts;
+    int unsigned starts;
+
+    read_latency = latency;
+    ar_percent = 100;
+    r_gap_percent = 0;
+    latency_max = 0;
+    resp_error_permille = 0;
+    flip_permille = 0;
+
+    // latencies on an idle bus, from frames that are the newest of their
+    // stream, so that no prefetch follows them
+    frame = advance_stream(SHORT_STREAM, 0, FAULT_NONE, 6);
+    settle();
+    stage_request(frame, ok, buf_sel, idle_short);
+    expect_true(ok, "priority: idle-bus frame answered error");
+    frame = advance_stream(LONG_STREAM, 0, FAULT_NONE, 20);
+    settle();
+    stage_request(frame, ok, buf_sel, idle_long);
+    expect_true(ok, "priority: idle-bus long frame answered error");
+    repeat (20) @(posedge clk);
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      frame_c long_frame;
+      frame_c long_next;
+      frame_c target;
+      int unsigned delay;
+      long_frame = advance_stream(LONG_STREAM, 0, FAULT_NONE, 20);
+      long_next = advance_stream(LONG_STREAM, 0, FAULT_NONE, 20);
+      target = advance_stream(SHORT_STREAM, 0, FAULT_NONE, 6);
+      settle();
+
+      // demand of another frame at some point of the prefetch
+      starts = long_next.fetch_starts;
+      stage_request(long_frame, ok, buf_sel, took);
+      while (long_next.fetch_starts == starts) @(posedge clk);
+      delay = $urandom_range(0, 3 * (latency + 32));
+      repeat (delay) @(posedge clk);
+      cuts = cut_fetches;
+      stage_request(target, ok, buf_sel, took);
+      expect_true(ok && cut_fetches == cuts + 1, $sformatf(
+                  "priority: demand %0d cycles into the prefetch: answer %0d, %0d prefetches stopped",
+                  delay, ok, cut_fetches - cuts));
+      expect_true(took <= idle_short + latency + 32, $sformatf(
+                  "priority: demand %0d cycles into the prefetch took %0d cycles, %0d on an idle bus, read latency %0d",
+                  delay, took, idle_short, latency));
+      if (took > idle_short && took - idle_short > priority_worst) priority_worst = took - idle_short;
+      priority_rounds++;
+
+      // The stopped prefetch left no tag, so its frame is fetched again.
+      starts = long_next.fetch_starts;
+      stage_request(long_next, ok, buf_sel, took);
+      expect_true(ok && long_next.fetch_starts == starts + 1, $sformatf(
+                  "priority: frame after a stopped prefetch: answer %0d, %0d fetches",
+                  ok, long_next.fetch_starts - starts));
+
+      // demand of the frame being prefetched
+      long_frame = advance_stream(LONG_STREAM, 0, FAULT_NONE, 20);
+      long_next = advance_stream(LONG_STREAM, 0, FAULT_NONE, 20);
+      settle();
+      starts = long_next.fetch_starts;
+      stage_request(long_frame, ok, buf_sel, took);
+      while (long_next.fetch_starts == starts) @(posedge clk);
+      repeat ($urandom_range(0, 3 * (latency + 32))) @(posedge clk);
+      stage_request(long_next, ok, buf_sel, took);
+      expect_true(ok && long_next.fetch_starts == starts + 1 && took <= idle_long, $sformatf(
+                  "priority: demand of the prefetched frame: answer %0d, %0d fetches, %0d cycles, %0d on an idle bus",
+                  ok, long_next.fetch_starts - starts, took, idle_long));
+      repeat (20) @(posedge clk);
+    end
+    read_latency = 0;
   endtask
 
   // Random requests, holds and tier events under memory errors
@@ -1037,6 +1230,7 @@ module tb;
       rd_valid <= 1'b0;
       holding = 0;
       held_frame = null;
+      demand_frame = null;
       foreach (pin_count[i]) pin_count[i] = 0;
       repeat ($urandom_range(1, 3)) @(posedge clk);
       read_queue.delete();
@@ -1075,6 +1269,12 @@ module tb;
     bursts_seen = 0;
     fetches_seen = 0;
     tainted_fetches = 0;
+    cut_fetches = 0;
+    demand_frame = null;
+    last_answer_cycle = 0;
+    read_latency = 0;
+    priority_rounds = 0;
+    priority_worst = 0;
     answers_ok = 0;
     answers_error = 0;
     crc_counts = 0;
@@ -1108,6 +1308,9 @@ module tb;
     fill_streams(12, 0);
     test_prefetch();
     test_faults();
+    test_demand_priority(8, 8);
+    test_demand_priority(30, 8);
+    test_demand_priority(50, 8);
 
     // then faults in frames and on the bus, slow memory, events
     ar_percent = 50;
@@ -1132,7 +1335,8 @@ module tb;
                 crc_counts,
                 crc_irqs
                 ));
-    expect_true(answers_ok > 100 && answers_error > 10 && tainted_fetches > 5 && events_sent > 20,
+    expect_true(answers_ok > 100 && answers_error > 10 && tainted_fetches > 5 && events_sent > 20
+                && cut_fetches >= priority_rounds && priority_rounds == 24,
                 $sformatf(
                 "thin run: %0d good and %0d error answers, %0d tainted fetches, %0d events",
                 answers_ok,
@@ -1142,7 +1346,7 @@ module tb;
                 ));
 
     // every kind of failed check answered at least once
-    for (int kind = int'(FAULT_MAGIC); kind <= int'(FAULT_CRC); kind++) begin
+    for (int kind = int'(FAULT_MAGIC); kind <= int'(FAULT_LAST); kind++) begin
       fault_e fault;
       fault = fault_e'(kind);
       expect_true(error_causes[kind] != 0, $sformatf(
@@ -1157,6 +1361,8 @@ module tb;
 
     $display("tb: %0d fetches, %0d bursts, %0d tainted fetches, %0d events", fetches_seen,
              bursts_seen, tainted_fetches, events_sent);
+    $display("tb: %0d prefetches stopped for a demand, %0d priority rounds, worst %0d cycles above an idle bus",
+             cut_fetches, priority_rounds, priority_worst);
     $display("tb: %0d good answers (%0d fast), %0d error answers, %0d staged words checked",
              answers_ok, fast_answers, answers_error, words_checked);
     $display(
