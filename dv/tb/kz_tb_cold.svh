@@ -1053,8 +1053,12 @@
         if (draw < read_slverr_per_mille) read.resp = RESP_SLVERR;
         else if (draw < read_slverr_per_mille + read_decerr_per_mille) read.resp = RESP_DECERR;
         else if (draw < read_slverr_per_mille + read_decerr_per_mille + corrupt_per_mille) begin
+          // One flip in three on a frame's first block lands in the header, which is three
+          // beats of 32
+          bit first = read.attempt != null && read.block == read.attempt.start_block;
           read.corrupt = 1;
-          read.corrupt_beat = $urandom_range(0, 31);
+          read.corrupt_beat = first && $urandom_range(2) == 0 ? $urandom_range(0, 2) :
+              $urandom_range(0, 31);
           read.corrupt_mask = 64'h1 << $urandom_range(63);
         end
       end

@@ -505,7 +505,8 @@
     endtask
 
     task random_faults(int unsigned streams[$]);
-      int unsigned failed = 0, served = 0;
+      int unsigned failed = 0, served = 0, in_header = 0;
+      int unsigned first_read = env.cold.read_log.size();
       wait_reads_idle();
       env.cold.read_slverr_per_mille = 30;
       env.cold.read_decerr_per_mille = 20;
@@ -546,8 +547,14 @@
       wait_reads_idle();
       board.check_counter(CNT_CRC_ERRORS, "after random read faults");
       board.check_counter(CNT_READ_ERRORS, "after random read faults");
-      tb_note($sformatf("random read faults: %0d bursts failed their fetch, %0d served, %0d faulty read bursts",
-                        failed, served, env.cold.read_faults));
+      for (int i = first_read; i < env.cold.read_log.size(); i++) begin
+        kz_cold_read read = env.cold.read_log[i];
+        if (read.corrupt && read.attempt != null && read.block == read.attempt.start_block &&
+            read.corrupt_beat < MODEL_HEADER_BYTES / 8)
+          in_header++;
+      end
+      tb_note($sformatf("random read faults: %0d bursts failed their fetch, %0d served, %0d faulty read bursts, %0d flips in a header",
+                        failed, served, env.cold.read_faults, in_header));
     endtask
   endclass
 
