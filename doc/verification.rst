@@ -341,7 +341,7 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
                            the clock left running for three timeouts           every frame closed by age after the exit
    q_stopped_still         ``Q_POLICY`` 2 accept with frames open,             no output port moves, ``QACTIVE`` low, no       exists
                            ``TIMEOUT`` 200, the clock running for twenty       commit, counters kept, the age close later by
-                           timeouts, and a run of the same records without     exactly the stopped cycles
+                           timeouts, and a run of the same records without     the stopped cycles, within two cycles
                            the stop
    q_wvalid_deny           ``WVALID`` with ``AWVALID`` low while a held read   deny one edge after ``WVALID``                  exists
                            keeps a request pending
