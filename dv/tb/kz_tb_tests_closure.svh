@@ -348,9 +348,11 @@
         stopped = rise - fall;
         read_counters(counts_after);
         counts_before[CNT_Q_ACCEPTS]++;
-        for (int i = 0; i < COUNTERS; i++)
+        for (int i = 0; i < COUNTERS; i++) begin
+          kz_counter_e index = kz_counter_e'(i);
           tb_check_equal(counts_after[i], counts_before[i], $sformatf("%s after the exit",
-                                                        kz_counter_e'(i).name()));
+                                                                     index.name()));
+        end
       end
 
       // the age close: the first commit of the new frames
