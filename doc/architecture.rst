@@ -50,7 +50,8 @@ Units
 Shared pieces sit beside the units: the package ``kz_pkg`` with every type
 and constant that crosses a unit boundary, the RAM wrappers
 (``kz_ram_1p``, ``kz_ram_2p``), a FIFO, the reset synchronizer, the clock
-gate wrapper and the CRC-32 networks with their generated tables.
+gate wrapper and the CRC-32 and header check networks with their
+generated tables.
 
 Encode pipeline
 ---------------
@@ -152,7 +153,12 @@ The buffer, the group state, the position, the pages and the CRC make a
 RAMs at a stream switch, so a partial group survives the switch. The first
 page is taken at OPEN and the payload starts at its byte 24. At CLOSE the
 builder writes the three header words into the first page, commits the
-frame to the tier table and releases the frame's unused reservation.
+frame to the tier table and releases the frame's unused reservation. The
+header check is formed from the closed frame's registered fields in one
+144-bit network and registered in the first cycle of the close. The third
+header word, which carries both checks, is written after the other two and
+after the tail bytes have passed the CRC-32, so the extra register costs no
+cycle.
 
 Hot tier
 --------
@@ -225,16 +231,20 @@ staging buffers, each a 1024x64 macro that holds a whole frame image at
 word w of the image. The engine issues one 32-beat read burst per cold
 block, at most every other cycle and at most four outstanding, keeps RREADY
 high and registers every beat before it looks at it. The header is checked
-on the first beat against the request's entry, and the payload words go
-through the 64-bit CRC network as they arrive, with the tail bytes through
-the 8-bit network two per cycle after the last beat. The result is known a
-few cycles after the last beat of the last block.
+as its three words arrive: the entry fields, the zero bits and the window
+code on the first, the starting delta on the second, and the block count
+and header check on the third. The header check network is linear apart
+from its constant, so each header word is steered into its own 64 or 16
+input bits of the one 144-bit network with the others held at zero, and a
+16-bit sum is kept between the words. The payload words go through the
+64-bit CRC network as they arrive, with the tail bytes through the 8-bit
+network two per cycle after the last beat. The result is known a few
+cycles after the last beat of the last block.
 
 The decompressor asks for a frame with one stage request at a time. The
 request is compared with both tags in its first cycle. A hit answers at
 once, and a miss waits for the engine and a buffer that the decompressor
-does not hold, so a demand miss also waits behind a prefetch that is still
-running. The answer names the buffer, and the decompressor holds that
+does not hold. The answer names the buffer, and the decompressor holds that
 buffer from the cycle after the answer until it starts a job of another
 frame. Because the hold is registered on both sides, the unit keeps an
 answered buffer from reuse for two cycles by itself.
@@ -243,7 +253,19 @@ Each good answer starts a lookup of the stream's next sequence through the
 tier table's prefetch client, which pins nothing. A COLD answer that is not
 staged starts a fetch into the buffer that is not held. A retirement or
 eviction of that frame index, from the lookup on, leaves the result
-untagged, and a demand request takes the engine first. The staging read
+untagged, and a demand request takes the engine first.
+
+A prefetch runs with a limit of one burst outstanding. A demand miss of
+another frame raises a stop for one cycle, in which the prefetch issues
+nothing more and goes idle, and the demand starts from the idle engine in
+the next cycle as it would on an idle bus. The engine counts the beats of
+every burst on the bus, whatever job issued it, so at the stop it takes
+the number of bursts still open as bursts to drop, and their beats are
+neither written nor checked. A demand of the frame being prefetched lifts
+the limit instead and waits for the result. With one burst at a time a
+prefetch still brings 256 bytes every read latency plus about 35 cycles,
+some three times the decode rate at a latency of 50 cycles, so it stays
+ahead of the read that follows it. The staging read
 port takes one read per cycle from the decompressor, and the data come two
 cycles later from a register behind the macro, because the macro's read
 time leaves no room for logic.
