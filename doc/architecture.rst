@@ -272,10 +272,32 @@ Power
 -----
 
 ``kz_power`` runs the Q-Channel. It judges a request once a cycle from the
-idle flags of every unit, the port valids, the open frames and the
-time-out, holds migration's watermark and migrate-all starts while a
-request is pending, asks the classifier to close the open frames under
-policy 1, and blocks the ingest and slave ports after an accept.
+idle flags of every unit, the port valids, the held commands, the open
+frames and the time-out, holds migration's watermark and migrate-all starts
+while a request is pending, asks the classifier to close the open frames
+under policy 1, and blocks the ingest and slave ports after an accept.
+
+After an accept nothing may change on its own, so every timer and trigger
+that could run in the stopped state is held or waited for:
+
+- The ingest's age epoch counter, its end flag and the pressure gap hold
+  while the ports are blocked, and their wake terms are off then. An epoch
+  end that would close an old frame, and a flush command not yet marked in
+  the bitmaps, keep the classifier busy, so no close is left to start after
+  the accept.
+- ``kz_regs`` keeps CMD writes made in the stopped state in a four-entry
+  FIFO and sends them after the exit, one every second cycle so that every
+  command stays a one-cycle pulse. A write that finds commands still queued
+  goes behind them. A held command and a command pulse count as work.
+- The hot tier, the tier table and the decompressor count towards
+  quiescence, because a table update and the event it raises can trail
+  migration by a cycle or two, and the decompressor keeps a short history
+  of events.
+
+The checker ``kz_power_chk`` asserts that in the stopped state, with no
+port valid, no APB select and no held command, every unit clock enable is
+low. In the first stopped cycle only the register block, which counts the
+accept, and the ingest, whose receiver takes the closed port, may run.
 
 The units in the table below run on clocks gated by ``kz_icg`` in
 ``kz_top``, and ``kz_power`` forms the enables. Only ``kz_power`` itself
@@ -298,14 +320,16 @@ clock runs for any of these reasons holds the flops that have nothing to do.
    ==================  =============================================================
    kz_ingest           a record beat, a command, a stream status request, a tier
                        check answer, the Q-Channel flush, its own wake (busy, a
-                       frame open while the age epoch runs, a TIMEOUT write or port
-                       block change still to take, its pulses)
+                       frame open while the age epoch runs outside the stopped
+                       state, a TIMEOUT write or port block change still to take,
+                       its pulses)
    kz_ts_enc           work in flight, a beat at its input, an announce in this
    kz_cam              cycle or the last one (the CAM acts on its registered copy
    kz_frame_build      of the announce)
    kz_regs             ``psel_i``, an access in progress, a directory, status or
-                       command pulse out, a HOT_HIGH crossing still to register,
-                       a count or interrupt pulse of any unit
+                       command pulse out, a held command outside the stopped
+                       state, a HOT_HIGH crossing still to register, a count or
+                       interrupt pulse of any unit
    kz_hot              a request at any port (reservation, release, allocation,
                        write, decompressor or migration read), a freed chain
                        waiting in migration, a read returning
@@ -336,7 +360,7 @@ synthesis builds without an enable because its only load value is 0.
 
 Timers are kept off the idle path. The Q-Channel time-out counts only while
 a request is pending, and the ingest's age epoch counts only while a frame
-is open. Inside the CAM each bank's window sets, compare lane and vector
+is open and the block is not stopped. Inside the CAM each bank's window sets, compare lane and vector
 slice have clock gates of their own. The gates' test enables are tied off
 until scan is added.
 

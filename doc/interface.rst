@@ -174,6 +174,13 @@ the previous epoch end is closed. A frame therefore closes between
 ``TIMEOUT`` and ``2 * TIMEOUT`` cycles after it opened, plus at most 300 cycles
 for the close itself. ``TIMEOUT`` of 0 disables it.
 
+Only cycles with ``qacceptn_o`` high count. From the edge that lowers
+``qacceptn_o`` until the edge that raises it (Q_STOPPED and Q_EXIT), the
+epoch counter holds its value and no age close starts, whether or not the
+clock runs. The counter goes on from the held value in the first cycle with
+``qacceptn_o`` high, so an age close after the exit comes in the cycle it
+would have come in had the stopped cycles not been there.
+
 A flush command closes the stream's open frame, or every open frame, ahead
 of any record dispatched after the command. Records already in the buffer
 when the command is written may fall on either side of the close.
@@ -702,7 +709,24 @@ with frames left open.
 ``STATUS.Q_STOPPED`` reads 1 while the block is in the Q-Channel's stopped state, that is from the
 cycle after ``qacceptn_o`` falls until ``qacceptn_o`` rises again. It reads 0 while a request is pending
 or denied. The APB port stays open while the block is stopped, but an APB access is port activity and
-raises ``qactive_o``.
+raises ``qactive_o`` while ``psel_i`` is high.
+
+Writes while the block is stopped take effect at once, as in Q_RUN. A ``MODE`` write applies to the
+stream's next frame, a write of 1 to an ``IRQ_STATUS`` bit clears it and ``irq_o`` follows, and an
+illegal value is ignored and sets ``IRQ_STATUS.CFG_ERROR``. Commands are the exception. A legal
+``CMD`` write whose access finds ``STATUS.Q_STOPPED`` at 1 completes normally on APB, but its command
+is held:
+
+- up to four commands are held, in write order,
+- a ``CMD`` write that finds four commands held is ignored and sets ``IRQ_STATUS.CFG_ERROR``,
+- ``qactive_o`` is high while any command is held,
+- after the exit, the held commands act in write order, one every second cycle, as if written to
+  ``CMD`` in the first, third, fifth and seventh cycle with ``qacceptn_o`` high,
+- a ``CMD`` write made while commands are still held after the exit queues behind them and acts in
+  its turn.
+
+So ``FLUSH`` and ``FLUSH_ALL`` close their frames, ``MIGRATE_ALL`` starts migration and ``REQUEUE``
+requeues its frame only after the exit. ``CMD`` writes outside Q_STOPPED act at once.
 
 A write of ``DIR_INDEX`` reads that tier entry into ``DIR_LO`` and
 ``DIR_HI``, and the write's access phase waits until the entry is there. A
@@ -773,8 +797,9 @@ Q-Channel
 
 The block follows the AMBA Q-Channel protocol. ``qactive_o`` is driven
 combinationally from the port valids (``s_axis_tvalid_i``,
-``s_axi_arvalid_i``, ``s_axi_awvalid_i``, ``psel_i``) and from the units'
-busy state, so it works while clocks are gated.
+``s_axi_arvalid_i``, ``s_axi_awvalid_i``, ``s_axi_wvalid_i``, ``psel_i``),
+from held commands and from the units' busy state, so it works while clocks
+are gated.
 
 ``qreqn_i`` may be asynchronous to ``clk_i`` and passes a two-flop synchronizer. The block's answer to a
 change of ``qreqn_i`` shows at the earliest after the third rising edge of ``clk_i`` that samples the new
@@ -792,7 +817,8 @@ open frames. The states follow the AMBA Q-Channel names.
    Q_REQUEST   0         1           0        request pending: normal operation, migration
                                               held, open frames flushed under policy 1
    Q_STOPPED   0         0           0        ingest and slave ports refuse transfers,
-                                              migration held, ``STATUS.Q_STOPPED`` 1
+                                              migration, age epoch and commands held,
+                                              ``STATUS.Q_STOPPED`` 1
    Q_EXIT      1         0           0        as Q_STOPPED until the synchronizer passes
                                               ``qreqn_i``
    Q_DENIED    0         1           1        normal operation
@@ -812,8 +838,8 @@ Judging a request
 The block judges a request once per cycle from the cycle after the second edge that samples
 ``qreqn_i`` low, until it answers. In each judged cycle the first of these rules that applies decides:
 
-1. A port valid is high (``s_axis_tvalid_i``, ``s_axi_arvalid_i``, ``s_axi_awvalid_i`` or ``psel_i``):
-   the request is denied.
+1. A port valid is high (``s_axis_tvalid_i``, ``s_axi_arvalid_i``, ``s_axi_awvalid_i``,
+   ``s_axi_wvalid_i`` or ``psel_i``): the request is denied.
 2. ``Q_POLICY`` is 0 and a frame is open: the request is denied.
 3. The block is quiescent: the request is accepted.
 4. This is the ``Q_TIMEOUT``-th judged cycle: the request is denied. ``Q_TIMEOUT`` of 0 means no time-out.
@@ -826,13 +852,16 @@ activity, and neither are the block's own frame closes, commits and migration.
 The block is quiescent in a cycle when all of these hold:
 
 - the tier table's init sweep has ended (``STATUS.INIT_DONE`` reads 1),
-- the ingest buffer holds no record, and the receiver, the classifier (no close pending) and the output
-  stage of the ingest unit are idle,
+- no command is held and no command written to ``CMD`` is still on its way to its unit,
+- the ingest buffer holds no record, and the receiver, the classifier and the output stage of the
+  ingest unit are idle, with no close pending (a flush command not yet applied and an age epoch end
+  that closes a frame count as pending closes),
 - the time-series encoder, the CAM and the frame builder hold no beat and no work, so every closed frame
   has been committed to the tier table,
 - migration has no frame in progress, no free or eviction pending and no trigger that the hold does
   not block, and every burst it issued on the master port has had its write response,
 - the read port has no read burst accepted and not completed and no write burst in progress,
+- the hot tier, the tier table and the decompressor have no request, update, event or job in flight,
 - no cold fetch or prefetch is pending or running, and every read burst it issued on the master port
   has had its last beat,
 - no port valid is high,
@@ -852,8 +881,9 @@ denied, and the stream's next record opens a new frame with the next sequence.
 
 Under ``Q_POLICY`` 2 the request is accepted with frames left open. Every stream context stays in place,
 and the open frames continue when the block runs again. Accept permits the clock to stop, not the power
-to be removed. The age timeout (``TIMEOUT``) counts clock cycles, so it stops with the clock. If the
-clock keeps running while the block is stopped, an age close can still run and makes ``qactive_o`` high.
+to be removed. The age timeout (``TIMEOUT``) does not count while the block is stopped (see Frames). With
+the clock left running after the accept for any number of ``TIMEOUT`` periods, no frame closes and
+``qactive_o`` does not rise by itself.
 
 While a request is pending or accepted, migration starts no frame for the watermark or for
 ``MIGRATE_ALL``. A frame starts when MIGRATING is written, and up to eight frames may have started
@@ -866,14 +896,18 @@ After accept
 
 From the edge that lowers ``qacceptn_o`` until the edge that raises it, ``s_axis_tready_o``,
 ``s_axi_arready_o``, ``s_axi_awready_o`` and ``s_axi_wready_o`` are low. A valid raised in this time
-waits and makes ``qactive_o`` high. The APB port keeps working. ``Q_ACCEPTS`` counts each accept and
-``Q_DENIES`` each deny, both in the cycle the answer shows, and each deny sets ``IRQ_STATUS.Q_DENY`` in
-that same cycle. The release is exact: ``qacceptn_o`` rises, or ``qdeny_o`` falls, after the third edge
-that samples ``qreqn_i`` high.
+waits and makes ``qactive_o`` high. The APB port keeps working, and commands written meanwhile are
+held (see Registers). ``Q_ACCEPTS`` counts each accept and ``Q_DENIES`` each deny, both in the cycle the
+answer shows, and each deny sets ``IRQ_STATUS.Q_DENY`` in that same cycle. The release is exact:
+``qacceptn_o`` rises, or ``qdeny_o`` falls, after the third edge that samples ``qreqn_i`` high.
+
+After an accept, nothing in the block changes state on its own while ``qreqn_i`` stays low, whether or
+not the clock is stopped. The age epoch holds, migration starts no frame and no frame closes. Only the
+``Q_ACCEPTS`` count of the accept itself and what an APB access writes change.
 
 ``qactive_o`` is driven combinationally, so it works while clocks are gated. It is high while a port
-valid is high or any of the unit conditions of quiescence above does not hold (init sweep included).
-Open frames alone do not raise it.
+valid is high or any of the unit conditions of quiescence above does not hold (init sweep and held
+commands included). Open frames alone do not raise it.
 
 Reset during a handshake
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -945,5 +979,7 @@ Requests that meet
                                     increment
    IRQ_STATUS clear and a new       the bit stays set
    event
+   CMD write and the stopped state  the command is held until the exit, and
+                                    other register writes act at once
    two streams' records             dispatched in arrival order
    ===============================  ===========================================
