@@ -380,7 +380,8 @@ module kz_cold_fetch
   assign pf_running = (pf_state_q == CF_PF_FETCH) && engine_busy && !engine_done;
   assign pf_same = (req_q.idx == engine_job_q.idx) && (req_q.seq == engine_job_q.seq)
                 && (req_q.entry.loc == engine_job_q.entry.loc);
-  assign pf_yield = pf_running && (req_state_q == CF_REQ_WAIT) && (wait_hit == '0) && (!pf_same || job_evt_q);
+  assign pf_yield = pf_running && (req_state_q == CF_REQ_WAIT) && (wait_hit == '0)
+                 && (!pf_same || job_evt_q);
 
   always_comb begin
     pf_state_d = pf_state_q;
