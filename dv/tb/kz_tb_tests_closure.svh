@@ -245,8 +245,6 @@
 
   // BASE OF THE STOPPED-STATE TESTS
   class kz_stopped_test extends kz_power_test;
-    bit [31:0] counts[COUNTERS];
-
     function new(string name, kz_env env);
       super.new(name, env);
     endfunction
