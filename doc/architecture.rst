@@ -289,10 +289,10 @@ that could run in the stopped state is held or waited for:
   FIFO and sends them after the exit, one every second cycle so that every
   command stays a one-cycle pulse. A write that finds commands still queued
   goes behind them. A held command and a command pulse count as work.
-- The hot tier, the tier table and the decompressor count towards
-  quiescence, because a table update and the event it raises can trail
-  migration by a cycle or two, and the decompressor keeps a short history
-  of events.
+- The tier table and the decompressor count towards quiescence, because a
+  table update and the event it raises can trail migration by a cycle or
+  two, and the decompressor keeps a short history of events. The hot tier
+  serves only units that already count, so it is left out.
 
 The checker ``kz_power_chk`` asserts that in the stopped state, with no
 port valid, no APB select and no held command, every unit clock enable is

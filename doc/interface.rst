@@ -861,7 +861,7 @@ The block is quiescent in a cycle when all of these hold:
 - migration has no frame in progress, no free or eviction pending and no trigger that the hold does
   not block, and every burst it issued on the master port has had its write response,
 - the read port has no read burst accepted and not completed and no write burst in progress,
-- the hot tier, the tier table and the decompressor have no request, update, event or job in flight,
+- the tier table and the decompressor have no request, update, event or job in flight,
 - no cold fetch or prefetch is pending or running, and every read burst it issued on the master port
   has had its last beat,
 - no port valid is high,

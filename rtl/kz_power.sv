@@ -114,13 +114,12 @@ module kz_power
   assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || axi_wvalid_i || psel_i;
 
   // A command held while stopped, or on its way to its unit, counts as work.
-  // So do the hot tier, the tier table and the decompressor, whose requests,
-  // table updates and event history can trail the other units by a few
-  // cycles and would otherwise run on in the stopped state.
+  // So do the tier table and the decompressor, whose table updates and event
+  // history can trail migration by a few cycles and would otherwise run on in
+  // the stopped state. The hot tier only serves units counted here.
   assign units_idle = init_done_i
                    && !cmd_held_i
                    && !cmd_valid_i
-                   && hot_idle_i
                    && tier_idle_i
                    && decomp_idle_i
                    && ingest_idle_i

@@ -85,8 +85,8 @@ module kz_power_chk
   end
 
   assign port_active = axis_tvalid_i || axi_arvalid_i || axi_awvalid_i || axi_wvalid_i || psel_i;
-  assign units_idle = init_done_i && !cmd_held_i && !cmd_valid_i && hot_idle_i && tier_idle_i
-                   && decomp_idle_i && ingest_idle_i && ts_idle_i && cam_idle_i && build_idle_i
+  assign units_idle = init_done_i && !cmd_held_i && !cmd_valid_i && tier_idle_i && decomp_idle_i
+                   && ingest_idle_i && ts_idle_i && cam_idle_i && build_idle_i
                    && migrate_idle_i && bursts_idle_i && read_idle_i;
   assign quiescent = units_idle && !port_active
                   && ((cfg_i.q_policy == Q_POLICY_RETAIN) || !ingest_open_i);

@@ -162,9 +162,9 @@ module tb;
   endfunction
 
   // Every unit condition of quiescence: the idle inputs, no command held or
-  // just sent, and the hot tier, tier table and decompressor with no work
+  // just sent, and the tier table and decompressor with no work
   function automatic bit m_units_idle();
-    return (&unit_idle) && !cmd_held && !wake[0] && !wake[4] && !wake[10] && !wake[11];
+    return (&unit_idle) && !cmd_held && !wake[0] && !wake[10] && !wake[11];
   endfunction
 
   function automatic bit m_quiescent();
