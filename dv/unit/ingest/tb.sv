@@ -581,6 +581,7 @@ module tb;
     res_e    res;
     int      alloc;
     checks++;
+    if (port_block) fail($sformatf("CLOSE of stream %0d while the port is blocked", s));
     if (!m_open[s]) begin
       fail($sformatf("CLOSE of stream %0d, which has no open frame", s));
       return;
@@ -832,8 +833,8 @@ module tb;
         announce_stream = 32'(announce.stream);
       end
 
-      // late timeout
-      if (cfg.timeout != 0) begin
+      // late timeout, not counted while the port is blocked
+      if (cfg.timeout != 0 && !port_block) begin
         for (int s = 0; s < STREAMS; s++) begin
           if (m_open[s] && cycle == m_open_cycle[s] + 2 * cfg.timeout + TIMEOUT_LATE) begin
             fail($sformatf(
@@ -1314,6 +1315,44 @@ module tb;
     finish_test();
   endtask
 
+  // While the port is blocked, as in the Q-Channel's stopped state, the age
+  // epoch holds and the unit clock stops, so every frame closes as many
+  // cycles later as the block lasted
+  task automatic test_timeout_blocked();
+    int unsigned open_before;
+    int unsigned block_start;
+    int unsigned gated;
+    start_test("timeout while blocked");
+    cfg.timeout = 300;
+    gated = 0;
+    for (int round = 0; round < 8; round++) begin
+      send(round % 3, 8 + round);
+      wait_idle();
+      wait_cycles($urandom_range(0, 2 * cfg.timeout));
+      open_before = open_count();
+      @(negedge clk);
+      port_block  = 1'b1;
+      block_start = cycle;
+      repeat ($urandom_range(2, 6) * cfg.timeout) begin
+        @(negedge clk);
+        if (!clk_enable) gated++;
+      end
+      expect_equal("frames open at the end of a block", open_count(), open_before);
+      port_block = 1'b0;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (m_open[s]) m_open_cycle[s] += cycle - block_start;
+      end
+    end
+    wait_cycles(2 * cfg.timeout + TIMEOUT_LATE);
+    expect_equal("frames open after the timeout", open_count(), 0);
+    checks++;
+    if (closes_timeout == 0 || gated == 0) begin
+      fail("no timeout close, or the unit clock never stopped while blocked");
+    end
+    cfg.timeout = 0;
+    finish_test();
+  endtask
+
   task automatic test_backpressure();
     start_test("overflow backpressure");
     ready_percent = 0;
@@ -1711,6 +1750,7 @@ module tb;
     if (only == "" || only == "modes") test_modes();
     if (only == "" || only == "flush") test_flush();
     if (only == "" || only == "timeout") test_timeout();
+    if (only == "" || only == "timeout") test_timeout_blocked();
     if (only == "" || only == "backpressure") test_backpressure();
     if (only == "" || only == "drop_oldest") test_drop_oldest();
     if (only == "" || only == "reservation") test_reservation();
