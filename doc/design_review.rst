@@ -9,6 +9,10 @@ taken into the plan and the specification, and the test or run that covers
 it. A test marked *planned* does not exist yet, because the unit it needs
 is not built.
 
+A code review of the landed RTL and testbench found the cases of the
+second table. They were fixed in the specification and the RTL, each with a
+test that fails on the design as it stood.
+
 .. table:: Findings
 
    =====  ========  ===============================================  ===============================================  ================================
@@ -70,4 +74,32 @@ is not built.
    R-4    serious   A flush at every Q-Channel accept leaves one     Q policy 2 accepts with frames left open;        ``q_accept`` (clock stopped and
                     reading per frame, so a stream keeps only 16     accept permits stopping the clock, not removing  restarted, frames continue)
                     readings.                                        power.
+   =====  ========  ===============================================  ===============================================  ================================
+
+.. table:: Findings in the landed design
+
+   =====  ========  ===============================================  ===============================================  ================================
+   id     severity  failing case                                     fix                                              covered by
+   =====  ========  ===============================================  ===============================================  ================================
+   C-1    serious   A bit flipped in the cold ring in the mode,      A CRC-16 of header bytes 0 to 17 in bytes 18     ``cold_errors``,
+                    window, first timestamp or starting delta of a   and 19, written at commit. The fetch checks it,  ``cold_header_bytes``,
+                    header passes the fetch, so a TS frame reads     the fields fixed to zero and the window code,    ``frame_build`` and
+                    back OKAY with wrong values.                     and fails like a CRC error.                      ``cold_fetch`` unit tests
+   C-2    serious   Under Q policy 2 with the clock left running     The age epoch, its end flag and the pressure     ``q_stopped_still``,
+                    after an accept, frames age, close and commit    gap hold while the ports are blocked. A pending  ``q_accept_age``, ingest unit
+                    while the block is stopped, and qactive_o        age close or flush keeps the classifier busy.    test, stopped-clock assertions
+                    rises.
+   C-3    serious   A FLUSH, FLUSH_ALL or REQUEUE written while the  CMD writes while stopped are held, up to four    ``q_apb_stopped``, ``regs`` unit
+                    block is stopped acts at once, so frames close   in write order, and sent after the exit. Held    test
+                    and entries change while stopped.                commands raise qactive_o and block an accept.
+   C-4    minor     A W beat alone neither denies a request nor      s_axi_wvalid_i is port activity like             ``q_wvalid_deny``,
+                    raises qactive_o, so an accept can stop the      s_axi_awvalid_i.                                 ``q_wvalid_active``, ``power``
+                    block with a write burst on the slave port.                                                       unit test
+   C-5    minor     A tier event just after migration's last table   The tier table and the decompressor count        stopped-clock assertions in
+                    update moves the decompressor's event history    towards quiescence.                              ``q_deny_activity`` and
+                    in the first stopped cycles.                                                                      ``q_bursts``
+   C-6    minor     A demand miss of a COLD frame waits behind a     A prefetch keeps one burst outstanding and       ``cold_demand_priority``,
+                    running prefetch of another frame of up to 20    stops at its burst boundary for a demand miss    ``cold_fetch`` unit test
+                    blocks (575 to 765 cycles against 133 alone at   of another frame.
+                    a read latency of 40).
    =====  ========  ===============================================  ===============================================  ================================
