@@ -269,7 +269,7 @@ module kz_tb;
               {apb.pready, q.qacceptn, q.qdeny, q.qactive, ctl.irq}
           ))
         tb_fail("a control output of the block is unknown");
-      if (ctl.rst_n === 1'b1 && (axis.tvalid || host.arvalid || host.awvalid || apb.psel) &&
+      if (ctl.rst_n === 1'b1 && (axis.tvalid || host.arvalid || host.awvalid || host.wvalid || apb.psel) &&
           q.qactive !== 1'b1)
         tb_fail("qactive_o low with a port valid high");
     end
