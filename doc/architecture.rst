@@ -88,12 +88,21 @@ pass through the same stages untouched, so the order of all beats is kept.
 The bytes of each record leave as one segment from a queue of four
 segments.
 
+The first stage also forms t - prev_t and ref + delta for the state update
+of the second, so the second stage has no 32-bit adder. All four sums are
+split at bit 16. The low halves are added as the record moves from the job
+queue into the head register, and the issue cycle adds the high halves.
+After a swap or a state update the low halves of a waiting record are
+added again from the head register, in the cycle in which the record
+waits for the new state anyway, so no record issues later than with
+single-cycle adders.
+
 A stream's state (reference, delta, previous timestamp, the last two
 residuals with their re-anchor flags, previous value, the frame's start
 delta, the pending bits) is 187 bits in three 64x64 RAMs. The ramp test
 sits beside the class decode in the code stage as an 8-bit sum and compare
-(r + prev2_r = 2 prev_r) and reuses the re-anchor's t - prev_t subtractor,
-so the state still moves in one cycle. One stream is held in a working register set. The announce fills a
+(r + prev2_r = 2 prev_r) and reuses the re-anchor's t - prev_t from the
+first stage, so the state still moves in one cycle. One stream is held in a working register set. The announce fills a
 second set, which is swapped in at the stream change once no job in the
 pipeline still updates the first, so back-to-back records of one stream
 never touch the RAMs. A missed announce costs a demand read of three

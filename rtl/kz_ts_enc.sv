@@ -172,6 +172,8 @@ module kz_ts_enc
     logic [31:0] v;
     logic [31:0] r;
     logic [31:0] d;
+    logic [31:0] gap;     // t - prev_t
+    logic [31:0] grid;    // ref + delta
   } x_item_t;
 
   typedef struct packed {
@@ -285,26 +287,92 @@ module kz_ts_enc
   end
 
   // ==========================================================================
+  // LOW HALVES
+  // ==========================================================================
+  // The four sums of a record are split at bit 16. The low halves are added
+  // a cycle ahead, from the queue head as it moves into the head register,
+  // and the issue cycle adds only the high halves, so no 32-bit carry chain
+  // runs in one cycle. The residual t - ref - delta takes a carry-save step
+  // first. When the context changes under a waiting record, its halves are
+  // added again from the head register, in the cycle that a record waits
+  // after a swap or after the record before it anyway.
+  typedef struct packed {
+    logic [16:0] r;
+    logic [16:0] d;
+    logic [16:0] gap;
+    logic [16:0] grid;
+  } low_t;
+
+  logic        low_from_head;  // halves of the waiting record are stale
+  logic [15:0] low_t_in;
+  logic [15:0] low_v_in;
+  logic [15:0] r_sum;          // carry-save terms of t - ref - delta
+  logic [15:0] r_carry;
+  low_t        low_d;
+  low_t        low_q;
+  logic        low_en;
+  logic        low_ok_q;
+  logic        low_ok_d;
+  logic        ctx_moved;
+
+  assign low_from_head = head_valid_q && head_q.kind == JOB_REC && !low_ok_q;
+  assign low_t_in      = low_from_head ? head_q.t[15:0] : queue_head.t[15:0];
+  assign low_v_in      = low_from_head ? head_q.v[15:0] : queue_head.v[15:0];
+
+  assign r_sum   = low_t_in ^ ~ctx_q.ref_t[15:0] ^ ~ctx_q.delta[15:0];
+  assign r_carry = {(low_t_in[14:0] & ~ctx_q.ref_t[14:0]) | (low_t_in[14:0] & ~ctx_q.delta[14:0])
+                  | (~ctx_q.ref_t[14:0] & ~ctx_q.delta[14:0]), 1'b1};
+
+  assign low_d.r    = {1'b0, r_sum} + {1'b0, r_carry} + 17'd1;
+  assign low_d.d    = {1'b0, low_v_in} + {1'b0, ~ctx_q.prev_v[15:0]} + 17'd1;
+  assign low_d.gap  = {1'b0, low_t_in} + {1'b0, ~ctx_q.prev_t[15:0]} + 17'd1;
+  assign low_d.grid = {1'b0, ctx_q.ref_t[15:0]} + {1'b0, ctx_q.delta[15:0]};
+
+  // A record at the head cannot issue while its halves are stale, so no pop
+  // meets a pass from the head register.
+  assign ctx_moved = swap || (x_fire && x_q.kind == JOB_REC);
+  assign low_en    = low_from_head || queue_pop;
+  assign low_ok_d  = !ctx_moved && (low_en || (low_ok_q && head_valid_q && !issue));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_ok_q <= 1'b0;
+    end else if (low_ok_d || low_ok_q) begin
+      low_ok_q <= low_ok_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q <= '0;
+    end else if (low_en) begin
+      low_q <= low_d;
+    end
+  end
+
+  // ==========================================================================
   // ISSUE AND RESIDUAL STAGE
   // ==========================================================================
   // A record reads the state that the stage after it writes, so it issues
-  // only when that stage holds no job of the working stream. The expected
-  // timestamp ref + delta is registered to keep the adder off the residual
-  // path, and a record waits for it one cycle after ref or delta change.
-  // OPEN and CLOSE read the context only in the next stage, so they issue in
-  // the cycle of their own swap.
+  // only when that stage holds no job of the working stream and its low
+  // halves were added from the state as it is. OPEN and CLOSE read the
+  // context only in the next stage, so they issue in the cycle of their own
+  // swap.
   logic           x_ready;
   logic           issue_ok;
-  logic           expect_stale_q;
-  logic           expect_stale_d;
-  logic    [31:0] expect_q;
+  logic    [15:0] head_sum;
+  logic    [15:0] head_carry;
+  logic    [15:0] r_high;
+  logic    [15:0] d_high;
+  logic    [15:0] gap_high;
+  logic    [15:0] grid_high;
   x_item_t        x_d;
 
   always_comb begin
     if (!head_ts) begin
       issue_ok = 1'b1;
     end else if (head_q.kind == JOB_REC) begin
-      issue_ok = head_hit && !x_ts && !expect_stale_q;
+      issue_ok = head_hit && !x_ts && low_ok_q;
     end else begin
       issue_ok = head_hit || swap;
     end
@@ -312,34 +380,28 @@ module kz_ts_enc
 
   assign x_ready = !x_valid_q || x_fire;
   assign issue = head_valid_q && x_ready && issue_ok;
-  assign expect_stale_d = swap || (x_fire && x_q.kind == JOB_REC);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expect_stale_q <= 1'b0;
-    end else if (expect_stale_d || expect_stale_q) begin
-      expect_stale_q <= expect_stale_d;
-    end
-  end
+  assign head_sum   = head_q.t[31:16] ^ ~ctx_q.ref_t[31:16] ^ ~ctx_q.delta[31:16];
+  assign head_carry = (head_q.t[30:15] & ~ctx_q.ref_t[30:15]) | (head_q.t[30:15] & ~ctx_q.delta[30:15])
+                    | (~ctx_q.ref_t[30:15] & ~ctx_q.delta[30:15]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expect_q <= '0;
-    end else if (expect_stale_q) begin
-      expect_q <= add_select(ctx_q.ref_t, ctx_q.delta, 1'b0);
-    end
-  end
+  assign r_high      = head_sum + head_carry + 16'(low_q.r[16]);
+  assign d_high      = head_q.v[31:16] + ~ctx_q.prev_v[31:16] + 16'(low_q.d[16]);
+  assign gap_high    = head_q.t[31:16] + ~ctx_q.prev_t[31:16] + 16'(low_q.gap[16]);
+  assign grid_high   = ctx_q.ref_t[31:16] + ctx_q.delta[31:16] + 16'(low_q.grid[16]);
 
   // The first record of a frame meets ref = first_ts - delta and prev_v = 0,
   // so its residual is zero and its value difference is the value.
   always_comb begin
-    x_d      = '0;
-    x_d.kind = head_q.kind;
-    x_d.beat = head_q.beat;
-    x_d.t    = head_q.t;
-    x_d.v    = head_q.v;
-    x_d.r    = ctx_q.first ? '0 : sub_select(head_q.t, expect_q);
-    x_d.d    = ctx_q.first ? head_q.v : sub_select(head_q.v, ctx_q.prev_v);
+    x_d        = '0;
+    x_d.kind   = head_q.kind;
+    x_d.beat   = head_q.beat;
+    x_d.t      = head_q.t;
+    x_d.v      = head_q.v;
+    x_d.r      = ctx_q.first ? '0 : {r_high, low_q.r[15:0]};
+    x_d.d      = ctx_q.first ? head_q.v : {d_high, low_q.d[15:0]};
+    x_d.gap    = {gap_high, low_q.gap[15:0]};
+    x_d.grid   = {grid_high, low_q.grid[15:0]};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -505,8 +567,8 @@ module kz_ts_enc
       ctx_en = 1'b1;
     end else begin
       if (x_fire && x_q.kind == JOB_REC) begin
-        ctx_d.ref_t        = grid_kept ? add_select(ctx_q.ref_t, ctx_q.delta, 1'b0) : x_q.t;
-        ctx_d.delta        = anchor ? sub_select(x_q.t, ctx_q.prev_t) : ctx_q.delta;
+        ctx_d.ref_t        = grid_kept ? x_q.grid : x_q.t;
+        ctx_d.delta        = anchor ? x_q.gap : ctx_q.delta;
         ctx_d.prev_t       = x_q.t;
         ctx_d.prev2_r      = ctx_q.prev_r;
         ctx_d.prev2_anchor = ctx_q.prev_anchor;

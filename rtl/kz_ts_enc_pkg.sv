@@ -99,23 +99,6 @@ package kz_ts_enc_pkg;
     return 7'd34;
   endfunction
 
-  // The upper half is added for both carries and selected by the lower
-  // half's carry, so that no 32-bit carry chain is built.
-  function automatic logic [31:0] add_select(input logic [31:0] a, input logic [31:0] b,
-                                             input logic carry);
-    logic [16:0] low;
-    logic [15:0] high;
-    logic [15:0] high_carry;
-    low        = {1'b0, a[15:0]} + {1'b0, b[15:0]} + 17'(carry);
-    high       = a[31:16] + b[31:16];
-    high_carry = a[31:16] + b[31:16] + 16'd1;
-    return {low[16] ? high_carry : high, low[15:0]};
-  endfunction
-
-  function automatic logic [31:0] sub_select(input logic [31:0] a, input logic [31:0] b);
-    return add_select(a, ~b, 1'b1);
-  endfunction
-
   function automatic logic [31:0] zigzag(input logic [31:0] d);
     return {d[30:0], 1'b0} ^ {32{d[31]}};
   endfunction

@@ -29,8 +29,14 @@ module kz_ts_enc_chk
     input logic         [         6:0] ctx_prev2_r,
     input logic                        ctx_prev_anchor,
     input logic                        ctx_prev2_anchor,
-    input logic         [        31:0] expect_q,
-    input logic                        expect_stale_q,
+    input logic         [        31:0] ctx_prev_v,
+    input logic                        low_ok_q,
+    input logic         [        31:0] head_t,
+    input logic         [        31:0] head_v,
+    input logic         [        31:0] issue_r,
+    input logic         [        31:0] issue_d,
+    input logic         [        31:0] issue_gap,
+    input logic         [        31:0] issue_grid,
     input kz_announce_t                announce_i,
     input logic         [ STREAMS-1:0] pass_open_q,
     input logic                        ram_demand,
@@ -192,9 +198,13 @@ module kz_ts_enc_chk
   assert property (issue && head_kind == JOB_REC |-> !x_ts)
   else $error("kz_ts_enc: record issued before the state of the last job was written");
 
-  a_expect_current :
-  assert property (issue && head_kind == JOB_REC |-> expect_q == ctx_ref_t + ctx_delta)
-  else $error("kz_ts_enc: record issued with a stale ref + delta");
+  // The sums are added in halves, from state taken in an earlier cycle
+  a_issue_sums :
+  assert property (issue && head_kind == JOB_REC |-> issue_grid == ctx_ref_t + ctx_delta
+                   && issue_gap == head_t - ctx_prev_t
+                   && (ctx_first || issue_r == head_t - ctx_ref_t - ctx_delta
+                       && issue_d == head_v - ctx_prev_v))
+  else $error("kz_ts_enc: record issued with sums of a stale head or context");
 
   a_swap_when_drained :
   assert property (swap |-> !x_ts && !c_ts && pf_full)
@@ -248,7 +258,7 @@ module kz_ts_enc_chk
   a_reset_empty :
   assert property (!started_q |-> !ctx_valid_q && !pf_full && !pf_read_q && !x_valid_q
                    && !c_valid_q && rec_pos_q == '0 && ts_open_q == '0 && written_q == '0
-                   && ctx_pend_count == '0 && !expect_stale_q && power_idle_o)
+                   && ctx_pend_count == '0 && !low_ok_q && power_idle_o)
   else $error("kz_ts_enc: state held across reset");
 
   // ==========================================================================
@@ -305,8 +315,14 @@ bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
     .ctx_prev2_r     (ctx_q.prev2_r),
     .ctx_prev_anchor (ctx_q.prev_anchor),
     .ctx_prev2_anchor(ctx_q.prev2_anchor),
-    .expect_q        (expect_q),
-    .expect_stale_q  (expect_stale_q),
+    .ctx_prev_v      (ctx_q.prev_v),
+    .low_ok_q        (low_ok_q),
+    .head_t          (head_q.t),
+    .head_v          (head_q.v),
+    .issue_r         (x_d.r),
+    .issue_d         (x_d.d),
+    .issue_gap       (x_d.gap),
+    .issue_grid      (x_d.grid),
     .announce_i      (announce_i),
     .pass_open_q     (pass_open_q),
     .ram_demand      (u_ctx.want_demand),
