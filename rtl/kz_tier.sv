@@ -349,12 +349,16 @@ module kz_tier
   logic         commit_retires;
 
   // The old entry is on the RAM output during the write phase of a commit.
+  // That read comes late, so it sets the valid bit alone, with kind and
+  // index taken as if the commit retired. No other event meets the write
+  // phase of a commit, and every consumer reads kind and index only with
+  // valid.
   assign commit_retires = commit_write_q && (ram_rdata.state != TIER_EMPTY);
 
   always_comb begin
     evt_d = '0;
-    if (commit_retires) begin
-      evt_d.valid = 1'b1;
+    if (commit_write_q) begin
+      evt_d.valid = commit_retires;
       evt_d.kind  = TIER_EVT_RETIRE;
       evt_d.idx   = commit_i.idx;
     end else if (upd_grant && migrate_upd_entry_i.state == TIER_COLD) begin
