@@ -152,13 +152,23 @@ module kz_decomp_fetch
     end
   end
 
+  // The pop comes late from the LZSS parse, so it only picks between counts
+  // formed from registers, here and at the word count.
+  logic [BUF_COUNT_W-1:0] credit_up;
+  logic [BUF_COUNT_W-1:0] credit_down;
+
+  assign credit_up   = credit_q + 1'b1;
+  assign credit_down = credit_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= '0;
     end else if (flush_i) begin
       credit_q <= '0;
-    end else if (load_data != buf_pop) begin
-      credit_q <= load_data ? credit_q + 1'b1 : credit_q - 1'b1;
+    end else if (buf_pop) begin
+      credit_q <= load_data ? credit_q : credit_down;
+    end else if (load_data) begin
+      credit_q <= credit_up;
     end
   end
 
@@ -341,13 +351,21 @@ module kz_decomp_fetch
     end
   end
 
+  logic [BUF_COUNT_W-1:0] count_up;
+  logic [BUF_COUNT_W-1:0] count_down;
+
+  assign count_up   = buf_count_q + 1'b1;
+  assign count_down = buf_count_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_count_q <= '0;
     end else if (flush_i) begin
       buf_count_q <= '0;
-    end else if (buf_push != buf_pop) begin
-      buf_count_q <= buf_push ? buf_count_q + 1'b1 : buf_count_q - 1'b1;
+    end else if (buf_pop) begin
+      buf_count_q <= buf_push ? buf_count_q : count_down;
+    end else if (buf_push) begin
+      buf_count_q <= count_up;
     end
   end
 
