@@ -429,6 +429,8 @@ module kz_ingest_class
           state_next   = ST_CLOSE;
         end else if (select_record) begin
           rec_en = 1'b1;
+          target_en = 1'b1;
+          target_d = buf_class_head_i.stream;
           ctx_cs = 1'b1;
           ctx_addr = buf_class_head_i.stream;
           state_next = ST_LOAD;
@@ -741,7 +743,10 @@ module kz_ingest_class
   logic [STREAM_W-1:0] close_stream;
   logic                streams_wake;
 
-  assign close_stream = (state_q == ST_CLOSE) ? target_q : stream;
+  // The target also takes the stream of every record, so that a limit close
+  // finds it there too and the sequence lookup for the work queue starts
+  // from a register and not from the state.
+  assign close_stream = target_q;
 
   kz_ingest_streams u_streams (
       .clk_i                       (clk_i),
