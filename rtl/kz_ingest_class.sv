@@ -195,10 +195,15 @@ module kz_ingest_class
   // decides from flops, because its decision fans out to the buffer, the
   // work queue and the context RAM. The frame settings and the limit are
   // therefore sampled a cycle before the decision.
-  logic           [      RAW_LEN_W:0] load_raw;
+  logic           [    RAW_LEN_W-1:0] load_raw;
   logic           [         WC_W-1:0] load_worst;
   logic           [         WC_W-1:0] load_wc;
-  logic           [           WC_W:0] load_wc_rounded;
+  logic           [      RAW_LEN_W:0] limit_left;
+  logic                               load_limit_ok;
+  logic           [           WC_W:0] round_add;
+  logic                               round_carry;
+  logic           [FRAME_PAGES_W-1:0] resv_low;
+  logic           [FRAME_PAGES_W-1:0] resv_high;
   logic           [FRAME_PAGES_W-1:0] load_resv;
   logic                               load_space_ok;
   kz_stream_cfg_t                     load_cfg;
@@ -220,24 +225,41 @@ module kz_ingest_class
   logic           [FRAME_PAGES_W-1:0] open_resv_q;
   logic                               open_mode_bad_q;
 
-  assign load_raw = {1'b0, ctx_rdata.raw_len} + (RAW_LEN_W + 1)'(rec_q.len);
+  assign load_raw = ctx_rdata.raw_len + RAW_LEN_W'(rec_q.len);
   assign load_worst = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
   assign load_wc = ctx_rdata.wc + load_worst;
   assign load_cfg = stream_cfg_i[stream];
   assign load_open_wc = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(load_cfg.mode, rec_q.len));
 
-  // pages_of(load_wc) with the rounding moved to the record's side, so that
-  // the late read data passes one adder
-  assign load_wc_rounded = {1'b0, ctx_rdata.wc}
-                         + ((WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1));
-  assign load_resv = FRAME_PAGES_W'(load_wc_rounded >> $clog2(PAGE_BYTES));
+  // The late read data meet the frame limit in a compare only, against the
+  // limit less the record.
+  assign limit_left    = {1'b0, cfg_i.frame_limit} - (RAW_LEN_W + 1)'(rec_q.len);
+  assign load_limit_ok = !limit_left[RAW_LEN_W] && ({1'b0, ctx_rdata.raw_len} <= limit_left);
 
-  // Room for the new reservation, compared as available plus held pages
-  // against the new total so that the sum runs beside the page adder. Only
-  // this unit's reservations lower the available pages, and the last one
-  // shows in the count by now, so the answer still holds in ST_EVAL.
-  assign load_space_ok = ({1'b0, hot_avail_pages_i} + (PAGE_COUNT_W + 1)'(ctx_rdata.resv))
-                       >= (PAGE_COUNT_W + 1)'(load_resv);
+  // pages_of(load_wc) with the rounding moved to the record's side. The read
+  // data's page bits are added to the record's, once with and once without
+  // the carry of the byte bits, which only picks.
+  assign round_add   = (WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1);
+  assign round_carry = 1'(({1'b0, ctx_rdata.wc[7:0]} + {1'b0, round_add[7:0]}) >> 8);
+  assign resv_low    = FRAME_PAGES_W'(ctx_rdata.wc[WC_W-1:8]) + FRAME_PAGES_W'(round_add[WC_W:8]);
+  assign resv_high   = resv_low + 1'b1;
+  assign load_resv   = round_carry ? resv_high : resv_low;
+
+  // Room for the new reservation. An open frame always holds the whole pages
+  // of its worst-case count, so the new pages come to the record's page bits
+  // plus the carry less one if the count has a partial page. The available
+  // pages less the record's page bits are formed beside the read, and the
+  // read data only pick one of three tests. Only this unit's reservations
+  // lower the available pages, and the last one shows in the count by now,
+  // so the answer still holds in ST_EVAL.
+  logic [PAGE_COUNT_W:0] avail_left;  // signed
+  logic                  partial_page;
+
+  assign avail_left    = {1'b0, hot_avail_pages_i} - (PAGE_COUNT_W + 1)'(round_add[WC_W:8]);
+  assign partial_page  = ctx_rdata.wc[7:0] != '0;
+  assign load_space_ok = (round_carry == partial_page) ? !avail_left[PAGE_COUNT_W]
+                       : round_carry ? (!avail_left[PAGE_COUNT_W] && avail_left != '0)
+                                     : (!avail_left[PAGE_COUNT_W] || avail_left == '1);
 
   // Record appended to its stream's open frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,11 +274,11 @@ module kz_ingest_class
       eval_space_ok_q <= 1'b0;
     end else if (ctx_en) begin
       eval_open_q     <= stream_open;
-      eval_limit_ok_q <= load_raw <= (RAW_LEN_W + 1)'(cfg_i.frame_limit);
-      eval_raw_q      <= load_raw[RAW_LEN_W-1:0];
+      eval_limit_ok_q <= load_limit_ok;
+      eval_raw_q      <= load_raw;
       eval_wc_q       <= load_wc;
       eval_resv_q     <= load_resv;
-      eval_need_q     <= load_resv - ctx_rdata.resv;
+      eval_need_q     <= round_carry ? resv_high - ctx_rdata.resv : resv_low - ctx_rdata.resv;
       eval_mode_bad_q <= !length_ok(rec_mode_q, rec_q.len);
       eval_space_ok_q <= load_space_ok;
     end

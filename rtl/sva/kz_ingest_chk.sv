@@ -32,6 +32,10 @@ module kz_ingest_chk
     input logic          [             31:0] epoch_left,
     input logic                              epoch_end,
     input logic          [              2:0] class_state,
+    input logic                              class_ctx_load,
+    input logic                              class_stream_open,
+    input logic          [         WC_W-1:0] class_ctx_wc,
+    input logic          [FRAME_PAGES_W-1:0] class_ctx_resv,
 
     input logic                                         rx_buf_alloc_valid,
     input logic                                         buf_rx_alloc_ready,
@@ -67,6 +71,18 @@ module kz_ingest_chk
 );
 
   localparam int unsigned SOURCES = 3;
+
+  // ==========================================================================
+  // FRAME CONTEXT
+  // ==========================================================================
+  // The room check of an append counts on this.
+  a_resv_whole_pages :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_ctx_load && class_stream_open
+      |-> (PAGE_COUNT_W + 1)'(class_ctx_resv)
+          == (PAGE_COUNT_W + 1)'(({1'b0, class_ctx_wc} + 14'(PAGE_BYTES - 1)) >> 8))
+  else $error("kz_ingest: open frame holds %0d pages for a worst case of %0d bytes",
+              class_ctx_resv, class_ctx_wc);
 
   // ==========================================================================
   // PORT RULES
@@ -496,6 +512,10 @@ bind kz_ingest kz_ingest_chk u_ingest_chk (
     .epoch_left            (u_class.u_streams.epoch_left_q),
     .epoch_end             (u_class.u_streams.epoch_end_q),
     .class_state           (u_class.state_q),
+    .class_ctx_load        (u_class.ctx_en),
+    .class_stream_open     (u_class.stream_open),
+    .class_ctx_wc          (u_class.ctx_rdata.wc),
+    .class_ctx_resv        (u_class.ctx_rdata.resv),
     .rx_buf_alloc_valid    (rx_buf_alloc_valid),
     .buf_rx_alloc_ready    (buf_rx_alloc_ready),
     .buf_rx_alloc_chunk    (buf_rx_alloc_chunk),
