@@ -132,15 +132,28 @@ module kz_migrate_ring
   assign sum_en     = head_en || alloc_en;
   assign span_en    = sum_en || place_en;
 
+  // The blocks to the end are subtracted in two halves, the low one a cycle
+  // ahead. Pointer and ring size hold from FRONT_HEAD on, so the value
+  // loaded in FRONT_ALLOC is whole before FRONT_PLACE reads it.
+  localparam int unsigned END_LOW_W = BLOCK_COUNT_W / 2;
+
+  logic [END_LOW_W:0] to_end_low_q;  // low half with its borrow in the top bit
+  logic [BLOCK_COUNT_W-END_LOW_W-1:0] to_end_high;
+
+  assign to_end_high = cold_blocks[BLOCK_COUNT_W-1:END_LOW_W] - ptr_wide[BLOCK_COUNT_W-1:END_LOW_W]
+                     - (BLOCK_COUNT_W - END_LOW_W)'(to_end_low_q[END_LOW_W]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_q    <= '0;
-      past_q   <= 1'b0;
-      to_end_q <= '0;
+      sum_q        <= '0;
+      past_q       <= 1'b0;
+      to_end_low_q <= '0;
+      to_end_q     <= '0;
     end else if (sum_en) begin
-      sum_q    <= ptr_wide + pages_wide;
-      past_q   <= ptr_wide >= cold_blocks;
-      to_end_q <= cold_blocks - ptr_wide;
+      sum_q        <= ptr_wide + pages_wide;
+      past_q       <= ptr_wide >= cold_blocks;
+      to_end_low_q <= {1'b0, cold_blocks[END_LOW_W-1:0]} - {1'b0, ptr_wide[END_LOW_W-1:0]};
+      to_end_q     <= {to_end_high, to_end_low_q[END_LOW_W-1:0]};
     end
   end
 
