@@ -152,23 +152,26 @@ module kz_decomp_fetch
     end
   end
 
-  // The pop comes late from the LZSS parse, so it only picks between counts
-  // formed from registers, here and at the word count.
-  logic [BUF_COUNT_W-1:0] credit_up;
-  logic [BUF_COUNT_W-1:0] credit_down;
+  // The credit takes a pop a cycle late, which keeps the LZSS parse's late
+  // take out of it. The credit then counts a popped word for one cycle more,
+  // which only holds a read back.
+  logic credit_pop_q;
 
-  assign credit_up   = credit_q + 1'b1;
-  assign credit_down = credit_q - 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_pop_q <= 1'b0;
+    end else if (buf_pop || credit_pop_q) begin
+      credit_pop_q <= buf_pop && !flush_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= '0;
     end else if (flush_i) begin
       credit_q <= '0;
-    end else if (buf_pop) begin
-      credit_q <= load_data ? credit_q : credit_down;
-    end else if (load_data) begin
-      credit_q <= credit_up;
+    end else if (load_data != credit_pop_q) begin
+      credit_q <= load_data ? credit_q + 1'b1 : credit_q - 1'b1;
     end
   end
 
@@ -236,7 +239,8 @@ module kz_decomp_fetch
   logic              buf_push;
 
   assign rdata_valid = hot_rdata_valid_i || stage_rdata_valid;
-  assign quiet_o = !rd_valid_q && !infl_valid_q && !stage_rdata_valid && !land_valid_q;
+  assign quiet_o = !rd_valid_q && !infl_valid_q && !stage_rdata_valid && !land_valid_q
+                && !credit_pop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,21 +355,13 @@ module kz_decomp_fetch
     end
   end
 
-  logic [BUF_COUNT_W-1:0] count_up;
-  logic [BUF_COUNT_W-1:0] count_down;
-
-  assign count_up   = buf_count_q + 1'b1;
-  assign count_down = buf_count_q - 1'b1;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_count_q <= '0;
     end else if (flush_i) begin
       buf_count_q <= '0;
-    end else if (buf_pop) begin
-      buf_count_q <= buf_push ? buf_count_q : count_down;
-    end else if (buf_push) begin
-      buf_count_q <= count_up;
+    end else if (buf_push != buf_pop) begin
+      buf_count_q <= buf_push ? buf_count_q + 1'b1 : buf_count_q - 1'b1;
     end
   end
 

@@ -57,10 +57,10 @@ module kz_decomp_lzss
   logic      [FLAG_SLOT_W-1:0] slot_q;
   logic      [            7:0] flags_q;
   logic      [      POS_W-1:0] pos_q;  // output byte of the last token taken
-  logic      [        POS_W:0] spare_q;  // bytes up to the raw length before it, less 3
+  logic      [      POS_W-1:0] room_q;  // bytes up to the raw length before it
   logic      [MATCH_LEN_W-1:0] step_q;  // bytes of the last token, added a cycle later
   logic      [      POS_W-1:0] pos;  // output byte of the next token
-  logic      [        POS_W:0] spare;
+  logic      [      POS_W-1:0] room;
   logic                        done_q;
   logic                        tok_room;
 
@@ -77,8 +77,7 @@ module kz_decomp_lzss
   logic      [       HIST_W:0] distance;
   logic      [       HIST_W:0] window_bytes;
   logic      [MATCH_LEN_W-1:0] produced;
-  logic      [       HIST_W:0] pos_low;  // pos below the history size, and its carry
-  logic                        dist_bad;
+  logic      [      POS_W-1:0] room_less_min;
   logic                        room_short;
   logic                        limit_reached;
   logic                        at_end;
@@ -113,7 +112,7 @@ module kz_decomp_lzss
   // payload bytes of the next token are still on their way.
   assign produced = is_match ? length : (pair_ok ? MATCH_LEN_W'(2) : MATCH_LEN_W'(1));
   assign pos = pos_q + POS_W'(step_q);
-  assign spare = spare_q - (POS_W + 1)'(step_q);
+  assign room = room_q - POS_W'(step_q);
 
   // The payload may end only at a group end or after the last token of a
   // short group, whose unused flag bits are zero. In LZSS mode the raw length
@@ -122,19 +121,15 @@ module kz_decomp_lzss
   assign end_clean = !limit_en_i && (flag_due || ((flags_q >> slot_q[2:0]) == 8'h00));
   assign cut = !at_end && (left_i < need);
   // The checks compare the coded fields against values taken from registers,
-  // so no adder sits between the payload bytes and the take. The room is kept
-  // less the shortest match, so it takes one subtraction of the last step,
-  // and the distance is held against the low bits of pos only.
-  assign pos_low    = {1'b0, pos_q[HIST_W-1:0]} + (HIST_W + 1)'(step_q);
-  assign dist_bad   = (pos_q[POS_W-1:HIST_W] == '0) && !pos_low[HIST_W]
-                   && (code.dist_m1 >= pos_low[HIST_W-1:0]);
-  assign room_short = spare[POS_W];
-  assign bad_match = is_match && ((code.pad != 2'b00) || dist_bad
+  // so no adder sits between the payload bytes and the take.
+  assign room_less_min = room - POS_W'(MATCH_MIN);
+  assign room_short = room < POS_W'(MATCH_MIN);
+  assign bad_match = is_match && ((code.pad != 2'b00) || (POS_W'(code.dist_m1) >= pos)
                                   || ((HIST_W + 1)'(code.dist_m1) >= window_bytes));
   assign over_limit = limit_en_i && is_match
-                   && (room_short || (POS_W'(code.len_m3) > spare[POS_W-1:0]));
-  assign limit_reached = limit_en_i && (is_match ? (!room_short && POS_W'(code.len_m3) == spare[POS_W-1:0])
-                                                 : (spare == {{POS_W{1'b1}}, 1'b0}));  // one byte
+                   && (room_short || (POS_W'(code.len_m3) > room_less_min));
+  assign limit_reached = limit_en_i && (is_match ? (!room_short && POS_W'(code.len_m3) == room_less_min)
+                                                 : (room == POS_W'(1)));
 
   // A group waits for its flag byte to be at hand. The buffer byte in its
   // place is stale, and a token size read from it makes a token near the
@@ -150,7 +145,7 @@ module kz_decomp_lzss
   // literal hold for both.
   assign next_literal = (slot != 3'd7) && !flags[3'(slot+3'd1)];
   assign pair_ok = !is_match && next_literal && (avail_i > need)
-                && (!limit_en_i || !room_short);
+                && (!limit_en_i || (room > POS_W'(2)));
   assign parse_pair = parse_token && pair_ok;
   assign take = need + TAKE_W'(pair_ok);
   assign take_o = parse_token ? take : '0;
@@ -190,14 +185,14 @@ module kz_decomp_lzss
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pos_q   <= '0;
-      spare_q <= '0;
+      pos_q  <= '0;
+      room_q <= '0;
     end else if (init_i) begin
-      pos_q   <= '0;
-      spare_q <= (POS_W + 1)'(raw_len_i) - (POS_W + 1)'(MATCH_MIN);
+      pos_q  <= '0;
+      room_q <= POS_W'(raw_len_i);
     end else if (step_q != '0) begin
-      pos_q   <= pos;
-      spare_q <= spare;
+      pos_q  <= pos;
+      room_q <= room;
     end
   end
 

@@ -265,7 +265,7 @@ bind kz_decomp_lzss kz_decomp_lzss_chk u_lzss_chk (
     .need            (need),
     .distance        (distance),
     .pos             (pos),
-    .room            (POS_W'(spare) + POS_W'(MATCH_MIN)),
+    .room            (room),
     .done_q          (done_q),
     .tok_count_q     (tok_count_q),
     .outq_count_q    (outq_count_q),
