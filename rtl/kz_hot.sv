@@ -64,6 +64,7 @@ module kz_hot
   logic                                count_en;
   logic [PAGE_COUNT_W-1:0]             count_freed;
   logic [PAGE_COUNT_W-1:0]             count_freed_less;
+  logic [PAGE_COUNT_W-1:0]             count_less;
   logic [PAGE_COUNT_W-1:0]             free_count_d;
 
   assign alloc_ready_o = free_count_q != '0;
@@ -82,12 +83,15 @@ module kz_hot
   assign head_en = alloc_fire || list_restart;
   assign head_d = list_restart ? free_i.first_page : link_q[head_q];
 
-  // The allocation request settles late in the cycle, so both sums are formed
-  // ahead of it and it only picks one.
+  // The allocation and the free both settle late in the cycle, the free
+  // behind the table's grant, so every sum is formed from registers ahead of
+  // them and they only pick one.
   assign count_en = alloc_fire || free_fire;
-  assign count_freed = free_count_q + (free_fire ? PAGE_COUNT_W'(free_i.pages) : '0);
+  assign count_freed = free_count_q + PAGE_COUNT_W'(free_i.pages);
   assign count_freed_less = count_freed - PAGE_COUNT_W'(1);
-  assign free_count_d = alloc_fire ? count_freed_less : count_freed;
+  assign count_less = free_count_q - PAGE_COUNT_W'(1);
+  assign free_count_d = free_fire ? (alloc_fire ? count_freed_less : count_freed)
+                                  : (alloc_fire ? count_less : free_count_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
