@@ -345,13 +345,36 @@ module kz_decomp_fetch
     end
   end
 
+  // The head word empties when the take carries out of the byte count. The
+  // byte pointer, read pointer and word count after every take of 0 to 3
+  // bytes are formed from registers, so the late take only picks one.
+  logic [            3:0] pop_after;  // head word empty after a take of 0 to 3 bytes
+  logic [     BYTE_W-1:0] byte_after      [4];
+  logic [  BUF_PTR_W-1:0] rd_after        [4];
+  logic [BUF_COUNT_W-1:0] count_after     [4];
+  logic [     BYTE_W-1:0] byte_q;  // next byte in the head word
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      pop_after[k]   = ({1'b0, byte_q} + (BYTE_W + 1)'(k)) >= (BYTE_W + 1)'(WORD_BYTES);
+      byte_after[k]  = byte_q + BYTE_W'(k);
+      rd_after[k]    = pop_after[k] ? buf_rd_q + 1'b1 : buf_rd_q;
+      count_after[k] = buf_count_q;
+      if (buf_push && !pop_after[k]) begin
+        count_after[k] = buf_count_q + 1'b1;
+      end else if (!buf_push && pop_after[k]) begin
+        count_after[k] = buf_count_q - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_rd_q <= '0;
     end else if (flush_i) begin
       buf_rd_q <= '0;
     end else if (buf_pop) begin
-      buf_rd_q <= buf_rd_q + 1'b1;
+      buf_rd_q <= rd_after[take_i];
     end
   end
 
@@ -360,15 +383,14 @@ module kz_decomp_fetch
       buf_count_q <= '0;
     end else if (flush_i) begin
       buf_count_q <= '0;
-    end else if (buf_push != buf_pop) begin
-      buf_count_q <= buf_push ? buf_count_q + 1'b1 : buf_count_q - 1'b1;
+    end else if (buf_push || buf_pop) begin
+      buf_count_q <= count_after[take_i];
     end
   end
 
   // ==========================================================================
   // PAYLOAD BYTES
   // ==========================================================================
-  logic [            BYTE_W-1:0] byte_q;  // next byte in the head word
   logic [             POS_W-1:0] left_q;  // payload bytes from the next one on
   logic [          2*WORD_W-1:0] pair;
   /* verilator lint_off UNUSEDSIGNAL */  // three bytes are offered
@@ -397,17 +419,7 @@ module kz_decomp_fetch
     end
   end
 
-  // The head word empties when the take carries out of the byte count. The
-  // carry of every take is formed from the register, so the take only picks.
-  logic [3:0] pop_after;  // head word empty after a take of 0 to 3 bytes
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      pop_after[k] = ({1'b0, byte_q} + (BYTE_W + 1)'(k)) >= (BYTE_W + 1)'(WORD_BYTES);
-    end
-  end
-
-  assign byte_next = byte_q + BYTE_W'(take_i);
+  assign byte_next = byte_after[take_i];
   assign buf_pop   = pop_after[take_i];
   assign src_step  = take_i != '0;
 
