@@ -152,12 +152,25 @@ module kz_decomp_fetch
     end
   end
 
+  // The credit takes a pop a cycle late, which keeps the LZSS parse's late
+  // take out of it. The credit then counts a popped word for one cycle more,
+  // which only holds a read back.
+  logic credit_pop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_pop_q <= 1'b0;
+    end else if (buf_pop || credit_pop_q) begin
+      credit_pop_q <= buf_pop && !flush_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= '0;
     end else if (flush_i) begin
       credit_q <= '0;
-    end else if (load_data != buf_pop) begin
+    end else if (load_data != credit_pop_q) begin
       credit_q <= load_data ? credit_q + 1'b1 : credit_q - 1'b1;
     end
   end
@@ -226,7 +239,8 @@ module kz_decomp_fetch
   logic              buf_push;
 
   assign rdata_valid = hot_rdata_valid_i || stage_rdata_valid;
-  assign quiet_o = !rd_valid_q && !infl_valid_q && !stage_rdata_valid && !land_valid_q;
+  assign quiet_o = !rd_valid_q && !infl_valid_q && !stage_rdata_valid && !land_valid_q
+                && !credit_pop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,13 +345,36 @@ module kz_decomp_fetch
     end
   end
 
+  // The head word empties when the take carries out of the byte count. The
+  // byte pointer, read pointer and word count after every take of 0 to 3
+  // bytes are formed from registers, so the late take only picks one.
+  logic [            3:0] pop_after;  // head word empty after a take of 0 to 3 bytes
+  logic [     BYTE_W-1:0] byte_after      [4];
+  logic [  BUF_PTR_W-1:0] rd_after        [4];
+  logic [BUF_COUNT_W-1:0] count_after     [4];
+  logic [     BYTE_W-1:0] byte_q;  // next byte in the head word
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      pop_after[k]   = ({1'b0, byte_q} + (BYTE_W + 1)'(k)) >= (BYTE_W + 1)'(WORD_BYTES);
+      byte_after[k]  = byte_q + BYTE_W'(k);
+      rd_after[k]    = pop_after[k] ? buf_rd_q + 1'b1 : buf_rd_q;
+      count_after[k] = buf_count_q;
+      if (buf_push && !pop_after[k]) begin
+        count_after[k] = buf_count_q + 1'b1;
+      end else if (!buf_push && pop_after[k]) begin
+        count_after[k] = buf_count_q - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_rd_q <= '0;
     end else if (flush_i) begin
       buf_rd_q <= '0;
     end else if (buf_pop) begin
-      buf_rd_q <= buf_rd_q + 1'b1;
+      buf_rd_q <= rd_after[take_i];
     end
   end
 
@@ -346,15 +383,14 @@ module kz_decomp_fetch
       buf_count_q <= '0;
     end else if (flush_i) begin
       buf_count_q <= '0;
-    end else if (buf_push != buf_pop) begin
-      buf_count_q <= buf_push ? buf_count_q + 1'b1 : buf_count_q - 1'b1;
+    end else if (buf_push || buf_pop) begin
+      buf_count_q <= count_after[take_i];
     end
   end
 
   // ==========================================================================
   // PAYLOAD BYTES
   // ==========================================================================
-  logic [            BYTE_W-1:0] byte_q;  // next byte in the head word
   logic [             POS_W-1:0] left_q;  // payload bytes from the next one on
   logic [          2*WORD_W-1:0] pair;
   /* verilator lint_off UNUSEDSIGNAL */  // three bytes are offered
@@ -383,17 +419,7 @@ module kz_decomp_fetch
     end
   end
 
-  // The head word empties when the take carries out of the byte count. The
-  // carry of every take is formed from the register, so the take only picks.
-  logic [3:0] pop_after;  // head word empty after a take of 0 to 3 bytes
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      pop_after[k] = ({1'b0, byte_q} + (BYTE_W + 1)'(k)) >= (BYTE_W + 1)'(WORD_BYTES);
-    end
-  end
-
-  assign byte_next = byte_q + BYTE_W'(take_i);
+  assign byte_next = byte_after[take_i];
   assign buf_pop   = pop_after[take_i];
   assign src_step  = take_i != '0;
 
