@@ -2,7 +2,9 @@
 module kz_migrate
   import kz_pkg::*;
   import kz_migrate_pkg::*;
-(
+#(
+    parameter int unsigned TABLE_FRAMES = FRAMES  // 4 for the ownership proof
+) (
     input logic                             clk_i,
     input logic                             rst_ni,
     input kz_cfg_t                          cfg_i,
@@ -794,7 +796,9 @@ module kz_migrate
   // ==========================================================================
   // ALLOCATION LIST
   // ==========================================================================
-  kz_migrate_list u_list (
+  kz_migrate_list #(
+      .TABLE_FRAMES(TABLE_FRAMES)
+  ) u_list (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .link_valid_i  (swap_done),

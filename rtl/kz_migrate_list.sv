@@ -2,7 +2,9 @@
 module kz_migrate_list
   import kz_pkg::*;
   import kz_migrate_pkg::*;
-(
+#(
+    parameter int unsigned TABLE_FRAMES = FRAMES  // 4 for the ownership proof
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -23,6 +25,7 @@ module kz_migrate_list
   localparam int unsigned OP_PTR_W = 4;
   localparam int unsigned OP_COUNT_W = 5;
   localparam int unsigned OPS_ROOM = 8;  // free places a local operation asks for
+  localparam int unsigned TABLE_IDX_W = $clog2(TABLE_FRAMES);
 
   typedef struct packed {
     logic          link;
@@ -153,13 +156,13 @@ module kz_migrate_list
   kz_mig_node_t  ram_rdata;
 
   kz_ram_1p #(
-      .DEPTH(FRAMES),
+      .DEPTH(TABLE_FRAMES),
       .WIDTH(NODE_W)
   ) u_nodes (
       .clk_i  (clk_i),
       .cs_i   (ram_cs),
       .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .addr_i (ram_addr[TABLE_IDX_W-1:0]),
       .wdata_i(ram_wdata),
       .wmask_i(ram_wmask),
       .rdata_o(ram_rdata)

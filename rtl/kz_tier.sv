@@ -1,7 +1,10 @@
 // Tier table: frame ownership entries, hot-frame queue and table events.
 module kz_tier
   import kz_pkg::*;
-(
+#(
+    parameter int unsigned TABLE_FRAMES = FRAMES,          // 4 for the ownership proof
+    parameter int unsigned QUEUE_DEPTH  = HOT_QUEUE_DEPTH  // 4 for the ownership proof
+) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic init_done_o,
@@ -68,8 +71,9 @@ module kz_tier
 );
 
   localparam int unsigned ENTRY_W = $bits(kz_tier_entry_t);
-  localparam int unsigned QUEUE_COUNT_W = $clog2(HOT_QUEUE_DEPTH + 1);
-  localparam kz_frame_idx_t INIT_LAST = kz_frame_idx_t'(FRAMES - 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned TABLE_IDX_W = $clog2(TABLE_FRAMES);
+  localparam kz_frame_idx_t INIT_LAST = kz_frame_idx_t'(TABLE_FRAMES - 1);
 
   kz_tier_entry_t ram_rdata;
 
@@ -287,13 +291,13 @@ module kz_tier
   end
 
   kz_ram_1p #(
-      .DEPTH(FRAMES),
+      .DEPTH(TABLE_FRAMES),
       .WIDTH(ENTRY_W)
   ) u_table (
       .clk_i  (clk_i),
       .cs_i   (ram_cs),
       .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .addr_i (ram_addr[TABLE_IDX_W-1:0]),
       .wdata_i(ram_wdata),
       .wmask_i({ENTRY_W{1'b1}}),
       .rdata_o(ram_rdata)
@@ -408,7 +412,7 @@ module kz_tier
 
   kz_fifo #(
       .WIDTH(FRAME_IDX_W),
-      .DEPTH(HOT_QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH)
   ) u_hot_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
