@@ -63,7 +63,13 @@ module kz_migrate_chk
     input logic           [              4:0]                    list_count_q,
     input logic                                                  list_engine_idle,
     input logic                                                  list_head_valid_q,
-    input logic                                                  list_tail_valid_q
+    input logic                                                  list_tail_valid_q,
+    input logic           [ FRAME_SLOT_W-1:0]                    head_ptr_q,
+    input logic           [ FRAME_SLOT_W-1:0]                    tail_ptr_q,
+    input logic                                                  resp_ok,
+    input kz_tier_entry_t                                        head_entry,
+    input kz_tier_entry_t                                        back_entry,
+    input logic           [   COLD_BLOCK_W:0]                    cold_blocks
 );
 
   function automatic logic pinned(input kz_pin_t [1:0] pins, input kz_frame_idx_t idx);
@@ -214,6 +220,66 @@ module kz_migrate_chk
   else $error("kz_migrate: take, fault and free in one cycle");
 
   // ==========================================================================
+  // SWAP AND FREE
+  // ==========================================================================
+  // OKAY answers per frame slot. A page's burst is re-issued only after an
+  // error, so a frame whose OKAY count equals its pages had every burst end
+  // OKAY. The first page of each swapped frame is kept until its free.
+  logic [ FRAME_SLOTS-1:0][5:0] slot_okay_q;
+  logic [       PAGES-1:0]      swapped_q;
+  kz_hot_loc_t                  head_loc;
+
+  assign head_loc = kz_hot_loc_t'(head_entry.loc);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_okay_q <= '0;
+    end else begin
+      if (resp_valid && resp_ok) begin
+        slot_okay_q[resp_slot] <= slot_okay_q[resp_slot] + 1'b1;
+      end
+      if (take_done) begin
+        slot_okay_q[tail_ptr_q] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swapped_q <= '0;
+    end else begin
+      if (hot_free_valid_o) begin
+        swapped_q[hot_free_o.first_page] <= 1'b0;
+      end
+      if (swap_done) begin
+        swapped_q[head_loc.first_page] <= 1'b1;
+      end
+    end
+  end
+
+  a_swap_all_okay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    swap_done |-> slot_okay_q[head_ptr_q] == 6'(head_entry.pages))
+  else
+    $error(
+        "kz_migrate: frame went COLD after %0d OKAY answers for %0d pages",
+        slot_okay_q[head_ptr_q],
+        head_entry.pages
+    );
+
+  a_swap_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    swap_done |-> (COLD_BLOCK_W + 1)'(back_entry.loc) + (COLD_BLOCK_W + 1)'(back_entry.pages)
+                  <= cold_blocks)
+  else $error("kz_migrate: COLD frame at block %0d runs past the ring", back_entry.loc);
+
+  a_free_after_swap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hot_free_valid_o |-> swapped_q[hot_free_o.first_page])
+  else $error("kz_migrate: pages from %0d freed before their frame went COLD",
+              hot_free_o.first_page);
+
+  // ==========================================================================
   // ALLOCATION LIST
   // ==========================================================================
   a_list_room :
@@ -227,8 +293,10 @@ module kz_migrate_chk
   else $error("kz_migrate: allocation list has a head without a tail");
 
   logic unused_chk;
-  assign unused_chk = ^{pins_i, lock_q, hot_rd_valid_o, hot_rd_ready_i, hot_free_o.first_page,
-                        hot_free_o.last_page, front_entry_q[$bits(
+  assign unused_chk = ^{pins_i, lock_q, hot_rd_valid_o, hot_rd_ready_i, hot_free_o.last_page,
+                        head_loc.pad, head_loc.last_page, head_entry.spare, head_entry.raw_len,
+                        head_entry.seq, head_entry.state, back_entry.state, back_entry.seq,
+                        back_entry.raw_len, back_entry.spare, front_entry_q[$bits(
       kz_tier_entry_t
   )-1:3]};
 
@@ -290,7 +358,13 @@ bind kz_migrate kz_migrate_chk u_migrate_chk (
     .list_local_push  (u_list.local_push),
     .list_retire_push (u_list.retire_push),
     .list_count_q     (u_list.count_q),
-    .list_engine_idle (u_list.state_q == u_list.ST_IDLE),
+    .list_engine_idle (u_list.state_q == 3'd0),  // ST_IDLE, by value because the list is parameterized
     .list_head_valid_q(u_list.head_valid_q),
-    .list_tail_valid_q(u_list.tail_valid_q)
+    .list_tail_valid_q(u_list.tail_valid_q),
+    .head_ptr_q       (head_ptr_q),
+    .tail_ptr_q       (tail_ptr_q),
+    .resp_ok          (resp_ok),
+    .head_entry       (head_entry),
+    .back_entry       (back_entry),
+    .cold_blocks      (cfg_i.cold_blocks)
 );

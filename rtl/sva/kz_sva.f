@@ -15,4 +15,5 @@ rtl/sva/kz_power_ports_chk.sv
 rtl/sva/kz_read_port_chk.sv
 rtl/sva/kz_regs_chk.sv
 rtl/sva/kz_tier_chk.sv
+rtl/sva/kz_tier_own_chk.sv
 rtl/sva/kz_ts_enc_chk.sv
