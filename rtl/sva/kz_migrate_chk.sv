@@ -30,6 +30,9 @@ module kz_migrate_chk
     input logic                                                  hot_free_ready_i,
     input kz_hot_free_t                                          hot_free_o,
     input logic                                                  tier_pop_o,
+    input logic                                                  tier_upd_valid_o,
+    input logic                                                  tier_upd_ready_i,
+    input kz_tier_entry_t                                        tier_upd_entry_o,
     input logic                                                  tier_head_valid_i,
     input logic                                                  take_done,
     input kz_tier_entry_t                                        front_entry_q,
@@ -68,7 +71,6 @@ module kz_migrate_chk
     input logic           [ FRAME_SLOT_W-1:0]                    tail_ptr_q,
     input logic                                                  resp_ok,
     input kz_tier_entry_t                                        head_entry,
-    input kz_tier_entry_t                                        back_entry,
     input logic           [   COLD_BLOCK_W:0]                    cold_blocks
 );
 
@@ -224,12 +226,15 @@ module kz_migrate_chk
   // ==========================================================================
   // OKAY answers per frame slot. A page's burst is re-issued only after an
   // error, so a frame whose OKAY count equals its pages had every burst end
-  // OKAY. The first page of each swapped frame is kept until its free.
+  // OKAY. The first page of each frame written COLD is kept until its free.
+  // Only the oldest slot's frame is ever written COLD.
   logic [ FRAME_SLOTS-1:0][5:0] slot_okay_q;
   logic [       PAGES-1:0]      swapped_q;
   kz_hot_loc_t                  head_loc;
+  logic                         cold_write;
 
-  assign head_loc = kz_hot_loc_t'(head_entry.loc);
+  assign head_loc   = kz_hot_loc_t'(head_entry.loc);
+  assign cold_write = tier_upd_valid_o && tier_upd_ready_i && tier_upd_entry_o.state == TIER_COLD;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,7 +256,7 @@ module kz_migrate_chk
       if (hot_free_valid_o) begin
         swapped_q[hot_free_o.first_page] <= 1'b0;
       end
-      if (swap_done) begin
+      if (cold_write) begin
         swapped_q[head_loc.first_page] <= 1'b1;
       end
     end
@@ -259,19 +264,19 @@ module kz_migrate_chk
 
   a_swap_all_okay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    swap_done |-> slot_okay_q[head_ptr_q] == 6'(head_entry.pages))
+    cold_write |-> swap_done && slot_okay_q[head_ptr_q] == 6'(head_entry.pages))
   else
     $error(
-        "kz_migrate: frame went COLD after %0d OKAY answers for %0d pages",
+        "kz_migrate: frame written COLD outside a swap or after %0d OKAY answers for %0d pages",
         slot_okay_q[head_ptr_q],
         head_entry.pages
     );
 
   a_swap_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    swap_done |-> (COLD_BLOCK_W + 1)'(back_entry.loc) + (COLD_BLOCK_W + 1)'(back_entry.pages)
-                  <= cold_blocks)
-  else $error("kz_migrate: COLD frame at block %0d runs past the ring", back_entry.loc);
+    cold_write |-> (COLD_BLOCK_W + 1)'(tier_upd_entry_o.loc)
+                   + (COLD_BLOCK_W + 1)'(tier_upd_entry_o.pages) <= cold_blocks)
+  else $error("kz_migrate: COLD frame at block %0d runs past the ring", tier_upd_entry_o.loc);
 
   a_free_after_swap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -295,8 +300,8 @@ module kz_migrate_chk
   logic unused_chk;
   assign unused_chk = ^{pins_i, lock_q, hot_rd_valid_o, hot_rd_ready_i, hot_free_o.last_page,
                         head_loc.pad, head_loc.last_page, head_entry.spare, head_entry.raw_len,
-                        head_entry.seq, head_entry.state, back_entry.state, back_entry.seq,
-                        back_entry.raw_len, back_entry.spare, front_entry_q[$bits(
+                        head_entry.seq, head_entry.state, tier_upd_entry_o.seq,
+                        tier_upd_entry_o.raw_len, tier_upd_entry_o.spare, front_entry_q[$bits(
       kz_tier_entry_t
   )-1:3]};
 
@@ -327,6 +332,9 @@ bind kz_migrate kz_migrate_chk u_migrate_chk (
     .hot_free_ready_i (hot_free_ready_i),
     .hot_free_o       (hot_free_o),
     .tier_pop_o       (tier_pop_o),
+    .tier_upd_valid_o (tier_upd_valid_o),
+    .tier_upd_ready_i (tier_upd_ready_i),
+    .tier_upd_entry_o (tier_upd_entry_o),
     .tier_head_valid_i(tier_head_valid_i),
     .take_done        (take_done),
     .front_entry_q    (take_entry),
@@ -365,6 +373,5 @@ bind kz_migrate kz_migrate_chk u_migrate_chk (
     .tail_ptr_q       (tail_ptr_q),
     .resp_ok          (resp_ok),
     .head_entry       (head_entry),
-    .back_entry       (back_entry),
     .cold_blocks      (cfg_i.cold_blocks)
 );
