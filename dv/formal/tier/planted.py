@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Runs the ownership proof on copies of the design that carry deliberate test bugs."""
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[3]
+PROOF = "dv/formal/tier/kz_tier.sby"
+
+# name, file, text, replacement; a bug of two rows changes both places
+BUGS = [
+    ("cold_on_fault", "rtl/kz_migrate.sv",
+     "    if (head_failed) begin\n      back_entry.state = TIER_FAULTED;",
+     "    if (1'b0) begin\n      back_entry.state = TIER_FAULTED;"),
+    ("retry_counted_done", "rtl/kz_migrate.sv",
+     "- OUTSTANDING_W'(resp_here && !retry_here);",
+     "- OUTSTANDING_W'(resp_here);"),
+    ("free_before_swap", "rtl/kz_migrate.sv",
+     "      .in_valid_i (swap_done),",
+     "      .in_valid_i (take_done),"),
+    ("free_before_swap", "rtl/kz_migrate.sv",
+     """  assign free_in.idx              = slot_idx_q[head_ptr_q];
+  assign free_in.chain.first_page = head_loc.first_page;
+  assign free_in.chain.last_page  = head_loc.last_page;
+  assign free_in.chain.pages      = head_entry.pages;""",
+     """  assign free_in.idx              = take_idx;
+  assign free_in.chain.first_page = take_entry.loc[7:0];
+  assign free_in.chain.last_page  = take_entry.loc[15:8];
+  assign free_in.chain.pages      = take_entry.pages;"""),
+    ("free_on_fault", "rtl/kz_migrate.sv",
+     "      .in_valid_i (swap_done),",
+     "      .in_valid_i (ack_back),"),
+]
+
+
+def run(build, name, changes):
+    work = build / name
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(REPO / "rtl", work / "rtl")
+    shutil.copytree(REPO / "dv" / "formal", work / "dv" / "formal")
+    for path, text, replacement in changes:
+        target = work / path
+        source = target.read_text()
+        if source.count(text) != 1:
+            return f"{name}: the text to change was not found once in {path}"
+        target.write_text(source.replace(text, replacement))
+    log = work / "sby.log"
+    with log.open("w") as out:
+        subprocess.run(["sby", "-f", "-d", "run", PROOF, "prove"], cwd=work, stdout=out,
+                       stderr=subprocess.STDOUT)
+    text = log.read_text()
+    if "DONE (FAIL" not in text:
+        return f"{name}: not caught, see {log}"
+    found = re.findall(r"failed assertion \S+ at \S+ step \d+", text)
+    return f"{name}: caught, " + "; ".join(dict.fromkeys(found)) if found else f"{name}: caught"
+
+
+def main():
+    build = Path(sys.argv[1] if len(sys.argv) > 1 else REPO / "build" / "formal_bugs").resolve()
+    names = sys.argv[2:]
+    status = 0
+    bugs = {}
+    for name, path, text, replacement in BUGS:
+        bugs.setdefault(name, []).append((path, text, replacement))
+    for name, changes in bugs.items():
+        if names and name not in names:
+            continue
+        result = run(build, name, changes)
+        print(result, flush=True)
+        if ": caught" not in result:
+            status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
