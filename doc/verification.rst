@@ -529,8 +529,11 @@ Formal proofs
 SymbiYosys proves, at the smallest sizes that each unit's parameters
 allow, what simulation misses most easily:
 
-- tier-table ownership, in which a commit writes only an EMPTY or COLD
-  entry and a pinned entry is never overwritten,
+- tier-table ownership with the migration unit as the table's client, in
+  which every table write is a step of the entry states of the
+  specification, a COLD entry follows an OKAY answer to every burst of the
+  frame, and hot pages are freed only after that swap and are never held by
+  two entries,
 - the CAM's longest and nearest choice against a brute-force search of a
   16-byte window,
 - order, no loss and no duplication in the ingest and hot-tier free lists,
@@ -578,6 +581,91 @@ register behind it has its own enable. Copies of the design with a
 priority encoder that takes the farther half on a tie, or with a match
 stage that never extends a match (deliberate test bugs), fail the
 induction, and bounded runs give their traces at steps 13 and 9.
+
+The tier ownership proof runs the tier table and the migration unit
+together, at a table of 2 entries with a 2-deep hot queue and an allocation
+list of 2 nodes (the parameters ``TABLE_FRAMES`` and ``QUEUE_DEPTH``), a
+cold ring of 4 blocks, 4 hot pages and frames of one or two pages. The
+burst engine (``kz_migrate_axi``) is cut out. In its place the harness keeps
+a model of the engine's contract with the frame slots, and that model is
+the proof's only assumption:
+
+- the engine takes one frame at a time and starts its pages in order, one
+  burst each, to consecutive blocks from the frame's first block,
+- it answers bursts in start order, and a burst that failed within the
+  retry limit is re-issued before another page starts,
+- at most 8 bursts are in flight or waiting, and a frame whose slot has
+  failed past the limit is skipped.
+
+The other clients are models whose inputs are made legal rather than
+assumed. The frame builder commits a frame of free pages into an EMPTY or
+COLD entry, as the classifier opens a frame only then. The read pins take
+any value in every cycle. Requeue and MIGRATE_ALL commands, urgent
+requests, drains and the Q-Channel hold are free. The retry limit is 0 or 1
+and the watermark is off, so migration starts on the other triggers. The
+ring of 4 blocks is below the register's lower limit of 20, and every frame
+here has one or two pages, so a frame still fits the ring twice over.
+
+The harness keeps a copy of the table from the RAM's write port, the state
+of each hot page (free, owned by an entry, or swapped and waiting for its
+free) and, for each cold block, whether the newest burst to it since the
+frame's take was answered OKAY. It asserts:
+
+- every table write after the sweep lands in the table and is one step of
+  the specification (HOT from EMPTY, COLD or FAULTED, MIGRATING from HOT,
+  COLD or FAULTED from MIGRATING, EMPTY from COLD),
+- a HOT, MIGRATING or FAULTED write names a chain of pages that the entry
+  owns, and a write by migration keeps the frame's sequence, length, pages
+  and, except for COLD, its chain,
+- a COLD write places the frame inside the ring, every block of the frame
+  was answered OKAY and none has a burst open, and the entry still owns its
+  pages, which then count as swapped,
+- the migration unit frees only a chain of swapped pages of one frame,
+- in every cycle each live entry owns its own chain, so no page is held by
+  two entries.
+
+The proof is bounded model checking (``abc bmc3``) to a depth of 26 cycles
+from reset, and ``make formal`` took 237 s and 293 s for it in two runs on
+the shared machine. Within that depth the cover task (``smtbmc`` with yices,
+149 s to 165 s) reaches a
+take at step 16, a COLD swap and a FAULTED write at step 21, and a free and
+a commit that retires a COLD frame at step 24. Covers of an eviction and of
+a requeue were not reached by step 25 and were taken out, so the bound
+holds one frame's way from commit to free. Eviction, the allocation list, a
+second frame's swap and the ring's wrap are left to the simulation and the
+Murphi model. The hot tier's link table, the page reads and the master port
+are outside the proof. Deeper runs grow quickly (step 25 alone took about
+two minutes), so a proof by induction would be needed for a full pass of
+the ring. With the CAM proof, ``make formal`` took 8 to 9 minutes.
+
+The same rules run in every top-level simulation as concurrent assertions.
+``kz_tier_own_chk`` is bound at the top, because the unit benches drive the
+table with any entries. It checks the state steps, the chain shape of live
+writes, the frame kept by migration writes, and that no page ends the
+chains of two live entries (pages inside a chain are not seen at the
+table). ``kz_migrate_chk`` checks that every COLD write is the swap of the
+oldest slot with one OKAY answer for each page and lies inside the ring,
+and that only the pages of a frame written COLD are freed.
+
+Copies of the design with these deliberate test bugs fail the proof:
+
+.. table:: Planted bugs of the tier ownership proof
+
+   ======================  =================================================  ==========================
+   bug                     change in the copy                                 first failing check
+   ======================  =================================================  ==========================
+   cold_on_fault           a frame that failed past its retries goes COLD     step 21, COLD write
+   retry_counted_done      a failed burst that will be re-issued counts as    step 21, COLD write
+                           answered
+   free_before_swap        the frame's chain is queued for its free at the    step 19, free
+                           take
+   free_on_fault           a FAULTED frame's pages are freed                  step 24, free
+   ======================  =================================================  ==========================
+
+``dv/formal/tier/planted.py`` applies each bug to a copy under ``build`` and
+runs the proof there. In simulation, the eviction test on the
+``cold_on_fault`` copy stops at the migration checker's COLD write check, as
+well as at the scoreboard.
 
 The tiering protocol has a Murphi model of one stream with two entries,
 sequences modulo 4, three hot pages, frames of up to two pages, three cold
@@ -661,7 +749,8 @@ Sign-off
    test            unit and top-level tests, assertions on, targets measured           CI, now
    test-verilator  twelve top-level tests run in Verilator from a random start         CI, now
    coverage        90% of lines and branches, required cover point bins hit            CI, planned
-   formal          the SymbiYosys proofs above (the CAM choice proof exists)           CI, now
+   formal          the SymbiYosys proofs above (the CAM choice and tier ownership      CI, now
+                   proofs exist)
    mutants         every fault of the table killed, proved equivalent or waived        CI, now
    model           the Murphi models                                                   outside CI, now
    synth           the full design synthesized and timed                               outside CI, now

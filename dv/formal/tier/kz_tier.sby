@@ -1,5 +1,5 @@
 # Checks tier-table ownership with the migration unit as the table's client, at 2 entries, 4 hot pages and
-# 4 cold blocks, by bounded model checking to depth 26 (a take, a swap or fault, a retire and a free).
+# 4 cold blocks, by bounded model checking to depth 26 (a take, a swap, a fault, a retire and a free).
 # The burst engine is cut out and stands as the model of its contract in the harness.
 [tasks]
 prove

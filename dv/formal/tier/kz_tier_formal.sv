@@ -622,6 +622,8 @@ module kz_tier_formal
   cover property (@(posedge clk_i) rst_ni && start);
   swap_c :
   cover property (@(posedge clk_i) rst_ni && table_write && write_entry.state == TIER_COLD);
+  fault_c :
+  cover property (@(posedge clk_i) rst_ni && table_write && write_entry.state == TIER_FAULTED);
   free_c :
   cover property (@(posedge clk_i) rst_ni && hot_free_valid);
   retire_c :

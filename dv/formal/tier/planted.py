@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Runs the ownership proof on copies of the design that carry deliberate test bugs."""
 import re
 import shutil
 import subprocess
