@@ -34,12 +34,13 @@ export CORE_UTILIZATION ?= 55
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/floorplan_pre.tcl
-export POST_FLOORPLAN_TCL = $(SYN_DIR)/floorplan_post.tcl
 
 # ==============================================================================
 # PLACE AND ROUTE
 # ==============================================================================
 export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(SYN_DIR)/cts_post.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_post.tcl
 
 # Decap cells break rule M1.b of the kit's DRC deck, so rows are filled with
 # plain fill cells only.

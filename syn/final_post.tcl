@@ -1,0 +1,23 @@
+# Slack of every corner, with extracted parasitics, for the sign-off check.
+# A corner without any timed path prints none.
+set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set worst [lindex [find_timing_paths -corner $corner -path_delay $delay -sort_by_slack] 0]
+    if {$worst eq ""} {
+      puts $report "corner $corner $delay worst_slack none tns none"
+      continue
+    }
+    set total 0.0
+    foreach path [find_timing_paths -corner $corner -path_delay $delay -slack_max 0 \
+                    -group_path_count 1000000 -endpoint_path_count 1] {
+      set total [expr {$total + [get_property $path slack]}]
+    }
+    puts $report [format "corner %s %s worst_slack %.4f tns %.4f" $corner $delay \
+                    [get_property $worst slack] $total]
+  }
+}
+close $report
+
+report_clock_skew -setup > $::env(REPORTS_DIR)/6_skew.rpt
+report_clock_skew -hold >> $::env(REPORTS_DIR)/6_skew.rpt
