@@ -1,9 +1,12 @@
 # ==============================================================================
 # ARGUMENTS
 # ==============================================================================
-# Words are key=value. Every key must be given, so that a missing setting stops
-# the run instead of falling back to a default.
-array set setting {top {} list {} sdc {} reset {} out {} threads {}}
+# Words are key=value. Every key but stages and keep must be given, so that a
+# missing setting stops the run instead of falling back to a default. stages
+# names a folder for the inner stages that guide the equivalence checker. keep
+# lists modules, parted by commas, whose ports stay as written, and then the
+# netlist keeps its hierarchy, so that a testbench can read those ports.
+array set setting {top {} list {} sdc {} reset {} out {} threads {} stages - keep -}
 
 foreach word $argv {
   if {![regexp {^([a-z]+)=(.+)$} $word -> key value] || ![info exists setting($key)]} {
@@ -64,14 +67,26 @@ set_reset_inputs $setting(reset)
 
 # Logic is optimised across module borders and the cells are grouped back into
 # their modules afterwards, so the figures per unit come from the same netlist.
-set_keep_hierarchy -all -across
+if {$setting(keep) eq "-"} {
+  set_keep_hierarchy -all -across
+} else {
+  set_keep_hierarchy -in_place {*}[split $setting(keep) ,]
+}
 
 read_rtl -top $setting(top) -define SYNTHESIS {*}$sources
 link_design $setting(top)
 read_sdc $setting(sdc)
 
-synthesize
-write_netlist -flat -paths $out/$setting(top).v
+if {$setting(stages) eq "-"} {
+  synthesize
+} else {
+  synthesize -stages $setting(stages)
+}
+if {$setting(keep) eq "-"} {
+  write_netlist -flat -paths $out/$setting(top).v
+} else {
+  write_netlist $out/$setting(top).v
+}
 write_register_record -declared $out/register_bits.tsv
 
 # ==============================================================================
