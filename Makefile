@@ -273,7 +273,7 @@ synth-pdk-check:
 synth: filelists-check synth-pdk-check
 	@rm -rf $(SYNTH_DIR)/kz_top
 	@mkdir -p $(SYNTH_DIR)/kz_top
-	$(call SYNTH_RUN,kz_top,$(RTL_LIST),$(SYNTH_SDC),$(SYNTH_RESET),$(SYNTH_DIR)/kz_top) \
+	$(call SYNTH_RUN,kz_top,$(RTL_LIST),$(SYNTH_SDC),$(SYNTH_RESET),$(SYNTH_DIR)/kz_top,$(SYNTH_DIR)/kz_top/stages) \
 	  2>&1 | tee $(SYNTH_DIR)/kz_top/synth.log
 	@$(call SYNTH_SUMMARY,$(SYNTH_DIR)/kz_top,$(SYNTH_DIR)/kz_top/synth.log)
 
@@ -303,8 +303,13 @@ PNR_TARGET ?= finish
 PNR_DIR = $(SYNTH_DIR)/pnr/$(PNR_TOP)
 PNR_NETLIST = $(if $(filter kz_top,$(PNR_TOP)),$(SYNTH_DIR)/kz_top/kz_top.v,$(SYNTH_DIR)/units/$(PNR_TOP)/$(PNR_TOP).v)
 PNR_RESULTS = $(PNR_DIR)/results/ihp-sg13g2/$(PNR_TOP)/base
+PNR_LOGS = $(PNR_DIR)/logs/ihp-sg13g2/$(PNR_TOP)/base
+PNR_REPORTS = $(PNR_DIR)/reports/ihp-sg13g2/$(PNR_TOP)/base
+PNR_CORES ?= 4
 
-.PHONY: pnr
+# The sign-off figures are read from the flow's reports once it reached GDS.
+# A missing report or figure fails pnr, and so does a missed target.
+.PHONY: pnr pnr-report
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "layout flow not found, set FLOW_HOME"; exit 1; }
 	@test -n "$(PNR_EXE)" || { echo "the router is not installed"; exit 1; }
@@ -313,8 +318,131 @@ pnr:
 	@mkdir -p $(PNR_RESULTS)
 	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@start=$$(date +%s); \
 	$(call PNR_RUN,$(PNR_DIR),$(PNR_TOP),$(PNR_NETLIST),$(PNR_RESULTS),$(PNR_TARGET)) \
-	  2>&1 | tee $(PNR_DIR)/pnr.log
+	  > $(PNR_DIR)/pnr.log 2>&1; status=$$?; \
+	echo "layout flow ended with status $$status after $$(( $$(date +%s) - start )) s, log $(PNR_DIR)/pnr.log"; \
+	[ $$status -eq 0 ] || { tail -20 $(PNR_DIR)/pnr.log; exit 1; }
+	@[ "$(PNR_TARGET)" != finish ] || $(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@python3 syn/signoff.py --logs $(PNR_LOGS) --reports $(PNR_REPORTS) | tee $(PNR_REPORTS)/signoff.txt
+
+# ==============================================================================
+# EQUIVALENCE
+# ==============================================================================
+# Not part of ci. The netlist of synth is proved against the RTL, with the
+# inner stages of the same synthesis run as hints. The routed netlist of pnr,
+# where there is one, is proved against the netlist of synth. A job passes only
+# when the checker proves it. A difference, no answer within EQ_BUDGET seconds
+# or a missing input fails it, and its reason goes into the summary.
+EQ_DIR := $(BUILD_DIR)/eq
+EQ_BUDGET ?= 3600
+EQ_THREADS ?= 2
+EQ_JOBS = kz_top $(if $(wildcard $(PNR_RESULTS)/6_final.v),kz_top_routed)
+
+.PHONY: eq
+eq: synth-pdk-check
+	@rm -rf $(EQ_DIR)
+	@$(MAKE) --no-print-directory -k $(EQ_JOBS:%=$(EQ_DIR)/%/result) || true
+	@status=0; \
+	for job in kz_top kz_top_routed; do \
+	  if [ ! -f $(EQ_DIR)/$$job/result ]; then \
+	    echo "NOT RUN  $$job  (no routed netlist, run pnr first)"; continue; \
+	  fi; \
+	  printf '%-8s %s  %s\n' "$$(head -1 $(EQ_DIR)/$$job/result)" $$job "$$(tail -n +2 $(EQ_DIR)/$$job/result)"; \
+	  [ "$$(head -1 $(EQ_DIR)/$$job/result)" = PROVED ] || status=1; \
+	done; \
+	exit $$status
+
+# eq_run(job folder) leaves PROVED or FAILED, then the reason, in result.
+define eq_run
+start=$$(date +%s); \
+timeout -k 30 $$(( $(EQ_BUDGET) + 600 )) bash -c '$(call EQ_RUN,$(1)) > check.log 2>&1'; status=$$?; \
+seconds=$$(( $$(date +%s) - start )); \
+verdict=$$(grep -h '$(EQ_VERDICT_PATTERN)' $(1)/check.log | tail -1 | sed -e 's/.*$(EQ_VERDICT_PATTERN) *//' | cut -c1-160); \
+case $$status in \
+  0) echo PROVED ;; \
+  1) echo FAILED; echo "a difference was found after $$seconds s: $$verdict" ;; \
+  2) echo FAILED; echo "no answer after $$seconds s: $$verdict" ;; \
+  124|137) echo FAILED; echo "stopped after $$seconds s" ;; \
+  *) echo FAILED; echo "the checker could not run (exit $$status), see $(1)/check.log" ;; \
+esac > $(1)/result; \
+[ $$status -ne 0 ] || echo "in $$seconds s: $$verdict" >> $(1)/result
+endef
+
+$(EQ_DIR)/kz_top/result:
+	@mkdir -p $(@D)/in
+	@test -f $(SYNTH_DIR)/kz_top/kz_top.v && test -d $(SYNTH_DIR)/kz_top/stages \
+	  || { printf 'FAILED\nno netlist with stages, run synth first\n' > $@; exit 1; }
+	@cp -r $(SYNTH_DIR)/kz_top/kz_top.v $(SYNTH_DIR)/kz_top/stages $(@D)/in/
+	@$(call EQ_REF,kz_top,$(RTL_LIST),$(@D)) > $(@D)/ref.log 2>&1 \
+	  || { printf 'FAILED\nthe reference was not written, see $(@D)/ref.log\n' > $@; exit 1; }
+	@$(call EQ_JOB,kz_top,ref.v,kz_top.v,stages,$(@D))
+	@$(call eq_run,$(@D))
+
+$(EQ_DIR)/kz_top_routed/result:
+	@mkdir -p $(@D)/in
+	@test -f $(SYNTH_DIR)/kz_top/kz_top.v \
+	  || { printf 'FAILED\nno netlist, run synth first\n' > $@; exit 1; }
+	@cp $(SYNTH_DIR)/kz_top/kz_top.v $(@D)/in/kz_top.v
+	@cp $(PNR_RESULTS)/6_final.v $(@D)/in/kz_top_routed.v
+	@touch $(@D)/in/ref.v.boxes
+	@$(call EQ_JOB,kz_top,kz_top.v,kz_top_routed.v,,$(@D))
+	@$(call eq_run,$(@D))
+
+# ==============================================================================
+# GATE-LEVEL SIMULATION
+# ==============================================================================
+# Not part of ci. The design is synthesized again with the ports of every unit
+# kept as written, because the testbench's frame monitor reads the ports of
+# the hot tier and the tier table. The netlist runs with the PDK's cell models,
+# without timing, and with our own models of the SRAM macros, from unknown
+# values and the reset port alone. A watch bound to the top fails a test on an
+# unknown output after the reset. The CAM probe reads a net inside the CAM, so
+# cam_quarter cannot run here.
+GLS_DIR := $(BUILD_DIR)/gls
+GLS_TIMEOUT ?= 3600
+GLS_TESTS ?= raw_random lzss_windows ts_lzss_segments migrate_retry cold_read q_deny_open q_flush q_accept
+GLS_NETLIST := $(GLS_DIR)/synth/kz_top.v
+GLS_LIST := $(GLS_DIR)/files.f
+GLS_CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+                  $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v
+
+.PHONY: gls
+gls: filelists-check synth-pdk-check
+	@rm -rf $(GLS_DIR)
+	@$(MAKE) --no-print-directory $(GLS_LIST)
+	@$(MAKE) --no-print-directory -j2 $(GLS_TESTS:%=$(GLS_DIR)/%/result)
+	@failed=0; \
+	for name in $(GLS_TESTS); do \
+	  result=$$(cat $(GLS_DIR)/$$name/result 2>/dev/null || echo FAIL); \
+	  printf '%-5s %s  (%s)\n' $$result $$name "$$(cat $(GLS_DIR)/$$name/time 2>/dev/null)"; \
+	  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
+	done; \
+	echo "gate-level: $$failed of $(words $(GLS_TESTS)) failed"; \
+	[ $$failed -eq 0 ]
+
+$(GLS_NETLIST):
+	@mkdir -p $(@D)
+	@$(call SYNTH_RUN,kz_top,$(RTL_LIST),$(SYNTH_SDC),$(SYNTH_RESET),$(@D),,$(RTL_UNITS:%=kz_%)) \
+	  > $(@D)/synth.log 2>&1 || { echo "synthesis failed, see $(@D)/synth.log"; exit 1; }
+
+$(GLS_LIST): $(GLS_NETLIST)
+	@{ echo "+incdir+dv/tb"; echo "-f dv/model/model.f"; \
+	   printf '%s\n' rtl/kz_pkg.sv dv/tb/kz_tb_if.sv dv/tb/kz_tb_pkg.sv $(GLS_CELL_MODELS) \
+	     dv/gls/kz_gls_sram.sv $(GLS_NETLIST) dv/gls/kz_gls_watch.sv dv/tb/kz_tb_frame_probe.sv \
+	     dv/tb/kz_tb.sv; } > $@
+
+$(GLS_TESTS:%=$(GLS_DIR)/%/result): $(GLS_DIR)/%/result: $(GLS_LIST)
+	@mkdir -p $(@D)
+	@log=$(@D)/sim.log; start=$$(date +%s); \
+	nice -n 10 timeout -k 30 $(GLS_TIMEOUT) $(call SIM_RUN,$(GLS_LIST),kz_tb,$(call top_field,$*,2),+TEST=$* $(SIM_GATE_LEVEL)) \
+	  > $$log 2>&1; status=$$?; \
+	echo "$$(( $$(date +%s) - start )) s" > $(@D)/time; \
+	[ $$status -ne 124 ] || echo "time-out after $(GLS_TIMEOUT) s" >> $$log; \
+	if [ $$status -eq 0 ] && grep -q "^TEST $* PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null; then \
+	  echo PASS > $@; else echo FAIL > $@; fi
 
 # ==============================================================================
 # PROTOCOL MODELS

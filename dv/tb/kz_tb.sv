@@ -139,12 +139,13 @@ module kz_tb;
   );
 
   // ENCODE PATH LINKS
-  // The link wires named in the contracts between the encode units, for the input rate breakdown
+  // The links between the encode units, for the input rate breakdown. They are read at the units'
+  // ports, which a gate netlist with the units' borders kept has too.
   always @(posedge clk) begin
-    link_count({u_dut.cam_build_valid === 1'b1, u_dut.ts_cam_valid === 1'b1,
-                u_dut.ingest_ts_valid === 1'b1},
-               {u_dut.build_cam_ready === 1'b1, u_dut.cam_ts_ready === 1'b1,
-                u_dut.ts_ingest_ready === 1'b1});
+    link_count({u_dut.u_cam.beat_valid_o === 1'b1, u_dut.u_ts_enc.beat_valid_o === 1'b1,
+                u_dut.u_ingest.beat_valid_o === 1'b1},
+               {u_dut.u_frame_build.beat_ready_o === 1'b1, u_dut.u_cam.beat_ready_o === 1'b1,
+                u_dut.u_ts_enc.beat_ready_o === 1'b1});
   end
 
   // IDLE INPUTS AT TIME ZERO
