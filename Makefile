@@ -285,7 +285,7 @@ synth-unit-%:
 	@mkdir -p $(SYNTH_DIR)/units/kz_$*
 	@printf '%s\n' $(RTL_HEAD) $(call unit_files,$*) > $(SYNTH_DIR)/units/kz_$*/files.f
 	@echo "== kz_$*"
-	@$(call SYNTH_RUN,kz_$*,$(SYNTH_DIR)/units/kz_$*/files.f,$(SYNTH_SDC),$(SYNTH_RESET),$(SYNTH_DIR)/units/kz_$*) \
+	@$(call SYNTH_RUN,kz_$*,$(SYNTH_DIR)/units/kz_$*/files.f,$(SYNTH_SDC),$(SYNTH_RESET),$(SYNTH_DIR)/units/kz_$*,$(SYNTH_DIR)/units/kz_$*/stages) \
 	  > $(SYNTH_DIR)/units/kz_$*/synth.log 2>&1 \
 	  || { echo "kz_$* did not build, see $(SYNTH_DIR)/units/kz_$*/synth.log"; exit 1; }
 	@$(call SYNTH_SUMMARY,$(SYNTH_DIR)/units/kz_$*,$(SYNTH_DIR)/units/kz_$*/synth.log) \
@@ -379,6 +379,30 @@ $(EQ_DIR)/kz_top/result:
 	@$(call EQ_REF,kz_top,$(RTL_LIST),$(@D)) > $(@D)/ref.log 2>&1 \
 	  || { printf 'FAILED\nthe reference was not written, see $(@D)/ref.log\n' > $@; exit 1; }
 	@$(call EQ_JOB,kz_top,ref.v,kz_top.v,stages,$(@D))
+	@$(call eq_run,$(@D))
+
+# eq-units proves each unit's own netlist of synth-units against its RTL, for
+# a design that is too large to prove whole.
+.PHONY: eq-units
+eq-units: synth-pdk-check
+	@rm -rf $(EQ_DIR)/units
+	@$(MAKE) --no-print-directory -k $(RTL_UNITS:%=$(EQ_DIR)/units/kz_%/result) || true
+	@status=0; \
+	for unit in $(RTL_UNITS:%=kz_%); do \
+	  result=$(EQ_DIR)/units/$$unit/result; \
+	  printf '%-8s %s  %s\n' "$$(head -1 $$result 2>/dev/null || echo FAILED)" $$unit "$$(tail -n +2 $$result 2>/dev/null)"; \
+	  [ "$$(head -1 $$result 2>/dev/null)" = PROVED ] || status=1; \
+	done; \
+	exit $$status
+
+$(RTL_UNITS:%=$(EQ_DIR)/units/kz_%/result): $(EQ_DIR)/units/kz_%/result:
+	@mkdir -p $(@D)/in
+	@test -f $(SYNTH_DIR)/units/kz_$*/kz_$*.v && test -d $(SYNTH_DIR)/units/kz_$*/stages \
+	  || { printf 'FAILED\nno netlist with stages, run synth-units first\n' > $@; exit 1; }
+	@cp -r $(SYNTH_DIR)/units/kz_$*/kz_$*.v $(SYNTH_DIR)/units/kz_$*/stages $(@D)/in/
+	@$(call EQ_REF,kz_$*,$(SYNTH_DIR)/units/kz_$*/files.f,$(@D)) > $(@D)/ref.log 2>&1 \
+	  || { printf 'FAILED\nthe reference was not written, see $(@D)/ref.log\n' > $@; exit 1; }
+	@$(call EQ_JOB,kz_$*,ref.v,kz_$*.v,stages,$(@D))
 	@$(call eq_run,$(@D))
 
 $(EQ_DIR)/kz_top_routed/result:
