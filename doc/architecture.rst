@@ -379,3 +379,46 @@ Budgets
 The wrappers place every array whose shape matches an SRAM macro of the PDK
 in that macro, the 64x64 context RAMs among them, and build the other
 arrays from flops.
+
+Physical design
+---------------
+
+The block is laid out as one hard block by OpenROAD-flow-scripts on the
+netlist of ``make synth``, at the slow corner (1.08 V, 125 °C) for setup and
+the fast corner (1.32 V, -40 °C) for hold.
+
+- The core is sized for 55% utilization with the macros counted, which
+  gives a die of 3.85 mm by 3.85 mm. The flow's macro placer puts the 21
+  SRAM macros with a 20 µm halo, most of them along the core edges.
+- The standard cells take the platform's power grid. The macros bring
+  ``VDD!``, ``VDDARRAY!`` and ``VSS!`` out as Metal4 rails. Both supplies of
+  a macro are joined to ``VDD``, and horizontal Metal5 stripes over each
+  macro (2 µm wide, 12 µm pitch) connect its rails to the TopMetal1 stripes
+  of the core grid.
+- Inputs and outputs are timed with 30% of the period outside the block
+  (5% for hold). The reset tree is not buffered before placement, so
+  recovery and removal are left out until the clock tree is built and are
+  timed from then on, which lets the repair after global routing buffer it.
+- Hold is repaired with a margin of 0.2 ns. The rows are filled with plain
+  fill cells only, because the PDK's decap cells break rule M1.b.
+
+.. table:: Layout of this release (``make pnr``)
+
+   ==========================================  ==============================
+   figure                                      result
+   ==========================================  ==============================
+   setup worst slack, slow / fast corner       +1.376 / +3.942 ns (TNS 0)
+   hold worst slack, slow / fast corner        +0.262 / +0.150 ns
+   clock skew                                  1.49 ns
+   die, core                                   14.86 mm², 14.58 mm²
+   utilization with the macros                 56.7%
+   standard cells (without fill), macros       248,539, 21
+   power estimate of the flow                  130 mW
+   router DRC violations                       0
+   ==========================================  ==============================
+
+Slack is measured after detailed routing with extracted parasitics. The
+skew is the flow's figure, between a flop of the CAM history and the clock
+pin of the CAM's clock gate, which sits early in the tree. The power
+estimate takes the flow's default activity, not a simulation. The run took
+34 minutes on four cores of a shared eight-core machine.

@@ -366,7 +366,7 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
                            a quiet reset and traffic                           the block's edge 4, accept at the end of the
                                                                                sweep, ``QACTIVE`` high through the sweep
    reset_random            reset at random cycles of tiering_random            as reset_traffic, in every unit                 planned
-   netlist_reset           the synthesized netlist started from X              control outputs known, one test passes          planned
+   netlist_reset           the synthesized netlist started from X              control outputs known, one test passes          ``make gls``
    ======================  ==================================================  ==============================================  ========
 
 Every Q-Channel test runs a watch that follows each request from the first
@@ -648,6 +648,77 @@ time-out. A survivor gets a new test or is proved equivalent with eqy or
 mcy, and at most two are waived, each with a reason. A unit's share joins
 CI in the change where the unit's own tests first pass.
 
+Netlist checks
+--------------
+
+The synthesized netlist is checked twice outside CI, by a proof and by
+simulation.
+
+``make eq`` proves the netlist of ``make synth`` equal to the RTL with the
+equivalence checker, guided by the inner stages of the same synthesis run.
+The SRAM macros are compared at their pins. The proof takes the whole
+design at once, so every unit is in it. Registers are not paired by name,
+and every start state of the netlist must act as some start state of the
+RTL. Where
+the RTL reads past the end of an array (two reads in ``kz_cam_out`` and one
+in ``kz_migrate``), its value is left free. The routed netlist of
+``make pnr`` is proved against the synthesized one in a second job. Only a
+proof passes. A difference, no answer within the budget or a missing input
+fails the target, and the reason is printed beside the job.
+
+``make gls`` runs eight top-level tests on a gate netlist with the PDK's
+cell models, without timing. The netlist comes from a second synthesis run
+in which every unit keeps its ports as written, because the frame monitor
+of the testbench reads the write port of the hot tier and the commit port
+of the tier table, and the rate counters read the links of the encode path.
+Inside a unit the netlist is optimized as usual. The SRAM macros run on our
+own behavioural models at their pins, which spoil the data on an unknown
+control and on a read of the word that the other port writes. Every flop
+and memory starts unknown, and only the reset port clears them. A watch
+bound to the top fails the test when a control output is unknown after the
+reset, or a bus is unknown while its valid is high.
+
+.. table:: Gate-level tests
+
+   ==================  ======================================
+   test                case
+   ==================  ======================================
+   raw_random          RAW frames
+   lzss_windows        LZSS at each window
+   ts_lzss_segments    TS+LZSS
+   migrate_retry       a migration with a retry
+   cold_read           a cold read
+   q_deny_open         Q-Channel accept under ``Q_POLICY`` 0
+   q_flush             Q-Channel accept under ``Q_POLICY`` 1
+   q_accept            Q-Channel accept under ``Q_POLICY`` 2
+   ==================  ======================================
+
+.. table:: Netlist results of this release
+
+   =====================================  ==============================================  ================
+   check                                  result                                          measured by
+   =====================================  ==============================================  ================
+   routed netlist against the netlist of  proved in 37 s                                  ``make eq``
+   synthesis
+   whole design against the RTL           no answer within the 3,600 s budget             ``make eq``
+   each unit's own netlist against its    all twelve proved, ``kz_tier`` in 632 s and     ``make eq-units``
+   RTL                                    ``kz_cam`` in 545 s, the others within 200 s
+   eight gate-level tests                 all passed, 91 s (``q_deny_open``) to 2,114 s  ``make gls``
+                                          (``cold_read``) each
+   =====================================  ==============================================  ================
+
+The times were taken on a shared machine under heavy load. The unit
+netlists of ``make synth-units`` are built from each unit's files alone, so
+``eq-units`` does not prove the netlist that is laid out, and the reset
+synchronizer and clock gates that ``kz_top`` holds itself are in no unit.
+A copy of the gate netlist with one read data bit of the slave driven
+unknown failed ``q_deny_open`` on the watch, so the watch can fail.
+
+Tests that read a net inside a unit cannot run on the netlist:
+``cam_quarter`` counts the CAM's enabled comparator banks through a probe
+bound into ``kz_cam``, and the unit tests drive units alone. The bound
+checkers of ``rtl/sva`` name internal signals too and are left out.
+
 Sign-off
 --------
 
@@ -665,8 +736,11 @@ Sign-off
    mutants         every fault of the table killed, proved equivalent or waived        CI, now
    model           the Murphi models                                                   outside CI, now
    synth           the full design synthesized and timed                               outside CI, now
-   pnr             routed, no DRC violation or negative slack at either corner,        release, planned
-                   routed netlist equal to the RTL, ``netlist_reset``
+   eq              synthesized netlist equal to the RTL, routed netlist equal to it    outside CI, now
+   gls             eight top-level tests on the gate netlist from unknown values       outside CI, now
+   pnr             routed, setup slack of at least 0 at the slow corner and hold       outside CI, now
+                   slack of at least 0 at the fast corner with extracted parasitics,
+                   no router DRC violation
    ==============  ==================================================================  ================
 
 Every lint waiver and coverage exclusion carries its reason. Every unit
