@@ -332,26 +332,24 @@ pnr-report:
 # EQUIVALENCE
 # ==============================================================================
 # Not part of ci. The netlist of synth is proved against the RTL, with the
-# inner stages of the same synthesis run as hints. The routed netlist of pnr,
-# where there is one, is proved against the netlist of synth. A job passes only
-# when the checker proves it. A difference, no answer within EQ_BUDGET seconds
-# or a missing input fails it, and its reason goes into the summary.
+# inner stages of the same synthesis run as hints. The routed netlist of pnr is
+# proved against the netlist of synth. A job passes only when the checker
+# proves it. A difference, no answer within EQ_BUDGET seconds or a missing
+# input fails it, and its reason goes into the summary.
 EQ_DIR := $(BUILD_DIR)/eq
 EQ_BUDGET ?= 3600
 EQ_THREADS ?= 2
-EQ_JOBS = kz_top $(if $(wildcard $(PNR_RESULTS)/6_final.v),kz_top_routed)
+EQ_JOBS := kz_top kz_top_routed
 
 .PHONY: eq
 eq: synth-pdk-check
-	@rm -rf $(EQ_DIR)
+	@rm -rf $(EQ_JOBS:%=$(EQ_DIR)/%)
 	@$(MAKE) --no-print-directory -k $(EQ_JOBS:%=$(EQ_DIR)/%/result) || true
 	@status=0; \
-	for job in kz_top kz_top_routed; do \
-	  if [ ! -f $(EQ_DIR)/$$job/result ]; then \
-	    echo "NOT RUN  $$job  (no routed netlist, run pnr first)"; continue; \
-	  fi; \
-	  printf '%-8s %s  %s\n' "$$(head -1 $(EQ_DIR)/$$job/result)" $$job "$$(tail -n +2 $(EQ_DIR)/$$job/result)"; \
-	  [ "$$(head -1 $(EQ_DIR)/$$job/result)" = PROVED ] || status=1; \
+	for job in $(EQ_JOBS); do \
+	  result=$(EQ_DIR)/$$job/result; \
+	  printf '%-8s %s  %s\n' "$$(head -1 $$result 2>/dev/null || echo FAILED)" $$job "$$(tail -n +2 $$result 2>/dev/null)"; \
+	  [ "$$(head -1 $$result 2>/dev/null)" = PROVED ] || status=1; \
 	done; \
 	exit $$status
 
@@ -407,8 +405,8 @@ $(RTL_UNITS:%=$(EQ_DIR)/units/kz_%/result): $(EQ_DIR)/units/kz_%/result:
 
 $(EQ_DIR)/kz_top_routed/result:
 	@mkdir -p $(@D)/in
-	@test -f $(SYNTH_DIR)/kz_top/kz_top.v \
-	  || { printf 'FAILED\nno netlist, run synth first\n' > $@; exit 1; }
+	@test -f $(SYNTH_DIR)/kz_top/kz_top.v && test -f $(PNR_RESULTS)/6_final.v \
+	  || { printf 'FAILED\nno netlist or no routed netlist, run synth and pnr first\n' > $@; exit 1; }
 	@cp $(SYNTH_DIR)/kz_top/kz_top.v $(@D)/in/kz_top.v
 	@cp $(PNR_RESULTS)/6_final.v $(@D)/in/kz_top_routed.v
 	@touch $(@D)/in/ref.v.boxes
