@@ -422,3 +422,8 @@ skew is the flow's figure, between a flop of the CAM history and the clock
 pin of the CAM's clock gate, which sits early in the tree. The power
 estimate takes the flow's default activity, not a simulation. The run took
 34 minutes on four cores of a shared eight-core machine.
+
+The PDK's KLayout DRC deck (main rules, density off) was started once on
+the GDS, outside any make target, and stopped after 63 minutes while it was
+still deriving layers for its first two rule groups, with no rule checked.
+LVS was not run. Both remain open for sign-off.
