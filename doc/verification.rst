@@ -701,13 +701,23 @@ reset, or a bus is unknown while its valid is high.
    routed netlist against the netlist of  proved in 37 s                                  ``make eq``
    synthesis
    whole design against the RTL           no answer within the 3,600 s budget             ``make eq``
+   the same from 4 cycles of reset        a difference at ``s_axi_rresp_o[0]`` after 9    job by hand
+                                          cycles, in a trace that needs a clock edge at
+                                          the release of a clear, after 1,993 s
    each unit's own netlist against its    all twelve proved, ``kz_tier`` in 632 s and     ``make eq-units``
    RTL                                    ``kz_cam`` in 545 s, the others within 200 s
-   eight gate-level tests                 all passed, 91 s (``q_deny_open``) to 2,114 s  ``make gls``
-                                          (``cold_read``) each
+   eight gate-level tests                 all passed, 44 s (``q_accept``) to 889 s        ``make gls``
+                                          (``cold_read``) each, 26 minutes in all with
+                                          the synthesis
    =====================================  ==============================================  ================
 
-The times were taken on a shared machine under heavy load. The unit
+The times were taken on a shared machine under heavy load. The whole-design
+job of ``make eq`` was run with the job that the target writes, but by hand
+in its own folder, and the job from reset with ``mode: reset`` added. The
+difference from reset comes with a trace that the checker marks as a race
+between a clock edge and the end of a clear, which the recovery and removal
+checks of the layout exclude, but no proof settles it, so the whole design
+is not proved. The unit
 netlists of ``make synth-units`` are built from each unit's files alone, so
 ``eq-units`` does not prove the netlist that is laid out, and the reset
 synchronizer and clock gates that ``kz_top`` holds itself are in no unit.
