@@ -701,7 +701,7 @@ reset, or a bus is unknown while its valid is high.
    routed netlist against the netlist of  proved in 37 s                                  ``make eq``
    synthesis
    whole design against the RTL           no answer within the 3,600 s budget             ``make eq``
-   the same from 4 cycles of reset        a difference at ``s_axi_rresp_o[0]`` after 9    job by hand
+   the same from 4 cycles of reset        a difference at ``s_axi_rresp_o[0]`` after 9    run by hand
                                           cycles, in a trace that needs a clock edge at
                                           the release of a clear, after 1,993 s
    each unit's own netlist against its    all twelve proved, ``kz_tier`` in 632 s and     ``make eq-units``
@@ -713,7 +713,8 @@ reset, or a bus is unknown while its valid is high.
 
 The times were taken on a shared machine under heavy load. The whole-design
 job of ``make eq`` was run with the job that the target writes, but by hand
-in its own folder, and the job from reset with ``mode: reset`` added. The
+in its own folder, and once more with both designs compared from four
+cycles of reset. The
 difference from reset comes with a trace that the checker marks as a race
 between a clock edge and the end of a clear, which the recovery and removal
 checks of the layout exclude, but no proof settles it, so the whole design
