@@ -702,8 +702,8 @@ reset, or a bus is unknown while its valid is high.
    synthesis
    whole design against the RTL           no answer within the 3,600 s budget             ``make eq``
    the same from 4 cycles of reset        a difference at ``s_axi_rresp_o[0]`` after 9    run by hand
-                                          cycles, in a trace that needs a clock edge at
-                                          the release of a clear, after 1,993 s
+                                          cycles (1,993 s), and again with clock edges
+                                          at the end of a clear left out (1,110 s)
    each unit's own netlist against its    all twelve proved, ``kz_tier`` in 632 s and     ``make eq-units``
    RTL                                    ``kz_cam`` in 545 s, the others within 200 s
    eight gate-level tests                 all passed, 44 s (``q_accept``) to 889 s        ``make gls``
@@ -713,16 +713,16 @@ reset, or a bus is unknown while its valid is high.
 
 The times were taken on a shared machine under heavy load. The whole-design
 job of ``make eq`` was run with the job that the target writes, but by hand
-in its own folder, and once more with both designs compared from four
-cycles of reset. The
-difference from reset comes with a trace that the checker marks as a race
-between a clock edge and the end of a clear, which the recovery and removal
-checks of the layout exclude, but no proof settles it, so the whole design
-is not proved. The unit
-netlists of ``make synth-units`` are built from each unit's files alone, so
-``eq-units`` does not prove the netlist that is laid out, and the reset
-synchronizer and clock gates that ``kz_top`` holds itself are in no unit.
-A copy of the gate netlist with one read data bit of the slave driven
+in its own folder, and once more with both designs compared from four cycles
+of reset. The difference from reset is not explained yet. The checker left
+1,176 registers of the RTL without a partner in the netlist and gives only a
+partial trace, and the gate-level tests, which read back every frame through
+the slave, pass on the netlist with unit borders kept. Until the difference
+is understood, the netlist that is laid out is not proved equal to the RTL.
+The unit netlists of ``make synth-units`` are built from each unit's files
+alone, so ``eq-units`` does not prove the netlist that is laid out, and the
+reset synchronizer and clock gates that ``kz_top`` holds itself are in no
+unit. A copy of the gate netlist with one read data bit of the slave driven
 unknown failed ``q_deny_open`` on the watch, so the watch can fail.
 
 Tests that read a net inside a unit cannot run on the netlist:
