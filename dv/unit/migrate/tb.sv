@@ -862,6 +862,9 @@ module tb;
   // ==========================================================================
   // FRAME BUILDER
   // ==========================================================================
+  // Each valid is lowered once, after its loop, and not between beats. Of two
+  // non-blocking writes to one variable in a time step with an event control
+  // between them, Verilator 5.052 keeps the first.
   task automatic write_word(input int unsigned page, input int unsigned word,
                             input logic [63:0] data);
     wr_valid <= 1'b1;
@@ -870,7 +873,6 @@ module tb;
     wr.data  <= data;
     wr.mask  <= '1;
     @(posedge clk);
-    wr_valid <= 1'b0;
   endtask
 
   // Builds a frame of the stream, waiting for its entry and for pages as
@@ -928,8 +930,8 @@ module tb;
       alloc_prev     <= (p != 0) ? PAGE_W'(f.page_ids[$]) : '0;
       do @(posedge clk); while (!alloc_ready);
       f.page_ids.push_back(alloc_page);
-      alloc_valid <= 1'b0;
     end
+    alloc_valid <= 1'b0;
 
     // words: the header carries the payload length in bytes 16-17
     words = (bytes + 7) / 8;
@@ -940,6 +942,7 @@ module tb;
       for (int lane = 0; lane < 8; lane++) f.data.push_back(word[8*lane+:8]);
       write_word(f.page_ids[w / 32], w % 32, word);
     end
+    wr_valid <= 1'b0;
 
     f.entry = '0;
     f.entry.state = TIER_HOT;
