@@ -255,6 +255,74 @@ test-verilator: tests-check
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 # ==============================================================================
+# LINE AND BRANCH COVERAGE
+# ==============================================================================
+# Every unit test and top-level test runs once in Verilator on its fixed seed
+# with line, branch and user coverage, and util/coverage.py merges the data
+# and prints the figures of each unit. The longest runs are started first.
+COV_DIR := $(BUILD_DIR)/coverage
+COV_JOBS ?= 4
+COV_EXCLUSIONS := dv/coverage_exclusions.list
+COV_MERGED := $(COV_DIR)/merged.dat
+COV_SLOW := ts_bits_streams ts_read_offsets ts_bits
+COV_TOP_TESTS := $(filter $(COV_SLOW),$(TOP_TESTS)) $(filter-out $(COV_SLOW),$(TOP_TESTS))
+COV_TESTS := $(COV_TOP_TESTS) $(UNIT_TESTS)
+COV_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
+             -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user
+COV_RUN_ARGS = +verilator+seed+$(2) +verilator+coverage+file+$(COV_DIR)/data/$(1).dat
+COV_GROUPS = --unit shared $(RTL_HEAD) rtl/kz_top.sv \
+             $(foreach unit,$(RTL_UNITS),--unit $(unit) $(call unit_files,$(unit)))
+
+.PHONY: coverage cov-run
+coverage: tests-check
+	@rm -rf $(COV_DIR)
+	@mkdir -p $(COV_DIR)/data
+	@$(MAKE) --no-print-directory -k -j$(COV_JOBS) cov-run
+	@failed=0; \
+	for name in $(COV_TESTS); do \
+	  if [ "$$(cat $(COV_DIR)/data/$$name.result 2>/dev/null)" != PASS ]; then \
+	    failed=$$((failed + 1)); echo "FAIL        $$name (Verilator, $(COV_DIR)/data/$$name.log)"; \
+	  fi; \
+	done; \
+	echo "Verilator: $(words $(COV_TESTS)) tests run, $$failed failed"; \
+	python3 util/coverage.py --data $(COV_DIR)/data --tests $(COV_TESTS) --exclusions $(COV_EXCLUSIONS) \
+	  --merged $(COV_MERGED) $(COV_GROUPS) && [ $$failed -eq 0 ]
+
+cov-run: $(COV_TESTS:%=$(COV_DIR)/data/%.result)
+
+$(COV_DIR)/top/Vkz_tb:
+	@mkdir -p $(COV_DIR)/top
+	@$(COV_BUILD) --top-module kz_tb -f $(TOP_TB_LIST) $(DPI_SOURCES) -LDFLAGS -lz -Mdir $(COV_DIR)/top -j $(COV_JOBS) \
+	  > $(COV_DIR)/top/build.log 2>&1 || { echo "Verilator build failed, see $(COV_DIR)/top/build.log"; exit 1; }
+
+# Verilator links its DPI library only into a testbench that imports a
+# function, so the C files go only to those that use the model or import one.
+cov_dpi = $(if $(shell grep -l -e 'DPI-C' -e 'dv/model/' dv/unit/$(1)/* 2> /dev/null),$(DPI_SOURCES))
+
+$(UNIT_TESTS:%=$(COV_DIR)/unit/%/Vtb): $(COV_DIR)/unit/%/Vtb:
+	@mkdir -p $(COV_DIR)/unit/$*
+	@$(COV_BUILD) --top-module tb -f dv/unit/$*/tb.f $(call cov_dpi,$*) -LDFLAGS -lz -Mdir $(COV_DIR)/unit/$* -j 1 \
+	  > $(COV_DIR)/unit/$*/build.log 2>&1 || { echo "Verilator build of $* failed, see $(COV_DIR)/unit/$*/build.log"; exit 1; }
+
+# A run passes on exit 0 with no failure report, and a top-level test must
+# also print its closing line. Top-level tests start from random values as in
+# test-verilator. Unit tests start from zero, because the RAM scoreboards
+# compare words never written, which read X from both the model and the
+# design in the simulator but two different random values here.
+$(TOP_TESTS:%=$(COV_DIR)/data/%.result): $(COV_DIR)/data/%.result: $(COV_DIR)/top/Vkz_tb
+	@log=$(COV_DIR)/data/$*.log; \
+	timeout -k 30 $(TEST_TIMEOUT) $< +TEST=$* +verilator+rand+reset+2 $(call COV_RUN_ARGS,$*,$(call top_field,$*,2)) \
+	  > $$log 2>&1 \
+	  && grep -q "^TEST $* PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
+	  && echo PASS > $@ || echo FAIL > $@
+
+$(UNIT_TESTS:%=$(COV_DIR)/data/%.result): $(COV_DIR)/data/%.result: $(COV_DIR)/unit/%/Vtb
+	@log=$(COV_DIR)/data/$*.log; \
+	timeout -k 30 $(TEST_TIMEOUT) $< $(call COV_RUN_ARGS,$*,$(UNIT_SEED)) > $$log 2>&1 \
+	  && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
+	  && echo PASS > $@ || echo FAIL > $@
+
+# ==============================================================================
 # SYNTHESIS
 # ==============================================================================
 # The whole design is built at the slow corner with the SRAM macros. Each unit
