@@ -301,7 +301,7 @@ cov_dpi = $(if $(shell grep -l -e 'DPI-C' -e 'dv/model/' dv/unit/$(1)/* 2> /dev/
 
 $(UNIT_TESTS:%=$(COV_DIR)/unit/%/Vtb): $(COV_DIR)/unit/%/Vtb:
 	@mkdir -p $(COV_DIR)/unit/$*
-	@$(COV_BUILD) --top-module tb -f dv/unit/$*/tb.f $(call cov_dpi,$*) -LDFLAGS -lz -Mdir $(COV_DIR)/unit/$* -j 1 \
+	@$(COV_BUILD) --top-module tb -f dv/unit/$*/tb.f $(call cov_dpi,$*) -LDFLAGS -lz -Mdir $(COV_DIR)/unit/$* -j $(COV_JOBS) \
 	  > $(COV_DIR)/unit/$*/build.log 2>&1 || { echo "Verilator build of $* failed, see $(COV_DIR)/unit/$*/build.log"; exit 1; }
 
 # A run passes on exit 0 with no failure report, and a top-level test must
