@@ -267,8 +267,8 @@ COV_MERGED := $(COV_DIR)/merged.dat
 COV_SLOW := ts_bits_streams ts_read_offsets ts_bits
 COV_TOP_TESTS := $(filter $(COV_SLOW),$(TOP_TESTS)) $(filter-out $(COV_SLOW),$(TOP_TESTS))
 COV_TESTS := $(COV_TOP_TESTS) $(UNIT_TESTS)
-COV_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
-             -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user
+COV_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+             --coverage-line --coverage-user
 COV_RUN_ARGS = +verilator+seed+$(2) +verilator+coverage+file+$(COV_DIR)/data/$(1).dat
 COV_GROUPS = --unit shared $(RTL_HEAD) rtl/kz_top.sv \
              $(foreach unit,$(RTL_UNITS),--unit $(unit) $(call unit_files,$(unit)))
@@ -292,8 +292,8 @@ cov-run: $(COV_TESTS:%=$(COV_DIR)/data/%.result)
 
 $(COV_DIR)/top/Vkz_tb:
 	@mkdir -p $(COV_DIR)/top
-	@$(COV_BUILD) --top-module kz_tb -f $(TOP_TB_LIST) $(DPI_SOURCES) -LDFLAGS -lz -Mdir $(COV_DIR)/top -j $(COV_JOBS) \
-	  > $(COV_DIR)/top/build.log 2>&1 || { echo "Verilator build failed, see $(COV_DIR)/top/build.log"; exit 1; }
+	@$(COV_BUILD) --x-initial unique --x-assign unique --top-module kz_tb -f $(TOP_TB_LIST) $(DPI_SOURCES) -LDFLAGS -lz \
+	  -Mdir $(COV_DIR)/top -j $(COV_JOBS) > $(COV_DIR)/top/build.log 2>&1 || { echo "Verilator build failed, see $(COV_DIR)/top/build.log"; exit 1; }
 
 # Verilator links its DPI library only into a testbench that imports a
 # function, so the C files go only to those that use the model or import one.
@@ -301,14 +301,14 @@ cov_dpi = $(if $(shell grep -l -e 'DPI-C' -e 'dv/model/' dv/unit/$(1)/* 2> /dev/
 
 $(UNIT_TESTS:%=$(COV_DIR)/unit/%/Vtb): $(COV_DIR)/unit/%/Vtb:
 	@mkdir -p $(COV_DIR)/unit/$*
-	@$(COV_BUILD) --top-module tb -f dv/unit/$*/tb.f $(call cov_dpi,$*) -LDFLAGS -lz -Mdir $(COV_DIR)/unit/$* -j $(COV_JOBS) \
-	  > $(COV_DIR)/unit/$*/build.log 2>&1 || { echo "Verilator build of $* failed, see $(COV_DIR)/unit/$*/build.log"; exit 1; }
+	@$(COV_BUILD) --x-initial 0 --x-assign 0 --top-module tb -f dv/unit/$*/tb.f $(call cov_dpi,$*) -LDFLAGS -lz \
+	  -Mdir $(COV_DIR)/unit/$* -j $(COV_JOBS) > $(COV_DIR)/unit/$*/build.log 2>&1 || { echo "Verilator build of $* failed, see $(COV_DIR)/unit/$*/build.log"; exit 1; }
 
 # A run passes on exit 0 with no failure report, and a top-level test must
 # also print its closing line. Top-level tests start from random values as in
-# test-verilator. Unit tests start from zero, because the RAM scoreboards
-# compare words never written, which read X from both the model and the
-# design in the simulator but two different random values here.
+# test-verilator. In unit tests every X is zero, because the RAM scoreboards
+# expect the X of a word never written, or of the read data after a write,
+# to match an X of their own, which two random values would not.
 $(TOP_TESTS:%=$(COV_DIR)/data/%.result): $(COV_DIR)/data/%.result: $(COV_DIR)/top/Vkz_tb
 	@log=$(COV_DIR)/data/$*.log; \
 	timeout -k 30 $(TEST_TIMEOUT) $< +TEST=$* +verilator+rand+reset+2 $(call COV_RUN_ARGS,$*,$(call top_field,$*,2)) \
