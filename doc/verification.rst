@@ -523,6 +523,113 @@ the test list or be listed with its reason.
 The last seven cover points, and the bins of later features in the others,
 join the required set with their units.
 
+Line and branch coverage
+------------------------
+
+The simulator counts no coverage, so line and branch coverage are measured
+in Verilator. ``make coverage`` builds the top-level testbench and each unit
+testbench with ``--coverage-line`` and ``--coverage-user``, with the checkers
+bound as in the simulator, and runs every top-level test of the tests list
+and every unit test once on its fixed seed. Top-level tests start from random
+flop and memory values as in ``test-verilator``, and unit tests from zero.
+Each run writes its own data file. ``util/coverage.py`` merges them
+with ``verilator_coverage`` into ``build/coverage/merged.dat``, which the
+cover point report reads too, and writes an lcov file beside it.
+
+Verilator places a line point on each block of statements in a procedural
+block or a function, and a branch point on each arm of an ``if`` and of a
+conditional operator. We count:
+
+- a line as covered when a point that spans it was hit, in any instance and
+  in any test,
+- as branches, both arms of every ``if`` (the first arm of an ``else if``
+  chain, which Verilator marks as a line point, included), both arms of every
+  conditional operator and every case item.
+
+Continuous assignments carry no point, so the 1,254 ``assign`` statements
+of the design are measured by neither figure. Nor is code that no
+elaborated instance holds, such as a generate branch that no parameter set
+selects. A unit is the set of files
+``rtl/kz_<unit>*.sv`` of a unit in the Makefile's ``RTL_UNITS``. The shared
+blocks and ``kz_top`` form one more group. The checkers and the testbench
+are not counted.
+
+The target is 90% of the lines and 90% of the branches of every unit. The
+report prints each unit, the whole design and the number of excluded
+points. It fails when a test fails or leaves no data file, when a unit has
+no points in the data, when an RTL file belongs to no unit, when an
+exclusion does not hold and when a unit misses the target. The lines that no
+test reached are shown by ``verilator_coverage --annotate`` on the merged
+file.
+
+Exclusions
+~~~~~~~~~~
+
+A point is excluded only when no input can reach it. Each one is listed
+with its reason in ``dv/coverage_exclusions.list``, by file, line or range,
+kind of point and a piece of the source line. The report fails when that
+piece is not on the line, when there is no such point and when an excluded
+point was hit, so an entry must be rewritten when the RTL moves. The list
+holds three kinds of point:
+
+- the handling of unknown controls in the behavioral RAM models, which a
+  two-state simulator never enters,
+- the default arm of a case whose states fill the state register,
+- the idle arm of a register behind a clock gate that is enabled by the
+  register's own load condition.
+
+Figures
+~~~~~~~
+
+.. table:: Line and branch coverage, measured by ``make coverage``
+
+   ===========  ==============  ======  ==============  ======
+   group        lines           hit     branches        hit
+   ===========  ==============  ======  ==============  ======
+   shared       36 of 36        100.0%  50 of 50        100.0%
+   regs         118 of 118      100.0%  120 of 120      100.0%
+   power        36 of 36        100.0%  26 of 26        100.0%
+   ingest       460 of 460      100.0%  274 of 275      99.6%
+   ts_enc       184 of 184      100.0%  127 of 127      100.0%
+   cam          214 of 214      100.0%  159 of 159      100.0%
+   frame_build  159 of 159      100.0%  138 of 138      100.0%
+   hot          42 of 42        100.0%  46 of 46        100.0%
+   tier         101 of 101      100.0%  46 of 46        100.0%
+   migrate      353 of 353      100.0%  289 of 289      100.0%
+   read_port    112 of 112      100.0%  89 of 89        100.0%
+   decomp       535 of 535      100.0%  419 of 419      100.0%
+   cold_fetch   181 of 181      100.0%  161 of 161      100.0%
+   design       2,531 of 2,531  100.0%  1,944 of 1,945  99.9%
+   ===========  ==============  ======  ==============  ======
+
+The run excluded 14 lines and 12 branches.
+
+One branch stays open on purpose. The arm of the record length check in
+``kz_ingest_class`` that handles the TS modes returns from its function, and
+Verilator 5.052 does not count an ``if`` arm that ends in a ``return`` (a
+small case counted 0 for an arm taken 8 times). ``mode_size`` can only pass
+when that arm runs, so the hole is a counting fault. It is left in the
+figure rather than excluded. The fault can only hide hits, never add them.
+
+Tests in Verilator
+~~~~~~~~~~~~~~~~~~
+
+Every unit test and every top-level test runs in Verilator and passes
+there. ``idle_activity`` is left out, because it simulates a synthesized
+netlist and has no RTL lines to count. Two differences from the simulator
+shape the testbench:
+
+- Of two non-blocking writes to one variable in a time step with an event
+  control between them, Verilator 5.052 keeps the first. A valid that one
+  beat lowers and the next raises again in the same step therefore stays
+  low, so a driver sets each signal once per time step. The migration unit
+  test was changed this way.
+- Verilator has two states only. The RAM scoreboards of the ``common`` and
+  ``ram_macro`` unit tests expect the X of a word never written, and of the
+  read data after a write, to match an X of their own. The unit tests are
+  therefore built with every X as zero, where these checks hold but test
+  nothing.
+
 Formal proofs
 -------------
 
@@ -660,7 +767,7 @@ Sign-off
    elab            no unintended latch, loop, undriven or multiply driven net          CI, now
    test            unit and top-level tests, assertions on, targets measured           CI, now
    test-verilator  twelve top-level tests run in Verilator from a random start         CI, now
-   coverage        90% of lines and branches, required cover point bins hit            CI, planned
+   coverage        90% of lines and branches, required cover point bins hit            outside CI, now
    formal          the SymbiYosys proofs above (the CAM choice proof exists)           CI, now
    mutants         every fault of the table killed, proved equivalent or waived        CI, now
    model           the Murphi models                                                   outside CI, now
@@ -671,7 +778,9 @@ Sign-off
 
 Every lint waiver and coverage exclusion carries its reason. Every unit
 now runs at the top level, and CI runs ``lint``, ``elab``, ``test``,
-``test-verilator``, ``mutants`` and ``formal``. ``coverage`` is not built
-yet. CI aims at half an hour. A release has every feature built and
+``test-verilator``, ``mutants`` and ``formal``. ``coverage`` stays outside
+CI for now, because a run from scratch at four jobs took 28 minutes on the
+eight-core build machine, while other work held its load average between 30
+and 50. CI aims at half an hour. A release has every feature built and
 no known data corruption or hang. The tools that run each target are
 listed under ``tools/``.
