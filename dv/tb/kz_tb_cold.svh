@@ -926,13 +926,17 @@
     endfunction
 
     function void step_b();
+      int unsigned retries;
       if (bvalid_q && vif.cb.bready === 1'b1) begin
         kz_cold_write write = b_pending.pop_front();
         bvalid_q = 0;
         in_flight = in_flight - 1;
         responses[write.resp]++;
         last_b_cycle = tb_cycle;
+        retries = write.attempt == null ? 0 : write.attempt.failures;
         tracker.answered(write);
+        tb_cov.write_answered(write.resp, retries,
+                              write.attempt != null && write.attempt.state == ATTEMPT_FAULTED);
       end
       if (!bvalid_q && b_pending.size() != 0 && b_pending[0].due <= tb_cycle &&
           draw_ready(valid_percent)) begin
@@ -1190,12 +1194,14 @@
       end
       fetch_outcomes[outcome]++;
       cold_fetch.sample(outcome);
+      tb_cov.fetch_ended(outcome);
     endfunction
 
     // A frame that a prefetch brought in, read without a fetch of its own
     function void prefetch_used();
       fetch_outcomes[FETCH_PREFETCH_USED]++;
       cold_fetch.sample(FETCH_PREFETCH_USED);
+      tb_cov.prefetch(1);
     endfunction
 
     function string outcome_summary();

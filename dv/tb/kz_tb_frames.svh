@@ -271,6 +271,7 @@
                          model_entry.pack()));
       end
       parse_codes(frame);
+      tb_cov.frame_committed(frame);
       mode_frames[frame.model.mode]++;
       next_seq[stream]++;
       frames[stream].push_back(frame);

@@ -134,6 +134,10 @@ package kz_tb_pkg;
   longint unsigned link_moves[3] = '{default: 0};
   longint unsigned link_waits[3] = '{default: 0};
 
+  // functional coverage, made by the environment
+  typedef class kz_coverage;
+  kz_coverage tb_cov;
+
   function automatic void link_clear();
     link_cycles = 0;
     foreach (link_moves[i]) begin
@@ -451,6 +455,7 @@ package kz_tb_pkg;
             beats_accepted++;
             bytes_accepted += taken;
             if (beat == 0) current.first_cycle = tb_cycle;
+            if (stall_run != 0) tb_cov.stalled(stall_run);
             stall_run = 0;
             beat++;
             valid_q = 0;
@@ -536,6 +541,8 @@ package kz_tb_pkg;
             current.slverr = vif.cb.pslverr;
             current.end_cycle = tb_cycle;
             current.done = 1;
+            tb_cov.apb_done(current.write, current.addr,
+                            current.write ? current.wdata : current.rdata, current.slverr);
             if ($isunknown(vif.cb.pslverr) || (!current.write && $isunknown(vif.cb.prdata)))
               tb_fail($sformatf("APB read of 0x%03h returned unknown bits", current.addr));
             current = null;
@@ -726,6 +733,7 @@ package kz_tb_pkg;
             burst.done = 1;
             burst.done_cycle = tb_cycle;
             bursts_done++;
+            tb_cov.read_done(burst);
             if (burst.any_error()) error_bursts++;
             void'(r_queue.pop_front());
             rvalid_seen = 0;
@@ -854,6 +862,7 @@ package kz_tb_pkg;
         return;
       end
       if (!qacceptn && qdeny) tb_fail("QACCEPTn and QDENY asserted together");
+      tb_cov.q_edge(qreqn, qacceptn, qdeny);
       if (qdeny_last === 1'b0 && qdeny && qreqn) tb_fail("QDENY rose while QREQn was high");
       if (qdeny_last === 1'b1 && !qdeny && !qreqn) tb_fail("QDENY fell while QREQn was low");
       if (qacceptn_last === 1'b1 && !qacceptn && qreqn)
@@ -990,6 +999,7 @@ package kz_tb_pkg;
     // A record whose last beat was taken by the port
     function void port_record(kz_axis_item item);
       used[item.stream] = 1;
+      tb_cov.record_taken(item.stream);
       if (item.partial) begin
         expected_count[CNT_DROP_TID]++;
         return;
@@ -1210,6 +1220,7 @@ package kz_tb_pkg;
   endclass
 
 `include "kz_tb_frames.svh"
+`include "kz_tb_cov.svh"
 
   // ENVIRONMENT
   class kz_env;
@@ -1252,6 +1263,8 @@ package kz_tb_pkg;
       sb.frames = frames;
       frames.tracker = cold.tracker;
       tb_frames = frames;
+      if (tb_cov == null) tb_cov = new();
+      tb_cov.cold = cold;
       foreach (mode_shadow[s]) mode_shadow[s] = 32'h10;
     endfunction
 
@@ -1304,6 +1317,7 @@ package kz_tb_pkg;
       source.completed.delete();
       sb.clear();
       frames.clear();
+      tb_cov.reset();
       cold.active_cycles = 0;
       cold.first_active_cycle = 0;
       foreach (mode_shadow[s]) mode_shadow[s] = 32'h10;
@@ -1675,6 +1689,7 @@ package kz_tb_pkg;
                               ref byte unsigned bytes[$], ref bit have[$], input bit known = 0);
       bit legal = burst.burst == BURST_INCR && burst.size <= 2;
       bit expect_error = 0;
+      bit past_end = 0;
       tb_check(burst.data.size() == burst.beats(), $sformatf(
                "%0d beats for %s", burst.data.size(), burst.to_string()));
       for (int beat = 0; beat < burst.data.size(); beat++) begin
@@ -1689,6 +1704,7 @@ package kz_tb_pkg;
           if (word_address[31:12] != burst.addr[31:12]) okay = 0;
           for (int lane = low; lane <= high; lane++)
           if (word_address[11:0] + lane >= raw_len) okay = 0;
+          if (hit && !okay) past_end = 1;
         end
         if (!okay) expect_error = 1;
         if (burst.resp[beat] != (okay ? RESP_OKAY : RESP_SLVERR)) begin
@@ -1737,6 +1753,7 @@ package kz_tb_pkg;
         end
       end
       if (expect_error) sb.read_error_bursts++;
+      tb_cov.read_checked(burst, hit, past_end);
     endfunction
 
     // Bursts that read [0, length) of a frame window, with some beats past the end
@@ -2147,6 +2164,7 @@ package kz_tb_pkg;
       check_irq();
       tb_check_equal(frames.commits, sb.frames_checked, "frames committed against frames read back");
       tb_note(frames.summary());
+      tb_note(tb_cov.summary());
       if (expect_master_idle && sb.census_migrated + sb.census_moving == 0)
         tb_check(cold.active_cycles == 0, $sformatf(
                  "master port requested %0d cycles from cycle %0d, expected idle",
