@@ -305,10 +305,10 @@
     endfunction
 
     // FRAME COMMIT
-    // The close cause is not visible at the ports. It is taken from the log: the limit when the
-    // stream's next record would not have fitted, then a flush asked for while the stream had
-    // records waiting, then a pending Q-Channel request under policy 1, then pressure when the
-    // next record is already waiting, else the age timeout.
+    // The close cause is not visible at the ports. It is taken from the record log in this order:
+    // the limit when the stream's next record would not have fitted, a flush asked for while the
+    // stream had records waiting, a pending Q-Channel request under policy 1, the age timeout when
+    // it is on and no record of the stream waits, then pressure when a record of any stream waits.
     function kz_close_cause_e close_cause(int unsigned stream, kz_frame_seen frame);
       int unsigned next = frame.first_record + frame.record_count;
       bit waiting = next < tb_frames.sb.expected[stream].size();
@@ -317,7 +317,9 @@
         return CLOSE_LIMIT;
       if (flush_asked[stream]) return CLOSE_FLUSH;
       if (!qreqn_q && q_policy == 2'd1) return CLOSE_Q_FLUSH;
+      if (timeout != 0 && !waiting) return CLOSE_TIMEOUT;
       if (waiting) return CLOSE_PRESSURE;
+      for (int s = 0; s < STREAMS; s++) if (s != int'(stream) && pending(s)) return CLOSE_PRESSURE;
       if (timeout != 0) return CLOSE_TIMEOUT;
       return CLOSE_UNKNOWN;
     endfunction
