@@ -286,7 +286,10 @@ coverage: tests-check
 	done; \
 	echo "Verilator: $(words $(COV_TESTS)) tests run, $$failed failed"; \
 	python3 util/coverage.py --data $(COV_DIR)/data --tests $(COV_TESTS) --exclusions $(COV_EXCLUSIONS) \
-	  --merged $(COV_MERGED) $(COV_GROUPS) && [ $$failed -eq 0 ]
+	  --merged $(COV_MERGED) $(COV_GROUPS) || failed=1; \
+	$(call COVER_BINS,$(COV_MERGED)) > $(COV_DIR)/bins.txt || failed=1; \
+	grep -v '^hit ' $(COV_DIR)/bins.txt; \
+	[ $$failed -eq 0 ]
 
 cov-run: $(COV_TESTS:%=$(COV_DIR)/data/%.result)
 
@@ -320,6 +323,56 @@ $(UNIT_TESTS:%=$(COV_DIR)/data/%.result): $(COV_DIR)/data/%.result: $(COV_DIR)/u
 	@log=$(COV_DIR)/data/$*.log; \
 	timeout -k 30 $(TEST_TIMEOUT) $< $(call COV_RUN_ARGS,$*,$(UNIT_SEED)) > $$log 2>&1 \
 	  && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
+	  && echo PASS > $@ || echo FAIL > $@
+
+# ==============================================================================
+# COVER POINTS
+# ==============================================================================
+# The covergroups are counted in Verilator with --coverage-user. Each test of
+# the set writes its own data file, the files are merged, and every bin is
+# listed as hit or missed. A missed bin without its reason in the plan, a
+# covergroup with no data, a failed build or a failed test that is not a
+# known issue fails the target.
+COVER_DIR := $(BUILD_DIR)/cover
+COVER_BIN := $(COVER_DIR)/obj/Vkz_tb
+COVER_JOBS ?= 2
+COVER_TESTS ?= raw_random frame_limit timeout_flush overflow_backpressure overflow_drop malformed \
+               read_errors pressure modes_random lzss_windows lzss_matches mode_change mode_size \
+               ts_codes ts_wrap ts_lzss_segments ts_class_edges ts_value_edges ts_time_back \
+               ts_wrap_mid_frame migrate_retry migrate_fault migrate_read_slverr cold_read \
+               cold_errors cold_prefetch q_accept q_flush q_deny_open q_timeout q_bursts \
+               q_flush_deny q_accept_age irq_sources
+COVER_BINS = python3 util/cover_bins.py $(1) --groups dv/tb/kz_tb_cov.svh --plan doc/verification.rst
+
+.PHONY: cover-points
+cover-points: tests-check
+	@rm -rf $(COVER_DIR)
+	@mkdir -p $(COVER_DIR)
+	@$(VL_BUILD) --coverage-user -f $(TOP_TB_LIST) $(DPI_SOURCES) -LDFLAGS -lz -Mdir $(COVER_DIR)/obj -j $(JOBS) \
+	  > $(COVER_DIR)/build.log 2>&1 || { echo "Verilator build failed, see $(COVER_DIR)/build.log"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) $(COVER_TESTS:%=$(COVER_DIR)/%.result) || true
+	@status=0; \
+	for name in $(COVER_TESTS); do \
+	  result=$$(cat $(COVER_DIR)/$$name.result 2>/dev/null || echo FAIL); \
+	  if [ "$$result" != PASS ] && sed -e 's/#.*//' $(KNOWN_ISSUES) 2>/dev/null | awk '{ print $$1 }' \
+	       | grep -qx $$name; then result=KNOWN-FAIL; fi; \
+	  printf '%-11s %s (Verilator, coverage)\n' $$result $$name; \
+	  [ "$$result" != FAIL ] || status=1; \
+	done; \
+	verilator_coverage --write $(COVER_DIR)/merged.dat $(COVER_TESTS:%=$(COVER_DIR)/%.dat) \
+	  > $(COVER_DIR)/merge.log 2>&1 || { echo "coverage merge failed, see $(COVER_DIR)/merge.log"; status=1; }; \
+	$(call COVER_BINS,$(COVER_DIR)/merged.dat) > $(COVER_DIR)/bins.txt || status=1; \
+	grep -v '^hit ' $(COVER_DIR)/bins.txt; \
+	exit $$status
+
+# A run passes on exit 0 with its closing line and no failure report
+$(COVER_DIR)/%.result: FORCE
+	@seed=$$(sed -e 's/\#.*//' $(TESTS_LIST) | awk -v name=$* '$$1 == name { print $$2 }'); \
+	log=$(COVER_DIR)/$*.log; \
+	if [ -z "$$seed" ]; then echo "test $* is not in $(TESTS_LIST)" > $$log; false; \
+	else timeout -k 30 $(TEST_TIMEOUT) $(COVER_BIN) +TEST=$* +verilator+seed+$$seed +verilator+rand+reset+2 \
+	       +verilator+coverage+file+$(COVER_DIR)/$*.dat > $$log 2>&1 \
+	     && grep -q "^TEST $* PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null; fi \
 	  && echo PASS > $@ || echo FAIL > $@
 
 # ==============================================================================
