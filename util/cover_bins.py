@@ -71,6 +71,10 @@ def main():
     if not bins:
         print("no covergroup bins in the data")
         return 1
+    others = {name for name in bins if name.split(".")[0] not in required}
+    if others:
+        print(f"{len(others)} bins of covergroups outside {args.groups} are left out")
+    bins = OrderedDict((name, count) for name, count in bins.items() if name not in others)
 
     hit = 0
     unlisted = 0
