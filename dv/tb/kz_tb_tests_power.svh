@@ -1045,6 +1045,37 @@
     endtask
   endclass
 
+  // q_timeout_policy: the time-out under Q_POLICY 0 and 1. Every frame is closed first, so only
+  // the held read keeps the block busy and the request is denied on the time-out edge.
+  class kz_test_q_timeout_policy extends kz_power_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      kz_read_burst held;
+      watch.start();
+      enable_streams('{21});
+      for (int i = 0; i < 3; i++) void'(good(21, random_length()));
+      env.close_all();
+
+      for (int policy = 0; policy < 2; policy++) begin
+        int unsigned timeout = rng.range(20, 400);
+        set_policy(policy);
+        set_q_timeout(timeout);
+        hold_read(held);
+        q_lower();
+        q_expect(Q_DENIED, timeout + Q_JUDGE_EDGE, timeout + Q_JUDGE_EDGE,
+                 $sformatf("held read with Q_POLICY %0d and Q_TIMEOUT %0d", policy, timeout));
+        q_raise("after the time-out");
+        end_read(held);
+      end
+
+      board.final_check(0);
+      report_outcomes();
+    endtask
+  endclass
+
   // q_drop: QREQn raised while a request is pending. The block drops the request without an
   // answer, stays in the run state and answers the next request as usual.
   class kz_test_q_drop extends kz_power_test;
@@ -1531,6 +1562,7 @@
     kz_test_q_deny_open q_deny_open;
     kz_test_q_deny_activity q_deny_activity;
     kz_test_q_timeout q_timeout;
+    kz_test_q_timeout_policy q_timeout_policy;
     kz_test_q_drop q_drop;
     kz_test_q_full_hot q_full_hot;
     kz_test_q_bursts q_bursts;
@@ -1568,6 +1600,10 @@
       "q_timeout": begin
         q_timeout = new(name, env);
         return q_timeout;
+      end
+      "q_timeout_policy": begin
+        q_timeout_policy = new(name, env);
+        return q_timeout_policy;
       end
       "q_drop": begin
         q_drop = new(name, env);
