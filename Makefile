@@ -341,7 +341,8 @@ COVER_TESTS ?= raw_random frame_limit timeout_flush overflow_backpressure overfl
                ts_codes ts_wrap ts_lzss_segments ts_class_edges ts_value_edges ts_time_back \
                ts_wrap_mid_frame migrate_retry migrate_fault migrate_read_slverr cold_read \
                cold_errors cold_prefetch q_accept q_flush q_deny_open q_timeout q_bursts \
-               q_flush_deny q_accept_age q_deny_activity dispatch_drop eviction irq_sources
+               q_flush_deny q_accept_age q_deny_activity q_timeout_policy dispatch_drop eviction \
+               irq_sources
 COVER_BINS = python3 util/cover_bins.py $(1) --groups dv/tb/kz_tb_cov.svh --plan doc/verification.rst
 
 .PHONY: cover-points
