@@ -1194,7 +1194,7 @@
       end
       fetch_outcomes[outcome]++;
       cold_fetch.sample(outcome);
-      tb_cov.fetch_ended(outcome);
+      tb_cov.fetch_ended(outcome, attempt.stream, attempt.seq);
     endfunction
 
     // A frame that a prefetch brought in, read without a fetch of its own

@@ -39,6 +39,7 @@
 
   class kz_coverage;
     kz_cold_memory cold;
+    kz_axi_host host;
 
     // register shadows, from completed APB writes
     bit [31:0] mode_word[STREAMS];
@@ -439,8 +440,16 @@
       bresp_cg.sample(resp, retries, faulted);
     endfunction
 
-    function void fetch_ended(kz_fetch_outcome_e outcome);
+    // A fetch that ends with a host burst of its frame outstanding was a demand fetch, so the
+    // read found no staged copy: a prefetch miss
+    function void fetch_ended(kz_fetch_outcome_e outcome, bit [5:0] stream, bit [13:0] seq);
       fetch_cg.sample(outcome);
+      if (host == null) return;
+      foreach (host.r_queue[i])
+        if (host.r_queue[i].addr[31:26] == stream && host.r_queue[i].addr[25:12] == seq) begin
+          prefetch_cg.sample(0);
+          return;
+        end
     endfunction
 
     function void prefetch(bit staged);

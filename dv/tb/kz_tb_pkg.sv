@@ -1265,6 +1265,7 @@ package kz_tb_pkg;
       tb_frames = frames;
       if (tb_cov == null) tb_cov = new();
       tb_cov.cold = cold;
+      tb_cov.host = host;
       foreach (mode_shadow[s]) mode_shadow[s] = 32'h10;
     endfunction
 

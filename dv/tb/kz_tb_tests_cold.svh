@@ -764,7 +764,6 @@
           env.plan_reads(streams[i], f, content.size(), READ_SEQUENTIAL, bursts);
           read_bursts(streams[i], f, bursts, "", fetches);
           if (f > 0 && fetches == 0) env.cold.prefetch_used();
-          if (f > 0 && fetches != 0) tb_cov.prefetch(0);
           env.cycles(1500);
           if (f + 1 < int'(frames)) begin
             attempt = cold_copy(streams[i], f + 1);
