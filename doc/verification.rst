@@ -368,6 +368,8 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
                                                                                nothing moves while stopped
    q_timeout               a held read with ``Q_TIMEOUT`` 1, 2, 37, 300, a     deny on edge ``Q_TIMEOUT`` + 3, none at 0,      exists
                            random value and 4096, then 0                       accept once the read ends
+   q_timeout_policy        a held read under ``Q_POLICY`` 0 and 1 with every   deny on edge ``Q_TIMEOUT`` + 3 under both       exists
+                           frame closed, ``Q_TIMEOUT`` 20 to 400
    q_drop                  ``qreqn_i`` raised while a held read keeps the      no answer, run state kept, the next request     exists
                            request pending                                     accepted on edge 4
    q_full_hot              a 17th frame waiting for its slot, then a full hot  deny on the time-out, with ``Q_TIMEOUT`` 0      exists
@@ -508,11 +510,126 @@ bank enables.
 Cover points
 ------------
 
-The covergroups are measured in the simulator, because Verilator reports
-no figure for them. Every bin of a built unit's cover points must be hit by
-the test list or be listed with its reason.
+The covergroups of the top-level testbench are members of one class
+(``kz_coverage`` in ``dv/tb/kz_tb_cov.svh``). They are sampled only from the
+testbench's own classes, never from the RTL: the frame monitor and the
+model's frame at each commit, the APB driver at the end of each access, the
+host reader at the last beat of each burst, the cold memory at each write
+response and fetch, the Q-Channel driver at each edge, and the record
+source at the end of each stall. They use plain coverpoints and crosses,
+because Verilator ignores ``binsof`` and returns 0 from ``get_coverage()``.
+Bins are therefore read one by one from the coverage data, not as a
+percentage.
 
-.. table:: Cover points
+.. table:: Covergroups
+
+   ================  ===================================  ==============================================================
+   covergroup        sampled                              bins
+   ================  ===================================  ==============================================================
+   frame_cg          each committed frame                 mode crossed with window (128, 256, 512), close cause: limit,
+                                                          age, flush, Q-Channel flush, pressure
+   match_cg          each match of an LZSS or TS+LZSS     length 3, 4 to 8, 9 to 16, 17 to 33, 34, distance 1, 2 to 15,
+                     frame, from the model's payload      16 to W - 1 and W, each crossed with the window
+   literal_cg        each run of literals                 1, 2 to 7, 8 and more
+   boundary_cg       each match that ends on a record     record end (LZSS), segment end (TS+LZSS)
+                     or segment end
+   ts_cg             each record of a TS or TS+LZSS       residual class 0, 7, 9, 12 and 32 bits, value class 0, 8, 16
+                     frame, replayed through the model    and 32 bits, a 32-bit wrap, a timestamp below the previous one
+   change_cg         each legal ``MODE`` write            mode, window or enable changed while the stream has records
+                                                          not yet in a committed frame
+   overflow_cg       each stall of the record port and    stall of 1, 2 to 15 and 16 or more cycles, under either
+                     each read of ``DROP_OVERFLOW``       ``OVF_DROP``, drop-oldest seen
+   read_cg           each burst on the read slave         type, size, aligned or not, 1, 2 to 15, 16, 17 to 255 and 256
+                                                          beats, all OKAY, all SLVERR or mixed, size crossed with
+                                                          alignment, type crossed with the answer
+   read_cause_cg     each checked burst with an error     illegal type or size, entry miss, bytes past the raw length
+   bresp_cg          each write response on the master    OKAY, SLVERR and DECERR, each crossed with the failures of the
+                                                          frame before it (0, 1, 2, 3 or more) and with FAULTED after it
+   fetch_cg          the last block of each cold fetch    good, CRC, header, SLVERR, DECERR
+   prefetch_cg       each read in ``cold_prefetch`` of    hit, miss
+                     a frame already staged, each cold
+                     fetch
+   q_cg              each Q-Channel answer                ``Q_POLICY`` 0, 1 and 2 crossed with accept, deny and time-out
+   q_bursts_cg       each fall of ``qreqn_i``             0 to 8 master write bursts in flight
+   irq_cg            each read of ``IRQ_STATUS``          every one of the nine sources set
+   ================  ===================================  ==============================================================
+
+Some points cannot be seen at the ports and are derived from what the
+testbench does see:
+
+- The close cause of a frame is taken from the record log. It is the limit
+  when the stream's next record would not have fitted, a flush when a flush
+  command named the stream while it had records waiting, a Q-Channel flush
+  when ``qreqn_i`` is low under ``Q_POLICY`` 1, the age timeout when
+  ``TIMEOUT`` is set and the stream has no record waiting, and pressure when a
+  record of any stream waits. A frame that fits none of these has no bin
+  and is counted as unexplained in the line that the common final check
+  prints. The order is a heuristic, so a timeout close that races a new
+  record of its stream can count as pressure.
+- A prefetch hit is a read in ``cold_prefetch`` of a later COLD frame for
+  which the cold memory saw no AR. A miss is a cold fetch that ends while a
+  host burst of the same frame is still outstanding, so that the read found
+  no staged copy.
+- A drop-oldest event is a read of the ``DROP_OVERFLOW`` counter that has
+  moved since the last read.
+- A time-out deny is a deny on edge ``Q_TIMEOUT + 3``, counted from the
+  first edge that samples ``qreqn_i`` low. Any other deny counts as a deny.
+- A ``MODE`` change is mid-frame when the stream has records taken at the
+  port that no committed frame holds yet.
+
+A match never runs past a record end in LZSS or a segment end in TS+LZSS,
+so a boundary inside a match is a fault that the comparison with the model
+catches. The boundary bins therefore count matches that end exactly on one.
+
+``make cover-points`` builds the testbench in Verilator with
+``--coverage-user``, runs the cover set of tests (``COVER_TESTS``), each
+with its own data file, merges the files and lists every bin as hit or
+missed with ``util/cover_bins.py``. The listing is kept in
+``build/cover/bins.txt`` and ends with the count of bins hit. The target
+fails when a test fails that is not a known issue, the data cannot be read,
+a covergroup of ``kz_coverage`` has no data, or a bin is missed without its
+reason in the table below. The cover set of 38 tests hits 164 of the 181
+bins (``make cover-points``), and the other 17 are listed below.
+``make coverage`` lists the bins of its own merged data, from every test,
+in the same way. The covergroups also build and sample in the simulator in
+every test, which writes no coverage data.
+
+The bins below are missed by the cover set. The first group cannot be hit,
+because the specification rules the case out. The second group is a gap in
+the tests, which we leave open for now.
+
+.. table:: Missed bins
+
+   ===================================================  ====================================================================
+   bin                                                  reason
+   ===================================================  ====================================================================
+   ``read_cg.size_alignment.one_byte_x_unaligned``      a one-byte beat is always aligned
+   ``read_cg.type_result.fixed_x_okay``                 every beat of a FIXED burst is SLVERR
+   ``read_cg.type_result.fixed_x_part``                 every beat of a FIXED burst is SLVERR
+   ``read_cg.type_result.wrap_x_okay``                  every beat of a WRAP burst is SLVERR
+   ``read_cg.type_result.wrap_x_part``                  every beat of a WRAP burst is SLVERR
+   ``read_cg.type_result.reserved_x_okay``              every beat of a burst of type 3 is SLVERR
+   ``read_cg.type_result.reserved_x_part``              every beat of a burst of type 3 is SLVERR
+   ``read_cg.size_alignment.above_x_unaligned``         gap: no test issues an ``ARSIZE`` above 2 at an unaligned address
+   ``bresp_cg.resp_retries.decerr_x_two``               gap: no frame takes a DECERR after two earlier failures
+   ``bresp_cg.resp_retries.decerr_x_three_up``          gap: as above
+   ``bresp_cg.resp_faulted.decerr_x_yes``               gap: the tests that fault a frame use SLVERR
+   ``q_bursts_cg.bursts.count[1]``                      gap: requests fall with 0, 3 or 8 write bursts in flight
+   ``q_bursts_cg.bursts.count[2]``                      gap: as above
+   ``q_bursts_cg.bursts.count[4]``                      gap: as above
+   ``q_bursts_cg.bursts.count[5]``                      gap: as above
+   ``q_bursts_cg.bursts.count[6]``                      gap: as above
+   ``q_bursts_cg.bursts.count[7]``                      gap: as above
+   ===================================================  ====================================================================
+
+The ``q_outcome`` and ``cold_fetch`` covergroups of the Q-Channel watch and
+the cold memory predate these. They sample an enumeration with automatic
+bins, so most of their bins are values that are never drawn, and the listing
+leaves them out of the count.
+
+The cover points below are planned and not built yet.
+
+.. table:: Planned cover points
 
    ====================  ==============================================  ===================================================
    name                  sampled                                         bins
@@ -521,30 +638,17 @@ the test list or be listed with its reason.
    tkeep                 ``TKEEP`` of the last beat                      each legal pattern, illegal, on a middle beat
    tid_change            ``TID`` change before ``TLAST``                 after the first beat, later
    drop_reason           every record drop                               format, TID, mode, disabled, overflow, blocked
-   close_reason          every frame close                               limit, timeout, flush, flush all, pressure, Q flush
    frames_per_stream     frames committed per stream                     0, 1, 2 to 15, 16, 17 and more
    frame_pages           pages of a committed frame                      1, 2 to 4, 5 to 16, 17 to 20
-   read_burst            ``ARLEN``, ``ARSIZE``, ``ARBURST``, alignment   1, 16 and 256 beats and between, each size, type and offset
-   read_response         beat response and its cause                     OKAY and each SLVERR rule of Host reads
    straddle              a beat across the raw length                    one, two and three bytes inside
    ar_outstanding        AR requests held by the read port               0 to 4
-   overflow_policy       ``CTRL.OVF_DROP`` when the buffer is full       backpressure, drop, nothing droppable
    reservation_wait      a record waiting for pages                      short, long, ended by commit, by pressure close
    pressure_close        frames closed by pressure in a row              1, 2 to 4, more
    stream_switch         stream of consecutive dispatched records        same, different, different every record
    illegal_write         register and cause of a ``CFG_ERROR``           every checked field, low and high side
-   q_outcome             result of a Q-Channel request                   accept, each deny cause, bursts in flight
-   mode_window           mode and window at frame open                   every mode crossed with every window
-   match                 length and distance of each match               length 3, 4 to 33, 34, distance 1, 2 to W - 1, W
-   ts_residual           residual class and grid step                    each class, kept, moved, re-anchored, wrap
-   ts_value              value code class                                each of the four
    migration             outcome of each frame's migration               clean, retried, faulted, requeued
    eviction              cause of each eviction                          overlap, wrap, waited for a pin
-   cold_fetch            outcome of each cold fetch                      good, CRC, header, SLVERR, DECERR, prefetch used
    ====================  ==============================================  ===================================================
-
-The last seven cover points, and the bins of later features in the others,
-join the required set with their units.
 
 Formal proofs
 -------------
@@ -684,6 +788,7 @@ Sign-off
    test            unit and top-level tests, assertions on, targets measured           CI, now
    test-verilator  twelve top-level tests run in Verilator from a random start         CI, now
    coverage        90% of lines and branches, required cover point bins hit            CI, planned
+   cover-points    covergroup bins of the cover set, each hit or missed with a reason  outside CI, now
    formal          the SymbiYosys proofs above (the CAM choice proof exists)           CI, now
    mutants         every fault of the table killed, proved equivalent or waived        CI, now
    model           the Murphi models                                                   outside CI, now
