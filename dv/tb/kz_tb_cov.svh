@@ -31,7 +31,6 @@
   } kz_read_result_e;
 
   typedef enum int unsigned {
-    CAUSE_NONE,
     CAUSE_SHAPE,
     CAUSE_ENTRY,
     CAUSE_PAST_END
@@ -51,7 +50,6 @@
 
     // per stream
     bit flush_asked[STREAMS];
-    longint unsigned last_record_cycle[STREAMS];
     bit [31:0] last_ts[STREAMS];
     bit has_ts[STREAMS];
 
@@ -297,10 +295,6 @@
     endfunction
 
     // RECORD PORT
-    function void record_taken(int unsigned stream);
-      last_record_cycle[stream] = tb_cycle;
-    endfunction
-
     function void stalled(int unsigned cycles);
       overflow_cg.sample(cycles, ovf_drop, 0);
     endfunction

@@ -999,7 +999,6 @@ package kz_tb_pkg;
     // A record whose last beat was taken by the port
     function void port_record(kz_axis_item item);
       used[item.stream] = 1;
-      tb_cov.record_taken(item.stream);
       if (item.partial) begin
         expected_count[CNT_DROP_TID]++;
         return;
