@@ -650,8 +650,7 @@ The cover points below are planned and not built yet.
    eviction              cause of each eviction                          overlap, wrap, waited for a pin
    ====================  ==============================================  ===================================================
 
-The last seven cover points, and the bins of later features in the others,
-join the required set with their units.
+The ``cover-points`` target does not read these yet.
 
 Line and branch coverage
 ------------------------
