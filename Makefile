@@ -255,6 +255,89 @@ test-verilator: tests-check
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 # ==============================================================================
+# CLOCK GATE CHECK
+# ==============================================================================
+# Each test runs twice on its seed, with the clock gates as designed and with
+# every gate held open, and the outputs of kz_top are recorded cycle by cycle.
+# A missing wake term shows as the first cycle where the two records differ.
+# A test that fails in either run, or a trace that is missing or cut short,
+# fails the check. GATE_RTL can name a copy of rtl/, such as one with a
+# deliberate fault, and GATE_DIR then a folder of its own.
+GATE_DIR ?= $(BUILD_DIR)/gate
+GATE_RTL ?= rtl
+GATE_TESTS ?= $(TOP_TESTS)
+GATE_CI_TESTS := raw_random cold_read q_accept tiering_random ts_codes irq_sources
+GATE_MODES := gated open
+
+gate_rtl_paths = sed -E 's|^(-f +)?rtl/|\1$(GATE_RTL)/|'
+gate_run = rm -f $(GATE_DIR)/$(2)/$(1)/trace.txt; \
+  $(call run_test,$(1),$(GATE_DIR)/$(2).f,kz_tb,$(call top_field,$(1),2),+TEST=$(1) \
+    +GATE_TRACE=$(GATE_DIR)/$(2)/$(1)/trace.txt \
+    $(if $(call top_field,$(1),3),$(call SIM_RANDOM_START,$(call top_field,$(1),2),kz_top)))
+
+.PHONY: gate-check gate-check-ci
+
+gate-check: tests-check
+	@test -n "$(strip $(GATE_TESTS))" || { echo "GATE_TESTS names no test"; exit 1; }
+	@for name in $(GATE_TESTS); do \
+	  printf '%s\n' $(TOP_TESTS) | grep -qx "$$name" || { echo "$$name is not a top-level test"; exit 1; }; \
+	done
+	@rm -rf $(GATE_DIR)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(GATE_TESTS:%=$(GATE_DIR)/compare/%/result)
+	@passed=0; failed=0; \
+	for name in $(GATE_TESTS); do \
+	  log=$(GATE_DIR)/compare/$$name/compare.log; \
+	  if [ "$$(cat $(GATE_DIR)/compare/$$name/result 2>/dev/null)" = PASS ]; then \
+	    passed=$$((passed + 1)); printf 'PASS        %s  (%s)\n' $$name "$$(tail -n 1 $$log)"; \
+	  else \
+	    failed=$$((failed + 1)); printf 'FAIL        %s\n' $$name; \
+	    sed -e 's/^/            /' $$log 2>/dev/null || echo "            no comparison was made"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+gate-check-ci:
+	@$(MAKE) --no-print-directory gate-check GATE_TESTS="$(GATE_CI_TESTS)"
+
+# The open list takes the always-open model in place of the gate wrapper, so
+# the wrapper must be on the design's list for the swap to mean anything.
+$(GATE_DIR)/lists: FORCE
+	@mkdir -p $(GATE_DIR)
+	@grep -qx 'rtl/kz_icg.sv' $(GATE_RTL)/kz_top.f || { echo "rtl/kz_icg.sv is not in $(GATE_RTL)/kz_top.f"; exit 1; }
+	@$(gate_rtl_paths) $(GATE_RTL)/kz_top.f > $(GATE_DIR)/gated_rtl.f
+	@sed -e 's|^rtl/kz_icg.sv$$|dv/gate/kz_icg_open.sv|' $(GATE_RTL)/kz_top.f | $(gate_rtl_paths) > $(GATE_DIR)/open_rtl.f
+	@$(gate_rtl_paths) $(GATE_RTL)/sva/kz_sva.f > $(GATE_DIR)/sva.f
+	@for mode in $(GATE_MODES); do \
+	  sed -e "s|^-f rtl/kz_top.f$$|-f $(GATE_DIR)/$${mode}_rtl.f|" -e 's|^-f rtl/sva/kz_sva.f$$|-f $(GATE_DIR)/sva.f|' \
+	    $(TOP_TB_LIST) > $(GATE_DIR)/$$mode.f; \
+	  grep -qx -- "-f $(GATE_DIR)/$${mode}_rtl.f" $(GATE_DIR)/$$mode.f || { echo "$(TOP_TB_LIST) does not read rtl/kz_top.f"; exit 1; }; \
+	  echo dv/gate/kz_gate_rec.sv >> $(GATE_DIR)/$$mode.f; \
+	done
+	@touch $@
+
+$(TOP_TESTS:%=$(GATE_DIR)/gated/%/result): TEST_DIR = $(GATE_DIR)/gated
+$(TOP_TESTS:%=$(GATE_DIR)/gated/%/result): $(GATE_DIR)/gated/%/result: $(GATE_DIR)/lists
+	@$(call gate_run,$*,gated)
+
+$(TOP_TESTS:%=$(GATE_DIR)/open/%/result): TEST_DIR = $(GATE_DIR)/open
+$(TOP_TESTS:%=$(GATE_DIR)/open/%/result): $(GATE_DIR)/open/%/result: $(GATE_DIR)/lists
+	@$(call gate_run,$*,open)
+
+$(TOP_TESTS:%=$(GATE_DIR)/compare/%/result): $(GATE_DIR)/compare/%/result: $(GATE_DIR)/gated/%/result \
+                                                                         $(GATE_DIR)/open/%/result
+	@mkdir -p $(dir $@)
+	@log=$(dir $@)compare.log; \
+	status=0; \
+	for mode in $(GATE_MODES); do \
+	  [ "$$(cat $(GATE_DIR)/$$mode/$*/result 2>/dev/null)" = PASS ] \
+	    || { status=1; echo "FAIL: the test failed in the $$mode run, see $(GATE_DIR)/$$mode/$*/sim.log"; }; \
+	done > $$log; \
+	python3 dv/gate/gate_compare.py $(GATE_DIR)/gated/$*/trace.txt $(GATE_DIR)/open/$*/trace.txt >> $$log 2>&1 \
+	  || status=1; \
+	if [ $$status -eq 0 ]; then echo PASS > $@; else echo FAIL > $@; fi
+
+# ==============================================================================
 # SYNTHESIS
 # ==============================================================================
 # The whole design is built at the slow corner with the SRAM macros. Each unit
@@ -450,6 +533,7 @@ ci:
 	$(MAKE) --no-print-directory mutants || { status=1; echo "mutants failed"; }; \
 	$(MAKE) --no-print-directory formal || { status=1; echo "formal failed"; }; \
 	$(MAKE) --no-print-directory test-verilator || { status=1; echo "test-verilator failed"; }; \
+	$(MAKE) --no-print-directory gate-check-ci || { status=1; echo "gate-check failed"; }; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 
