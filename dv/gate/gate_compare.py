@@ -15,6 +15,7 @@ def read_trace(path):
         raise TraceError(f"cannot read {path}: {error.strerror}")
     ports = []
     changes = {}
+    last = 0
     end = None
     for number, line in enumerate(lines, 1):
         words = line.split()
@@ -28,8 +29,9 @@ def read_trace(path):
             end = int(words[1])
         elif words[0].isdigit() and len(words) > 1:
             cycle = int(words[0])
-            if cycle in changes or (changes and cycle < max(changes)):
+            if changes and cycle <= last:
                 raise TraceError(f"{path}:{number}: cycle {cycle} out of order")
+            last = cycle
             values = {}
             for word in words[1:]:
                 index, _, value = word.partition("=")
@@ -60,10 +62,10 @@ def compare(gated_path, open_path):
     gated_state = {}
     open_state = {}
     for cycle in sorted(set(gated_changes) | set(open_changes)):
+        changed = set(gated_changes.get(cycle, {})) | set(open_changes.get(cycle, {}))
         gated_state.update(gated_changes.get(cycle, {}))
         open_state.update(open_changes.get(cycle, {}))
-        differing = [index for index in range(len(gated_ports))
-                     if gated_state.get(index) != open_state.get(index)]
+        differing = sorted(index for index in changed if gated_state.get(index) != open_state.get(index))
         if differing:
             print(f"outputs differ at cycle {cycle}:")
             for index in differing:
