@@ -338,6 +338,78 @@ $(TOP_TESTS:%=$(GATE_DIR)/compare/%/result): $(GATE_DIR)/compare/%/result: $(GAT
 	if [ $$status -eq 0 ]; then echo PASS > $@; else echo FAIL > $@; fi
 
 # ==============================================================================
+# SEED REGRESSION
+# ==============================================================================
+# Not part of ci. Each random top-level test runs on SEEDS new seeds, each in
+# its own folder. Seed k of a test is 100000 * k plus a hash of its name below
+# 100000, so a run can be repeated from its folder name, and seeds of the
+# tests list are skipped. Runs are ordered seed by seed, so that a run cut
+# short has covered every test. regress-report sums up the runs that have
+# ended, for example while a long regression is still going.
+REGRESS_DIR := $(BUILD_DIR)/regress
+REGRESS_TESTS := raw_random random_init modes_random tiering_random cold_read cold_errors q_deny reset_traffic
+SEEDS ?= 10
+
+regress_runs = $(shell for test in $(REGRESS_TESTS); do \
+                         hash=$$(printf '%s' $$test | cksum | cut -d ' ' -f 1); \
+                         fixed=" $$(sed -e 's/\#.*//' $(TESTS_LIST) | awk '{ print $$2 }' | tr '\n' ' ') "; \
+                         k=0; n=0; \
+                         while [ $$n -lt $(SEEDS) ]; do \
+                           k=$$((k + 1)); seed=$$((100000 * k + hash % 100000)); \
+                           [[ "$$fixed" == *" $$seed "* ]] && continue; \
+                           n=$$((n + 1)); echo "$$n $$test/$$seed"; \
+                         done; \
+                       done | sort -n -s -k 1,1 | cut -d ' ' -f 2)
+regress_test = $(patsubst %/,%,$(dir $(1)))
+regress_seed = $(notdir $(1))
+
+.PHONY: regress regress-run regress-report
+
+regress: tests-check
+	@[[ "$(SEEDS)" =~ ^[1-9][0-9]*$$ ]] || { echo "SEEDS must be a positive number"; exit 1; }
+	@for name in $(REGRESS_TESTS); do \
+	  printf '%s\n' $(TOP_TESTS) | grep -qx "$$name" || { echo "$$name is not in $(TESTS_LIST)"; exit 1; }; \
+	done
+	@rm -rf $(REGRESS_DIR)
+	@mkdir -p $(REGRESS_DIR)
+	@printf '%s\n' $(regress_runs) > $(REGRESS_DIR)/runs
+	@$(MAKE) --no-print-directory -j$(JOBS) regress-run
+	@$(MAKE) --no-print-directory regress-report REGRESS_FINAL=1
+
+regress-run: $(addprefix $(REGRESS_DIR)/,$(addsuffix /result,$(shell cat $(REGRESS_DIR)/runs 2>/dev/null)))
+
+$(REGRESS_DIR)/%/result: TEST_DIR = $(REGRESS_DIR)
+$(REGRESS_DIR)/%/result: FORCE
+	@$(call run_test,$*,$(TOP_TB_LIST),kz_tb,$(call regress_seed,$*),+TEST=$(call regress_test,$*) \
+	  $(if $(call top_field,$(call regress_test,$*),3),$(call SIM_RANDOM_START,$(call regress_seed,$*),kz_top)))
+
+# A run with no result counts as failed in the final summary and as not yet
+# ended in a summary taken while the regression runs.
+regress-report:
+	@test -f $(REGRESS_DIR)/runs || { echo "no regression in $(REGRESS_DIR)"; exit 1; }
+	@passed=0; failed=0; pending=0; \
+	for name in $(REGRESS_TESTS); do \
+	  runs=0; good=0; open=0; bad=""; \
+	  for run in $$(grep "^$$name/" $(REGRESS_DIR)/runs); do \
+	    result=$$(cat $(REGRESS_DIR)/$$run/result 2>/dev/null); \
+	    if [ -z "$$result" ] && [ -z "$(REGRESS_FINAL)" ]; then open=$$((open + 1)); continue; fi; \
+	    runs=$$((runs + 1)); \
+	    if [ "$$result" = PASS ]; then good=$$((good + 1)); else bad="$$bad $${run#*/}"; fi; \
+	  done; \
+	  passed=$$((passed + good)); failed=$$((failed + runs - good)); pending=$$((pending + open)); \
+	  note=""; [ $$open -eq 0 ] || note=" ($$open not ended)"; \
+	  printf '%-16s %4d run %4d passed%s%s\n' $$name $$runs $$good "$${bad:+, failed on seeds$$bad}" "$$note"; \
+	  for seed in $$bad; do \
+	    log=$(REGRESS_DIR)/$$name/$$seed/sim.log; \
+	    line=$$(tail -n +2 $$log 2>/dev/null | grep -m 1 -E '$(FAIL_PATTERN)' || echo "no failure line, see $$log"); \
+	    printf '    %s: %s\n' $$seed "$$line"; \
+	  done; \
+	done; \
+	[ $$pending -eq 0 ] || echo "$$pending runs not ended yet"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# ==============================================================================
 # SYNTHESIS
 # ==============================================================================
 # The whole design is built at the slow corner with the SRAM macros. Each unit
