@@ -226,7 +226,11 @@ module kz_decomp_fetch
   logic              buf_push;
 
   assign rdata_valid = hot_rdata_valid_i || stage_rdata_valid;
-  assign quiet_o = !rd_valid_q && !infl_valid_q && !stage_rdata_valid && !land_valid_q;
+  // A header read, a walk step or a read-ahead still to issue keeps the read
+  // clock running too, because the read-ahead goes on after the burst ends.
+  assign quiet_o = !rd_valid_q && !infl_valid_q && !stage_rdata_valid && !land_valid_q
+                && (hdr_left_q == 2'd0) && (walk_left_q == '0)
+                && (idle_q || (wordnum_q > last_word_i) || (credit_q == BUF_FULL));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
