@@ -8,10 +8,10 @@ import re
 import subprocess
 import sys
 
-TARGET_PERCENT = 2.0  # idle flop bits enabled per cycle, worst cycle of the window
+TARGET_PERCENT = 2.0  # idle flop bits enabled per cycle, worst cycle of each window
 FRONT_END_TIMEOUT = 600  # seconds
 TOP = "kz_top"
-CASES = ("open", "committed")  # idle windows of the testbench
+CASES = ("open", "timeout", "committed", "cold")  # idle windows of the testbench, in order
 
 # Flop cells that the front end leaves after the passes below. A sync reset
 # stays logic in front of D (opt -nosdff), so an enable is the whole load
@@ -311,15 +311,18 @@ def check(args):
                     for name in names)
     print(f"  {'total':<14} {total_bits:>6} {synthesized:>6}{cells}")
 
-    worst_name = max(names, key=lambda name: cases[name]["total"]["worst"])
-    worst = cases[worst_name]["total"]
-    figure = (f"idle flop activity {percent(worst['worst'], base)}% in the worst cycle of case "
-              f"'{worst_name}' ({percent(worst['mean'], base)}% mean), target <= {TARGET_PERCENT:g}%; "
-              f"{total_bits} flop bits against {synthesized} synthesized, {low} to {high} allowed")
-    if 100.0 * worst["worst"] / base > TARGET_PERCENT:
-        faults.append(f"idle flop activity above the target of {TARGET_PERCENT:g}%")
-    pathlib.Path(args.figure).write_text(figure + "\n")
-    print(figure)
+    # Every window is held to the target on its own
+    figure = []
+    for name in names:
+        total = cases[name]["total"]
+        figure.append(f"idle flop activity, window '{name}': worst cycle {percent(total['worst'], base)}% "
+                      f"({total['worst']} bits), mean {percent(total['mean'], base)}%, "
+                      f"target <= {TARGET_PERCENT:g}%")
+        if 100.0 * total["worst"] / base > TARGET_PERCENT:
+            faults.append(f"idle flop activity of window '{name}' above the target of {TARGET_PERCENT:g}%")
+    figure.append(f"{total_bits} flop bits counted against {synthesized} synthesized, {low} to {high} allowed")
+    pathlib.Path(args.figure).write_text("\n".join(figure) + "\n")
+    print("\n".join(figure))
     for fault in faults:
         print(f"FAIL: {fault}")
     return not faults

@@ -36,6 +36,7 @@ module kz_act_tb;
   localparam int unsigned FRAME_LIMIT = 512;
   localparam int unsigned RAW_STREAM = 0;
   localparam int unsigned HOT_HIGH = 160;  // reset value
+  localparam int unsigned AGE_TIMEOUT = 1000000;  // cycles, far past the window, so no frame closes
 
   // ==========================================================================
   // PORTS
@@ -495,7 +496,7 @@ module kz_act_tb;
     end
   endtask
 
-  // A migrated frame may answer SLVERR, as long as cold reads are not served
+  // A migrated frame is fetched back from the cold memory, which answers OKAY
   task automatic check_frame(input int unsigned stream, input int unsigned frame_number, input logic hot);
     logic [7:0] bytes[$];
     logic okay;
@@ -504,8 +505,10 @@ module kz_act_tb;
     host_read(stream, frame_number, beats, bytes, okay);
     $display("stream %0d frame %0d (%s) read back %s", stream, frame_number, hot ? "hot" : "migrated",
              okay ? "OKAY" : "SLVERR");
-    if (!okay && hot) $error("hot frame %0d of stream %0d answered SLVERR", frame_number, stream);
-    if (!okay) return;
+    if (!okay) begin
+      $error("%s frame %0d of stream %0d answered SLVERR", hot ? "hot" : "migrated", frame_number, stream);
+      return;
+    end
     for (int unsigned index = 0; index < 4 * beats; index++) begin
       if (bytes[index] !== sent[key][index]) begin
         $error("stream %0d frame %0d byte %0d: read 0x%02h, sent 0x%02h", stream, frame_number, index,
@@ -587,6 +590,14 @@ module kz_act_tb;
     report_registers(WINDOW_CYCLES);
   endtask
 
+  function automatic longint unsigned unit_window_bits(input string name);
+    foreach (UNIT_NAME[unit]) begin
+      if (UNIT_NAME[unit] == name) return unit_sum[unit];
+    end
+    $error("no unit %s in the activity netlist", name);
+    return 0;
+  endfunction
+
   // ==========================================================================
   // TEST
   // ==========================================================================
@@ -597,6 +608,8 @@ module kz_act_tb;
     longint unsigned total_worst;
     int unsigned units_enabled;
     int unsigned traffic_start;
+    logic [31:0] committed;
+    logic [31:0] migrated;
 
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
@@ -664,6 +677,18 @@ module kz_act_tb;
 
     idle_window("open");
 
+    // The same with the age timeout on. Only the epoch counter of the ingest
+    // may run, and no frame may close in the window.
+    reg_read(ADDR_FRAMES_COMMITTED, committed);
+    reg_write(ADDR_TIMEOUT, AGE_TIMEOUT);
+    wait_quiet();
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    idle_window("timeout");
+    if (unit_window_bits("u_ingest") == 0) $error("the age epoch did not count in the timeout window");
+    reg_read(ADDR_FRAMES_COMMITTED, value);
+    if (value != committed) $error("%0d frames closed by age in the timeout window", value - committed);
+    reg_write(ADDR_TIMEOUT, 32'd0);
+
     // Idle again with every frame committed
     command(CMD_FLUSH_ALL, '0);
     all_closed();
@@ -674,6 +699,19 @@ module kz_act_tb;
     wait_quiet();
     repeat (SETTLE_CYCLES) @(negedge clk);
     idle_window("committed");
+
+    // Idle after a migration of every frame and a cold read with its prefetch
+    command(CMD_MIGRATE_ALL, '0);
+    wait_register(ADDR_FRAMES_MIGRATED, frames, "FRAMES_MIGRATED after the last MIGRATE_ALL");
+    check_frame(2, next_frame[2] - 1, 1'b0);
+    check_frame(3, next_frame[3] - 2, 1'b0);
+    wait_quiet();
+    reg_read(ADDR_HOT_USAGE, value);
+    if (value[8:0] != 0) $error("%0d hot pages still used after MIGRATE_ALL", value[8:0]);
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    idle_window("cold");
+    reg_read(ADDR_FRAMES_MIGRATED, migrated);
+    if (migrated != frames) $error("FRAMES_MIGRATED moved to %0d in the cold window", migrated);
 
     // The probes must have counted during traffic, or the window proves nothing
     units_enabled = 0;
