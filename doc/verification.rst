@@ -117,6 +117,52 @@ seed. A test marked ``random-start`` starts every flop and memory of
 making progress. A test that fails stays in the list, is named with its
 reason in ``dv/known_issues.list``, and does not fail ``make test``.
 
+Seed regression
+~~~~~~~~~~~~~~~
+
+``make regress SEEDS=N`` runs the random top-level tests on N seeds each
+that the tests list does not use, ``JOBS`` at a time. It is not part of CI.
+The tests are named in the Makefile (``REGRESS_TESTS``):
+
+- ``raw_random`` and ``random_init``, the second from a random start drawn
+  from the same seed,
+- ``modes_random``, every mode and window with a reset in traffic,
+- ``tiering_random``, migration with write errors, faults and requeues,
+- ``cold_read`` and ``cold_errors``, cold reads and random read faults,
+- ``q_deny``, Q-Channel requests under random policies and traffic,
+- ``reset_traffic``.
+
+Seed k of a test is 100000 * k plus a hash of the test name below 100000,
+so the same N always gives the same runs. Each run has its own folder
+``build/regress/<test>/<seed>``. The runs go seed by seed, so a regression
+that is stopped early has still run every test. The summary gives per test
+the runs and passes, the failing seeds with the first error line of each,
+and ends with ``N passed, N failed``. ``make regress-report`` sums up the
+runs that have ended while a regression is still going. A failing seed is
+run again alone with ``make build/regress/<test>/<seed>/result``.
+
+Clock gate check
+~~~~~~~~~~~~~~~~
+
+Every unit except the power controller runs on a gated clock, and a wake
+term missing from an enable would show only in a functional test that
+happens to need it. ``make gate-check`` runs each top-level test twice on
+its seed, once with the design as it is and once with an always-open model
+of the clock gate wrapper (``dv/gate/kz_icg_open.sv``, the same module
+name and ports) in place of ``rtl/kz_icg.sv``. A recorder bound into the
+testbench (``dv/gate/kz_gate_rec.sv``) writes every output port of
+``kz_top`` at each falling clock edge to a text trace, one line per cycle
+in which a port changed. The two traces must agree in every cycle and end
+in the same cycle. The check fails at the first cycle where they differ,
+and names the cycle and the ports with both values. A test that fails in
+either run and a trace that is missing, unreadable or cut short fail it
+too.
+
+``GATE_TESTS`` selects the tests and defaults to every top-level test.
+CI runs ``raw_random``, ``cold_read``, ``q_accept``, ``tiering_random``,
+``ts_codes`` and ``irq_sources`` (``make gate-check-ci``). ``GATE_RTL``
+names a copy of ``rtl/`` instead of the design, for a deliberate fault.
+
 Tests
 -----
 
@@ -247,9 +293,11 @@ every flop bit and its enable (see Targets).
    ======================  ====================================================  ==============================================
    test                    drives                                                checks
    ======================  ====================================================  ==============================================
-   idle_activity           records in every mode, flushes, ``MIGRATE_ALL``       enabled flop bits per cycle in two idle
+   idle_activity           records in every mode, flushes, ``MIGRATE_ALL``       enabled flop bits per cycle in four idle
                            against an OKAY memory, host reads, then idle with    windows (Targets), flop bits against
-                           frames open and again with every frame committed      synthesis, bytes of hot frames read back
+                           frames open, with frames open and the age timeout     synthesis, bytes of hot and cold frames
+                           on, with every frame committed, and after a           read back, no frame closed by age
+                           migration and a cold read
    ======================  ====================================================  ==============================================
 
 .. table:: Tests of the tiers
@@ -466,11 +514,22 @@ that shares a clock net and an enable, and the simulator runs this netlist
 with the PDK's SRAM models and a model of the clock gate cell, so a stopped
 gated clock counts nothing. An unknown enable counts as asserted. After the
 traffic, the testbench waits until ``qactive_o`` has been low for 64 cycles,
-and 256 cycles later it measures 4,096 cycles. It does so with frames open
-(``TIMEOUT`` is 0, so none closes) and again after a flush, with every frame
-committed. The figure is the worst cycle of either window, taken over the
-smaller of the counted and the synthesized flop bits. Each unit's share and
-the registers that were enabled are printed too.
+and 256 cycles later it measures 4,096 cycles. It does so in four windows:
+
+- ``open``, with frames open on seven streams and ``TIMEOUT`` at 0,
+- ``timeout``, the same frames open with ``TIMEOUT`` at 1,000,000 cycles, so
+  that the age epoch counts through the window but closes no frame,
+- ``committed``, after a flush, with every frame committed and ``TIMEOUT``
+  at 0,
+- ``cold``, after ``MIGRATE_ALL`` has moved every frame and two cold reads,
+  one of them with a prefetch, have ended.
+
+Each window is held to the target on its own, by its worst cycle, taken over
+the smaller of the counted and the synthesized flop bits. The mean of each
+window, each unit's share and the registers that were enabled are printed
+too. The test also fails when the age epoch did not count in the
+``timeout`` window, when a frame closed in it, or when hot pages are still
+in use in the ``cold`` window.
 
 The flop bits counted are checked against a whole-design synthesis that the
 test runs beside the simulation. For each unit the count must lie between
