@@ -757,10 +757,10 @@ module kz_decomp
   // ==========================================================================
   // POWER
   // ==========================================================================
-  // The stages may still work ahead while this is high. They only pause when
-  // the clock stops, because no handshake of theirs is open then.
+  // A stage that still takes input works ahead of the next burst, which in
+  // turn starts a read-ahead, so it keeps the clock running until it stops.
   assign power_idle_o = !pend_valid_q && !job_valid_q && !out_valid_q && (evt_seen_q == '0)
-                     && !stage_busy && fetch_quiet;
+                     && !stage_busy && fetch_quiet && (src_take == '0);
   assign out_data_o = out_data_q;
   assign out_error_o = out_error_q;
 
