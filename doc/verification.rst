@@ -163,6 +163,29 @@ CI runs ``raw_random``, ``cold_read``, ``q_accept``, ``tiering_random``,
 ``ts_codes`` and ``irq_sources`` (``make gate-check-ci``). ``GATE_RTL``
 names a copy of ``rtl/`` instead of the design, for a deliberate fault.
 
+The first run over every top-level test found two wake terms missing from
+the read path clock, both seen only in ``qactive_o``. The decompressor's
+fetch went on reading ahead after a burst, and its stages went on decoding
+ahead, while the unit reported itself idle (``cold_errors`` and
+``rate_decode_cold_ts``). Both now keep the read clock running.
+
+The kz_power checker restates each enable of the power controller, so a
+term deleted there also fails an assertion. Wake terms inside a unit's idle
+output are seen by this check alone. The faults below are deliberate test
+bugs, each applied to a copy of ``rtl/`` and run with ``GATE_RTL``.
+
+.. table:: Deliberate test bugs of the clock gate check
+
+   ==========================================================  ==========================================================
+   fault                                                       outcome
+   ==========================================================  ==========================================================
+   ``regs_event_i`` deleted from the register block enable     fails in all six CI tests, first at ``prdata_o``, and the
+                                                               kz_power checker fires
+   decompressor fetch ``quiet_o`` without its read-ahead term  ``cold_errors`` fails at ``qactive_o`` (the design before
+                                                               the fix)
+   guard term deleted from the cold fetch's idle output        not seen by ``cold_read`` or ``tiering_random``
+   ==========================================================  ==========================================================
+
 Tests
 -----
 
