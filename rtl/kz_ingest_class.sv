@@ -9,6 +9,7 @@ module kz_ingest_class
     input kz_stream_cfg_t [STREAMS-1:0] stream_cfg_i,
     input kz_cmd_t                      cmd_i,
     input logic                         power_flush_i,
+    input logic                         power_stopped_i,
 
     input  logic                   buf_class_head_valid_i,
     input  kz_ingest_desc_t        buf_class_head_i,
@@ -195,10 +196,15 @@ module kz_ingest_class
   // decides from flops, because its decision fans out to the buffer, the
   // work queue and the context RAM. The frame settings and the limit are
   // therefore sampled a cycle before the decision.
-  logic           [      RAW_LEN_W:0] load_raw;
+  logic           [    RAW_LEN_W-1:0] load_raw;
   logic           [         WC_W-1:0] load_worst;
   logic           [         WC_W-1:0] load_wc;
-  logic           [           WC_W:0] load_wc_rounded;
+  logic           [      RAW_LEN_W:0] limit_left;
+  logic                               load_limit_ok;
+  logic           [           WC_W:0] round_add;
+  logic                               round_carry;
+  logic           [FRAME_PAGES_W-1:0] resv_low;
+  logic           [FRAME_PAGES_W-1:0] resv_high;
   logic           [FRAME_PAGES_W-1:0] load_resv;
   logic                               load_space_ok;
   kz_stream_cfg_t                     load_cfg;
@@ -220,24 +226,41 @@ module kz_ingest_class
   logic           [FRAME_PAGES_W-1:0] open_resv_q;
   logic                               open_mode_bad_q;
 
-  assign load_raw = {1'b0, ctx_rdata.raw_len} + (RAW_LEN_W + 1)'(rec_q.len);
+  assign load_raw = ctx_rdata.raw_len + RAW_LEN_W'(rec_q.len);
   assign load_worst = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
   assign load_wc = ctx_rdata.wc + load_worst;
   assign load_cfg = stream_cfg_i[stream];
   assign load_open_wc = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(load_cfg.mode, rec_q.len));
 
-  // pages_of(load_wc) with the rounding moved to the record's side, so that
-  // the late read data passes one adder
-  assign load_wc_rounded = {1'b0, ctx_rdata.wc}
-                         + ((WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1));
-  assign load_resv = FRAME_PAGES_W'(load_wc_rounded >> $clog2(PAGE_BYTES));
+  // The late read data meet the frame limit in a compare only, against the
+  // limit less the record.
+  assign limit_left    = {1'b0, cfg_i.frame_limit} - (RAW_LEN_W + 1)'(rec_q.len);
+  assign load_limit_ok = !limit_left[RAW_LEN_W] && ({1'b0, ctx_rdata.raw_len} <= limit_left);
 
-  // Room for the new reservation, compared as available plus held pages
-  // against the new total so that the sum runs beside the page adder. Only
-  // this unit's reservations lower the available pages, and the last one
-  // shows in the count by now, so the answer still holds in ST_EVAL.
-  assign load_space_ok = ({1'b0, hot_avail_pages_i} + (PAGE_COUNT_W + 1)'(ctx_rdata.resv))
-                       >= (PAGE_COUNT_W + 1)'(load_resv);
+  // pages_of(load_wc) with the rounding moved to the record's side. The read
+  // data's page bits are added to the record's, once with and once without
+  // the carry of the byte bits, which only picks.
+  assign round_add   = (WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1);
+  assign round_carry = 1'(({1'b0, ctx_rdata.wc[7:0]} + {1'b0, round_add[7:0]}) >> 8);
+  assign resv_low    = FRAME_PAGES_W'(ctx_rdata.wc[WC_W-1:8]) + FRAME_PAGES_W'(round_add[WC_W:8]);
+  assign resv_high   = resv_low + 1'b1;
+  assign load_resv   = round_carry ? resv_high : resv_low;
+
+  // Room for the new reservation. An open frame always holds the whole pages
+  // of its worst-case count, so the new pages come to the record's page bits
+  // plus the carry less one if the count has a partial page. The available
+  // pages less the record's page bits are formed beside the read, and the
+  // read data only pick one of three tests. Only this unit's reservations
+  // lower the available pages, and the last one shows in the count by now,
+  // so the answer still holds in ST_EVAL.
+  logic [PAGE_COUNT_W:0] avail_left;  // signed
+  logic                  partial_page;
+
+  assign avail_left    = {1'b0, hot_avail_pages_i} - (PAGE_COUNT_W + 1)'(round_add[WC_W:8]);
+  assign partial_page  = ctx_rdata.wc[7:0] != '0;
+  assign load_space_ok = (round_carry == partial_page) ? !avail_left[PAGE_COUNT_W]
+                       : round_carry ? (!avail_left[PAGE_COUNT_W] && avail_left != '0)
+                                     : (!avail_left[PAGE_COUNT_W] || avail_left == '1);
 
   // Record appended to its stream's open frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,11 +275,11 @@ module kz_ingest_class
       eval_space_ok_q <= 1'b0;
     end else if (ctx_en) begin
       eval_open_q     <= stream_open;
-      eval_limit_ok_q <= load_raw <= (RAW_LEN_W + 1)'(cfg_i.frame_limit);
-      eval_raw_q      <= load_raw[RAW_LEN_W-1:0];
+      eval_limit_ok_q <= load_limit_ok;
+      eval_raw_q      <= load_raw;
       eval_wc_q       <= load_wc;
       eval_resv_q     <= load_resv;
-      eval_need_q     <= load_resv - ctx_rdata.resv;
+      eval_need_q     <= round_carry ? resv_high - ctx_rdata.resv : resv_low - ctx_rdata.resv;
       eval_mode_bad_q <= !length_ok(rec_mode_q, rec_q.len);
       eval_space_ok_q <= load_space_ok;
     end
@@ -429,6 +452,8 @@ module kz_ingest_class
           state_next   = ST_CLOSE;
         end else if (select_record) begin
           rec_en = 1'b1;
+          target_en = 1'b1;
+          target_d = buf_class_head_i.stream;
           ctx_cs = 1'b1;
           ctx_addr = buf_class_head_i.stream;
           state_next = ST_LOAD;
@@ -739,9 +764,13 @@ module kz_ingest_class
   // STREAM TABLE
   // ==========================================================================
   logic [STREAM_W-1:0] close_stream;
+  logic                streams_busy;
   logic                streams_wake;
 
-  assign close_stream = (state_q == ST_CLOSE) ? target_q : stream;
+  // The target also takes the stream of every record, so that a limit close
+  // finds it there too and the sequence lookup for the work queue starts
+  // from a register and not from the state.
+  assign close_stream = target_q;
 
   kz_ingest_streams u_streams (
       .clk_i                       (clk_i),
@@ -749,6 +778,7 @@ module kz_ingest_class
       .cfg_timeout_i               (cfg_i.timeout),
       .cmd_i                       (cmd_i),
       .power_flush_i               (power_flush_i),
+      .power_stopped_i             (power_stopped_i),
       .class_streams_open_i        (open_commit),
       .class_streams_close_i       (close_now),
       .class_streams_block_i       (block_set),
@@ -772,6 +802,7 @@ module kz_ingest_class
       .status_req_stream_i         (status_req_stream_i),
       .status_rsp_valid_o          (status_rsp_valid_o),
       .status_rsp_o                (status_rsp_o),
+      .streams_class_busy_o        (streams_busy),
       .streams_class_wake_o        (streams_wake)
   );
 
@@ -826,13 +857,14 @@ module kz_ingest_class
     end
   end
 
+  // The gap holds while the block is stopped, like every other timer
   always_comb begin
     pressure_hold_en = 1'b0;
     pressure_hold_d  = pressure_hold_q - 1'b1;
     if (out_class_close_done_i) begin
       pressure_hold_en = 1'b1;
       pressure_hold_d  = PRESSURE_W'(PRESSURE_GAP);
-    end else if (pressure_hold_q != '0) begin
+    end else if ((pressure_hold_q != '0) && !power_stopped_i) begin
       pressure_hold_en = 1'b1;
     end
   end
@@ -872,10 +904,11 @@ module kz_ingest_class
   // POWER
   // ==========================================================================
   assign class_open_o = open_map != '0;
-  assign class_idle_o = (state_q == ST_SELECT) && !open_pend_any;
+  assign class_idle_o = (state_q == ST_SELECT) && !open_pend_any && !streams_busy;
 
   // Flops that move with no request at the ports while the unit is idle
-  assign class_wake_o = !class_idle_o || streams_wake || (pressure_hold_q != '0) || urgent_q
+  assign class_wake_o = !class_idle_o || streams_wake
+                      || ((pressure_hold_q != '0) && !power_stopped_i) || urgent_q
                       || resv_valid_q || drain_valid_q || check_answer_q || ts_read_q
                       || ts_capture_q;
 

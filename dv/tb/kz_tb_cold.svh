@@ -223,7 +223,7 @@
       for (int lane = 0; lane < 8; lane++) header.push_back(write.data[i][8*lane+:8]);
       if (header.size() < MODEL_HEADER_BYTES) return 0;
       if ({header[1], header[0]} != MODEL_MAGIC || header[3][7:2] != 0 || header[5][7:6] != 0 ||
-          header[18] != 0 || header[19] != 0)
+          {header[19], header[18]} != kz_crc::header16(header, MODEL_HEADER_CHECKED))
         return 0;
       raw_len = 32'({header[7], header[6]});
       payload_len = 32'({header[17], header[16]});
@@ -1053,11 +1053,12 @@
         if (draw < read_slverr_per_mille) read.resp = RESP_SLVERR;
         else if (draw < read_slverr_per_mille + read_decerr_per_mille) read.resp = RESP_DECERR;
         else if (draw < read_slverr_per_mille + read_decerr_per_mille + corrupt_per_mille) begin
-          // The fetch checks leave header bytes 2 to 3, 8 to 15 and 18 to 19 out, so random
-          // flips in a frame's first block stay in the payload.
+          // One flip in three on a frame's first block lands in the header, which is three
+          // beats of 32
           bit first = read.attempt != null && read.block == read.attempt.start_block;
           read.corrupt = 1;
-          read.corrupt_beat = $urandom_range(first ? 3 : 0, 31);
+          read.corrupt_beat = first && $urandom_range(2) == 0 ? $urandom_range(0, 2) :
+              $urandom_range(0, 31);
           read.corrupt_mask = 64'h1 << $urandom_range(63);
         end
       end
@@ -1091,9 +1092,10 @@
                 "AR to block %0d (0x%08h), which holds no migrated frame", read.block, read.addr));
         return;
       end
+      // A fetch may start again at the first block: a demand miss of another frame drops a
+      // prefetch after any of its bursts.
       offset = read.block - attempt.start_block;
-      if (offset != attempt.fetch_next && !attempt.evicted && !attempt.retired &&
-          !(offset == 0 && attempt.fetch_error))
+      if (offset != attempt.fetch_next && !attempt.evicted && !attempt.retired && offset != 0)
         tb_fail($sformatf(
                 "%s: AR to its block %0d while block %0d of its fetch is due",
                 attempt.name(),
@@ -1143,6 +1145,12 @@
       payload_len = 32'({image[17], image[16]});
       if (ceil_div(MODEL_HEADER_BYTES + payload_len, COLD_BLOCK_BYTES) != pages)
         return "payload length against the block count";
+      if ({image[19], image[18]} != kz_crc::header16(image, MODEL_HEADER_CHECKED))
+        return "header check";
+      if (image[3][7:2] != 0) return "byte 3 bits 7:2";
+      if (image[3][1:0] == 2'd3) return "window code 3";
+      if (!image[2][7] && {image[15], image[14], image[13], image[12]} != 0)
+        return "starting delta in a RAW or LZSS frame";
       for (int unsigned i = 0; i < payload_len; i++)
       payload.push_back(image[MODEL_HEADER_BYTES+i]);
       crc = kz_crc::zlib(payload);
