@@ -255,6 +255,161 @@ test-verilator: tests-check
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 # ==============================================================================
+# CLOCK GATE CHECK
+# ==============================================================================
+# Each test runs twice on its seed, with the clock gates as designed and with
+# every gate held open, and the outputs of kz_top are recorded cycle by cycle.
+# A missing wake term shows as the first cycle where the two records differ.
+# A test that fails in either run, or a trace that is missing or cut short,
+# fails the check. GATE_RTL can name a copy of rtl/, such as one with a
+# deliberate fault, and GATE_DIR then a folder of its own.
+GATE_DIR ?= $(BUILD_DIR)/gate
+GATE_RTL ?= rtl
+GATE_TESTS ?= $(TOP_TESTS)
+GATE_CI_TESTS := raw_random cold_read q_accept tiering_random ts_codes irq_sources
+GATE_MODES := gated open
+
+gate_rtl_paths = sed -E 's|^(-f +)?rtl/|\1$(GATE_RTL)/|'
+gate_run = rm -f $(GATE_DIR)/$(2)/$(1)/trace.txt; \
+  $(call run_test,$(1),$(GATE_DIR)/$(2).f,kz_tb,$(call top_field,$(1),2),+TEST=$(1) \
+    +GATE_TRACE=$(GATE_DIR)/$(2)/$(1)/trace.txt \
+    $(if $(call top_field,$(1),3),$(call SIM_RANDOM_START,$(call top_field,$(1),2),kz_top)))
+
+.PHONY: gate-check gate-check-ci
+
+gate-check: tests-check
+	@test -n "$(strip $(GATE_TESTS))" || { echo "GATE_TESTS names no test"; exit 1; }
+	@for name in $(GATE_TESTS); do \
+	  printf '%s\n' $(TOP_TESTS) | grep -qx "$$name" || { echo "$$name is not a top-level test"; exit 1; }; \
+	done
+	@rm -rf $(GATE_DIR)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(GATE_TESTS:%=$(GATE_DIR)/compare/%/result)
+	@passed=0; failed=0; \
+	for name in $(GATE_TESTS); do \
+	  log=$(GATE_DIR)/compare/$$name/compare.log; \
+	  if [ "$$(cat $(GATE_DIR)/compare/$$name/result 2>/dev/null)" = PASS ]; then \
+	    passed=$$((passed + 1)); printf 'PASS        %s  (%s)\n' $$name "$$(tail -n 1 $$log)"; \
+	  else \
+	    failed=$$((failed + 1)); printf 'FAIL        %s\n' $$name; \
+	    sed -e 's/^/            /' $$log 2>/dev/null || echo "            no comparison was made"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+gate-check-ci:
+	@$(MAKE) --no-print-directory gate-check GATE_TESTS="$(GATE_CI_TESTS)"
+
+# The open list takes the always-open model in place of the gate wrapper, so
+# the wrapper must be on the design's list for the swap to mean anything.
+$(GATE_DIR)/lists: FORCE
+	@mkdir -p $(GATE_DIR)
+	@grep -qx 'rtl/kz_icg.sv' $(GATE_RTL)/kz_top.f || { echo "rtl/kz_icg.sv is not in $(GATE_RTL)/kz_top.f"; exit 1; }
+	@$(gate_rtl_paths) $(GATE_RTL)/kz_top.f > $(GATE_DIR)/gated_rtl.f
+	@sed -e 's|^rtl/kz_icg.sv$$|dv/gate/kz_icg_open.sv|' $(GATE_RTL)/kz_top.f | $(gate_rtl_paths) > $(GATE_DIR)/open_rtl.f
+	@$(gate_rtl_paths) $(GATE_RTL)/sva/kz_sva.f > $(GATE_DIR)/sva.f
+	@for mode in $(GATE_MODES); do \
+	  sed -e "s|^-f rtl/kz_top.f$$|-f $(GATE_DIR)/$${mode}_rtl.f|" -e 's|^-f rtl/sva/kz_sva.f$$|-f $(GATE_DIR)/sva.f|' \
+	    $(TOP_TB_LIST) > $(GATE_DIR)/$$mode.f; \
+	  grep -qx -- "-f $(GATE_DIR)/$${mode}_rtl.f" $(GATE_DIR)/$$mode.f || { echo "$(TOP_TB_LIST) does not read rtl/kz_top.f"; exit 1; }; \
+	  echo dv/gate/kz_gate_rec.sv >> $(GATE_DIR)/$$mode.f; \
+	done
+	@touch $@
+
+$(TOP_TESTS:%=$(GATE_DIR)/gated/%/result): TEST_DIR = $(GATE_DIR)/gated
+$(TOP_TESTS:%=$(GATE_DIR)/gated/%/result): $(GATE_DIR)/gated/%/result: $(GATE_DIR)/lists
+	@$(call gate_run,$*,gated)
+
+$(TOP_TESTS:%=$(GATE_DIR)/open/%/result): TEST_DIR = $(GATE_DIR)/open
+$(TOP_TESTS:%=$(GATE_DIR)/open/%/result): $(GATE_DIR)/open/%/result: $(GATE_DIR)/lists
+	@$(call gate_run,$*,open)
+
+$(TOP_TESTS:%=$(GATE_DIR)/compare/%/result): $(GATE_DIR)/compare/%/result: $(GATE_DIR)/gated/%/result \
+                                                                         $(GATE_DIR)/open/%/result
+	@mkdir -p $(dir $@)
+	@log=$(dir $@)compare.log; \
+	status=0; \
+	for mode in $(GATE_MODES); do \
+	  [ "$$(cat $(GATE_DIR)/$$mode/$*/result 2>/dev/null)" = PASS ] \
+	    || { status=1; echo "FAIL: the test failed in the $$mode run, see $(GATE_DIR)/$$mode/$*/sim.log"; }; \
+	done > $$log; \
+	python3 dv/gate/gate_compare.py $(GATE_DIR)/gated/$*/trace.txt $(GATE_DIR)/open/$*/trace.txt >> $$log 2>&1 \
+	  || status=1; \
+	if [ $$status -eq 0 ]; then echo PASS > $@; else echo FAIL > $@; fi
+
+# ==============================================================================
+# SEED REGRESSION
+# ==============================================================================
+# Not part of ci. Each random top-level test runs on SEEDS new seeds, each in
+# its own folder. Seed k of a test is 100000 * k plus a hash of its name below
+# 100000, so a run can be repeated from its folder name, and seeds of the
+# tests list are skipped. Runs are ordered seed by seed, so that a run cut
+# short has covered every test. regress-report sums up the runs that have
+# ended, for example while a long regression is still going.
+REGRESS_DIR := $(BUILD_DIR)/regress
+REGRESS_TESTS := raw_random random_init modes_random tiering_random cold_read cold_errors q_deny reset_traffic
+SEEDS ?= 10
+
+regress_runs = $(shell for test in $(REGRESS_TESTS); do \
+                         hash=$$(printf '%s' $$test | cksum | cut -d ' ' -f 1); \
+                         fixed=" $$(sed -e 's/\#.*//' $(TESTS_LIST) | awk '{ print $$2 }' | tr '\n' ' ') "; \
+                         k=0; n=0; \
+                         while [ $$n -lt $(SEEDS) ]; do \
+                           k=$$((k + 1)); seed=$$((100000 * k + hash % 100000)); \
+                           [[ "$$fixed" == *" $$seed "* ]] && continue; \
+                           n=$$((n + 1)); echo "$$n $$test/$$seed"; \
+                         done; \
+                       done | sort -n -s -k 1,1 | cut -d ' ' -f 2)
+regress_test = $(patsubst %/,%,$(dir $(1)))
+regress_seed = $(notdir $(1))
+
+.PHONY: regress regress-run regress-report
+
+regress: tests-check
+	@[[ "$(SEEDS)" =~ ^[1-9][0-9]*$$ ]] || { echo "SEEDS must be a positive number"; exit 1; }
+	@for name in $(REGRESS_TESTS); do \
+	  printf '%s\n' $(TOP_TESTS) | grep -qx "$$name" || { echo "$$name is not in $(TESTS_LIST)"; exit 1; }; \
+	done
+	@rm -rf $(REGRESS_DIR)
+	@mkdir -p $(REGRESS_DIR)
+	@printf '%s\n' $(regress_runs) > $(REGRESS_DIR)/runs
+	@$(MAKE) --no-print-directory -j$(JOBS) regress-run
+	@$(MAKE) --no-print-directory regress-report REGRESS_FINAL=1
+
+regress-run: $(addprefix $(REGRESS_DIR)/,$(addsuffix /result,$(shell cat $(REGRESS_DIR)/runs 2>/dev/null)))
+
+$(REGRESS_DIR)/%/result: TEST_DIR = $(REGRESS_DIR)
+$(REGRESS_DIR)/%/result: FORCE
+	@$(call run_test,$*,$(TOP_TB_LIST),kz_tb,$(call regress_seed,$*),+TEST=$(call regress_test,$*) \
+	  $(if $(call top_field,$(call regress_test,$*),3),$(call SIM_RANDOM_START,$(call regress_seed,$*),kz_top)))
+
+# A run with no result counts as failed in the final summary and as not yet
+# ended in a summary taken while the regression runs.
+regress-report:
+	@test -f $(REGRESS_DIR)/runs || { echo "no regression in $(REGRESS_DIR)"; exit 1; }
+	@passed=0; failed=0; pending=0; \
+	for name in $(REGRESS_TESTS); do \
+	  runs=0; good=0; open=0; bad=""; \
+	  for run in $$(grep "^$$name/" $(REGRESS_DIR)/runs); do \
+	    result=$$(cat $(REGRESS_DIR)/$$run/result 2>/dev/null); \
+	    if [ -z "$$result" ] && [ -z "$(REGRESS_FINAL)" ]; then open=$$((open + 1)); continue; fi; \
+	    runs=$$((runs + 1)); \
+	    if [ "$$result" = PASS ]; then good=$$((good + 1)); else bad="$$bad $${run#*/}"; fi; \
+	  done; \
+	  passed=$$((passed + good)); failed=$$((failed + runs - good)); pending=$$((pending + open)); \
+	  note=""; [ $$open -eq 0 ] || note=" ($$open not ended)"; \
+	  printf '%-16s %4d run %4d passed%s%s\n' $$name $$runs $$good "$${bad:+, failed on seeds$$bad}" "$$note"; \
+	  for seed in $$bad; do \
+	    log=$(REGRESS_DIR)/$$name/$$seed/sim.log; \
+	    line=$$(tail -n +2 $$log 2>/dev/null | grep -m 1 -E '$(FAIL_PATTERN)' || echo "no failure line, see $$log"); \
+	    printf '    %s: %s\n' $$seed "$$line"; \
+	  done; \
+	done; \
+	[ $$pending -eq 0 ] || echo "$$pending runs not ended yet"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# ==============================================================================
 # LINE AND BRANCH COVERAGE
 # ==============================================================================
 # Every unit test and top-level test runs once in Verilator on its fixed seed
@@ -722,6 +877,7 @@ ci:
 	$(MAKE) --no-print-directory mutants || { status=1; echo "mutants failed"; }; \
 	$(MAKE) --no-print-directory formal || { status=1; echo "formal failed"; }; \
 	$(MAKE) --no-print-directory test-verilator || { status=1; echo "test-verilator failed"; }; \
+	$(MAKE) --no-print-directory gate-check-ci || { status=1; echo "gate-check failed"; }; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 
