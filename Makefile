@@ -401,7 +401,8 @@ regress-report:
 	  printf '%-16s %4d run %4d passed%s%s\n' $$name $$runs $$good "$${bad:+, failed on seeds$$bad}" "$$note"; \
 	  for seed in $$bad; do \
 	    log=$(REGRESS_DIR)/$$name/$$seed/sim.log; \
-	    line=$$(tail -n +2 $$log 2>/dev/null | grep -m 1 -E '$(FAIL_PATTERN)' || echo "no failure line, see $$log"); \
+	    line=$$(tail -n +2 $$log 2>/dev/null | grep -m 1 -E '$(FAIL_PATTERN)|error'); \
+	    [ -n "$$line" ] || line=$$(tail -n 1 $$log 2>/dev/null || echo "$$log is missing"); \
 	    printf '    %s: %s\n' $$seed "$$line"; \
 	  done; \
 	done; \
