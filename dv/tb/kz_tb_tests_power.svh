@@ -496,6 +496,10 @@
       env.settle();
 
       // frames open under Q_POLICY 0
+      // A Q_POLICY 1 request of the loop can have closed every frame after the last record, so
+      // one more record on each stream opens a frame again.
+      foreach (streams[i]) void'(good(streams[i], random_length()));
+      env.settle();
       set_policy(0);
       q_lower();
       q_expect(Q_DENIED, Q_ANSWER_EDGES, Q_ANSWER_EDGES, "with frames open under Q_POLICY 0");
