@@ -464,21 +464,21 @@ the fast corner (1.32 V, -40 °C) for hold.
    ==========================================  ==============================
    figure                                      result
    ==========================================  ==============================
-   setup worst slack, slow / fast corner       +1.376 / +3.942 ns (TNS 0)
-   hold worst slack, slow / fast corner        +0.262 / +0.150 ns
-   clock skew                                  1.49 ns
-   die, core                                   14.86 mm², 14.58 mm²
-   utilization with the macros                 56.7%
-   standard cells (without fill), macros       248,539, 21
-   power estimate of the flow                  130 mW
+   setup worst slack, slow / fast corner       +1.317 / +3.480 ns (TNS 0)
+   hold worst slack, slow / fast corner        +0.329 / +0.154 ns
+   clock skew                                  1.62 ns
+   die, core                                   14.93 mm², 14.64 mm²
+   utilization with the macros                 56.8%
+   standard cells (without fill), macros       250,082, 21
+   power estimate of the flow                  128 mW
    router DRC violations                       0
    ==========================================  ==============================
 
 Slack is measured after detailed routing with extracted parasitics. The
 skew is the flow's figure, between a flop of the CAM history and the clock
 pin of the CAM's clock gate, which sits early in the tree. The power
-estimate takes the flow's default activity, not a simulation. The run took
-34 minutes on four cores of a shared eight-core machine.
+estimate takes the flow's default activity, not a simulation. Synthesis
+and layout took 15 minutes on four cores of a shared eight-core machine.
 
 The PDK's KLayout DRC deck (main rules, density off) was started once on
 the GDS, outside any make target, and stopped after 63 minutes while it was
