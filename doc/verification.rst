@@ -1104,20 +1104,21 @@ reset, or a bus is unknown while its valid is high.
    =====================================  ==============================================  ================
    check                                  result                                          measured by
    =====================================  ==============================================  ================
-   routed netlist against the netlist of  proved in 37 s                                  ``make eq``
+   routed netlist against the netlist of  proved in 29 s                                  ``make eq``
    synthesis
-   whole design against the RTL           no answer within the 3,600 s budget             ``make eq``
+   whole design against the RTL           no answer within the 3,600 s budget, on the     ``make eq``
+                                          design before the last changes of this release
    the same from 4 cycles of reset        a difference at ``s_axi_rresp_o[0]`` after 9    run by hand
                                           cycles (1,993 s), and again with clock edges
-                                          at the end of a clear left out (1,110 s)
-   each unit's own netlist against its    all twelve proved, ``kz_tier`` in 632 s and     ``make eq-units``
-   RTL                                    ``kz_cam`` in 545 s, the others within 200 s
-   eight gate-level tests                 all passed, 44 s (``q_accept``) to 889 s        ``make gls``
-                                          (``cold_read``) each, 26 minutes in all with
-                                          the synthesis
+                                          at the end of a clear left out (1,110 s), on
+                                          the same earlier design
+   each unit's own netlist against its    all twelve proved, ``kz_tier`` in 148 s,        ``make eq-units``
+   RTL                                    ``kz_cam`` in 56 s, the others within 25 s
+   eight gate-level tests                 all passed, 8 s (``q_deny_open``) to 154 s      ``make gls``
+                                          (``cold_read``) each
    =====================================  ==============================================  ================
 
-The times were taken on a shared machine under heavy load. The whole-design
+The times were taken on a shared machine. The whole-design
 job of ``make eq`` was run with the job that the target writes, but by hand
 in its own folder, and once more with both designs compared from four cycles
 of reset. The difference from reset is not explained yet. The checker left
