@@ -965,9 +965,10 @@
         kz_record record = source.next();
         int unsigned left = 4096 - bytes % 4096;
         if (record.length() > left || left - record.length() < MODEL_MIN_RECORD) begin
+          int unsigned length = left <= MODEL_MAX_RECORD ? left : record.length() - MODEL_MIN_RECORD;
           record = kz_record::make(stream, record.data);
-          while (record.data.size() > left) void'(record.data.pop_back());
-          while (record.data.size() < left) record.data.push_back(8'h2E);
+          while (record.data.size() > length) void'(record.data.pop_back());
+          while (record.data.size() < length) record.data.push_back(8'h2E);
         end
         bytes += record.length();
         void'(send(record));
@@ -1137,12 +1138,14 @@
         env.set_mode(m + 1, 1, modes[m], 2);
         while (bytes < frames * 4096) begin
           kz_record record = source.next();
-          if (bytes + record.length() > frames * 4096 ||
-              (bytes % 4096) + record.length() > 4096) begin
-            int unsigned left = 4096 - bytes % 4096;
+          int unsigned left = 4096 - bytes % 4096;
+          // A record that would leave fewer than 4 bytes of the frame is cut or padded instead,
+          // because a shorter record than that is dropped at the port.
+          if (record.length() > left || (record.length() < left && left - record.length() < 4)) begin
+            int unsigned length = left <= MODEL_MAX_RECORD ? left : record.length() - MODEL_MIN_RECORD;
             record = kz_record::make(m + 1, record.data);
-            while (record.data.size() > left) void'(record.data.pop_back());
-            while (record.data.size() < left) record.data.push_back(8'h20);
+            while (record.data.size() > length) void'(record.data.pop_back());
+            while (record.data.size() < length) record.data.push_back(8'h20);
           end
           bytes += record.length();
           void'(send(record));
