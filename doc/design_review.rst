@@ -102,4 +102,9 @@ test that fails on the design as it stood.
                     running prefetch of another frame of up to 20    stops at its burst boundary for a demand miss    ``cold_fetch`` unit test
                     blocks (575 to 765 cycles against 133 alone at   of another frame.
                     a read latency of 40).
+   C-7    minor     The decompressor's fetch goes on reading ahead   Both keep the read clock running. A check runs   ``gate-check`` (``cold_errors``,
+                    after a burst, and a decoder stage goes on       the top-level tests with the gates as designed   ``rate_decode_cold_ts``),
+                    taking input, while the unit reports itself      and held open and compares every output cycle    ``gate-check-ci``
+                    idle, so its clock can stop with work left.      by cycle.
+                    Only qactive_o showed it.
    =====  ========  ===============================================  ===============================================  ================================
