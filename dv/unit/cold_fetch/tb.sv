@@ -521,7 +521,8 @@ module tb;
                     "read burst at block %0d, expected %0d", block, issue_next_block));
 
         // A prefetch that no demand waits for has one burst in flight at most.
-        if (issue_fetch.frame != demand_frame) begin
+        // A demand fetch can go on issuing after an early answer.
+        if (!issue_fetch.demand && issue_fetch.frame != demand_frame) begin
           foreach (burst_queue[i]) begin
             expect_true(burst_queue[i].fetch != issue_fetch, $sformatf(
                         "prefetch of frame %0d issues a burst with another in flight",
