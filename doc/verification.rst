@@ -798,24 +798,29 @@ Figures
    group        lines           hit     branches        hit
    ===========  ==============  ======  ==============  ======
    shared       36 of 36        100.0%  50 of 50        100.0%
-   regs         118 of 118      100.0%  120 of 120      100.0%
+   regs         119 of 119      100.0%  123 of 123      100.0%
    power        36 of 36        100.0%  26 of 26        100.0%
-   ingest       460 of 460      100.0%  274 of 275      99.6%
-   ts_enc       184 of 184      100.0%  127 of 127      100.0%
+   ingest       462 of 462      100.0%  280 of 282      99.3%
+   ts_enc       186 of 186      100.0%  131 of 131      100.0%
    cam          214 of 214      100.0%  159 of 159      100.0%
-   frame_build  159 of 159      100.0%  138 of 138      100.0%
-   hot          42 of 42        100.0%  46 of 46        100.0%
+   frame_build  166 of 166      100.0%  144 of 144      100.0%
+   hot          42 of 42        100.0%  50 of 50        100.0%
    tier         101 of 101      100.0%  46 of 46        100.0%
-   migrate      353 of 353      100.0%  289 of 289      100.0%
+   migrate      354 of 354      100.0%  289 of 289      100.0%
    read_port    112 of 112      100.0%  89 of 89        100.0%
-   decomp       535 of 535      100.0%  419 of 419      100.0%
-   cold_fetch   181 of 181      100.0%  161 of 161      100.0%
-   design       2,531 of 2,531  100.0%  1,944 of 1,945  99.9%
+   decomp       543 of 543      100.0%  425 of 425      100.0%
+   cold_fetch   198 of 198      100.0%  182 of 182      100.0%
+   design       2,569 of 2,569  100.0%  1,994 of 1,996  99.9%
    ===========  ==============  ======  ==============  ======
 
-The run excluded 14 lines and 12 branches.
+The run excluded 14 lines and 12 branches. The figures are from the data of
+one ``make coverage`` run on this release, in which all 115 tests passed.
+The report of that run stopped on two exclusions whose lines had moved, and
+it was run again on the same data once the exclusion file was updated.
 
-One branch stays open on purpose. The arm of the record length check in
+Two branches stay open. One arm of the nested conditional that forms
+``load_space_ok`` in ``kz_ingest_class`` was not taken and has not been
+analysed. The other stays open on purpose. The arm of the record length check in
 ``kz_ingest_class`` that handles the TS modes returns from its function, and
 Verilator 5.052 does not count an ``if`` arm that ends in a ``return`` (a
 small case counted 0 for an arm taken 8 times). ``mode_size`` can only pass

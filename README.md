@@ -88,8 +88,8 @@ before its last merges of RTL and testbench changes.
 | layout, slow / fast corner, after detailed routing with extracted parasitics | setup slack +1.317 / +3.480 ns (TNS 0), hold slack +0.329 / +0.154 ns, clock skew 1.62 ns, 250,082 cells and 21 macros on a core of 14.64 mm² at 56.8% utilization, 0.128 W by the flow's estimate, 0 router DRC violations | setup and hold slack at least 0, no router DRC violation | `make pnr` |
 | netlists of the 12 units against their RTL | all 12 proved equivalent | | `make eq-units` |
 | gate netlist from unknown values, 8 top-level tests (RAW, LZSS windows, TS+LZSS, migration retry, cold read, Q-Channel under each policy) | 8 passed | | `make gls` |
-| line / branch coverage of the RTL, whole design (lowest unit) | 2,531 of 2,531 lines / 1,944 of 1,945 branches (ingest, 99.6% of branches) | 90% per unit | `make coverage` |
-| covergroup bins of the verification plan's cover points | 164 of 181 hit, the 17 others listed with reasons in the plan, before the last merges | every bin hit or listed | `make cover-points` |
+| line / branch coverage of the RTL, whole design (lowest unit) | 2,569 of 2,569 lines / 1,994 of 1,996 branches (ingest, 99.3% of branches) | 90% per unit | `make coverage` |
+| covergroup bins of the verification plan's cover points | 164 of 181 hit, the 17 others listed with reasons in the plan, over every test | every bin hit or listed | `make coverage` |
 | CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction in about 20 s | | `make formal` |
 | tier-table ownership, 2 entries, 4 hot pages, 4 cold blocks, with the migration unit as client | no counterexample to depth 26 (bounded), 457 s and 277 s for the cover task in the last CI run | | `make formal` |
 | clock gates as designed against always open, outputs compared cycle by cycle | 96 of 99 top-level tests agree in every cycle and 3 differ in `qactive_o` (see known issues); before the two read-clock fixes, 90 of 92 agreed | every cycle equal | `make gate-check` |
@@ -142,7 +142,11 @@ Checks not run or not in CI:
   puts no point on continuous assignments, so the 1,254 `assign` statements
   of the design count in neither the line nor the branch figure. Unit tests
   run there with every unknown as zero, because the RAM scoreboards compare
-  unknowns.
+  unknowns. The figures come from the data of one run on this release. Its
+  report stopped on two exclusions whose lines had moved, and was run again
+  on the same data once the exclusion file was updated. One arm of the
+  nested conditional that forms `load_space_ok` in the classifier was not
+  taken and is not analysed.
 - The tier-table ownership proof is bounded: no counterexample to depth 26
   from reset, which takes one frame from commit to free. Eviction, the
   allocation list, a second swap and the ring's wrap are not reached, the
