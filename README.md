@@ -109,8 +109,8 @@ Verilator from a random start), `make gate-check-ci` (six top-level tests
 with the clock gates as designed and held open, outputs compared cycle by
 cycle) and `make test` (every unit test and top-level test on fixed seeds,
 assertions on, and the idle flop-activity measurement, which runs its own
-whole-design synthesis). It took 27 minutes on eight cores that other jobs shared. `.ci/run` installs what it needs
-and runs it.
+whole-design synthesis). It took 27 minutes on eight cores that other jobs
+shared. `.ci/run` installs what it needs and runs it.
 
 Outside CI: `make coverage` (line and branch coverage and the covergroup
 bins, every test in Verilator, about 28 minutes on eight shared cores),
@@ -155,7 +155,8 @@ Checks not run or not in CI:
 - `make eq` does not prove the whole synthesized netlist equal to the RTL.
   The checker gave no answer within 3,600 s, and a run from 4 cycles of
   reset reported a difference at `s_axi_rresp_o[0]` after 9 cycles that is
-  not explained yet (1,176 RTL registers were left without a partner). The
+  not explained yet (1,176 RTL registers were left without a partner). Both
+  runs were made on an earlier state of this release. The
   12 unit netlists are proved by `make eq-units`, but the reset synchronizer
   and clock gates of `kz_top` are in no unit. The routed netlist was proved
   equal to the synthesized one.
