@@ -8,14 +8,11 @@ AXI4 master, and returns any tracked frame's bytes to the host over an AXI4
 read slave. This document fixes everything that is seen at the ports and
 registers. The reference model and the tests are written from it.
 
-Features marked *later* in this document are specified here so that the
-register map and the formats do not change, but are not yet in the RTL. The
-README lists them.
-
 Ports
 -----
 
-Every port is synchronous to ``clk_i``.
+Every port except ``rst_ni`` and ``qreqn_i`` is synchronous to ``clk_i``
+(see Reset and Q-Channel).
 
 .. table:: Clock, reset and interrupt
 
@@ -68,7 +65,8 @@ IDs, with the same signal set named ``m_axi_<signal>_o`` or ``_i``.
    pprot_i       in    3      ignored
    prdata_o      out   32
    pready_o      out   1      low to extend an access
-   pslverr_o     out   1      high for an access to an unmapped offset
+   pslverr_o     out   1      high for an access to an unmapped or unaligned
+                              offset
    ============  ====  =====  ==================================================
 
 .. table:: Q-Channel to the power controller
@@ -644,8 +642,10 @@ each frame owns a 4 KiB window of its stream's logical byte range and an
 AXI4 burst, which cannot cross a 4 KiB boundary, stays inside one frame.
 
 A burst is served when its entry holds that sequence in state HOT,
-MIGRATING, FAULTED or COLD. Bursts are taken in AR order, up to four
-outstanding, and their beats return in that order with the burst's ID. For
+MIGRATING, FAULTED or COLD. Bursts are served in AR order, and their beats
+return in that order with the burst's ID. The slave takes up to six bursts
+ahead of their last beat, two in service and four waiting in its address
+queue, and ``ARREADY`` is low while the queue is full. For
 an INCR burst of ``ARSIZE`` 0, 1 or 2 the active bytes of each beat follow
 the AXI4 rules, including an unaligned start address. A beat is OKAY when
 every one of its active bytes lies below the frame's raw length. It then
@@ -732,9 +732,11 @@ ignored.
    ===========  ==============  ====  ==========================================
 
 An access to any other offset, or to an address that is not word-aligned,
-completes with ``pslverr_o`` high, and a read of it returns zero. Every
+completes with ``pslverr_o`` high, and a read of it returns zero. An
 access takes one wait state: the register is read or written in the first
-cycle of the access phase and ``pready_o`` is high in the next.
+cycle of the access phase and ``pready_o`` is high in the next. An access
+during the init sweep, a write of ``DIR_INDEX`` and a read of
+``STREAM_STATUS`` wait longer, as described below and in Reset.
 
 A write that puts a field outside its legal range is ignored as a whole
 (the register keeps its value) and sets ``IRQ_STATUS.CFG_ERROR``. This
@@ -824,8 +826,9 @@ and the increment is kept.
    4    READ_ERROR      a read burst with an SLVERR beat
    5    CRC_ERROR       a cold fetch failing a check
    6    CFG_ERROR       an illegal register write
-   7    HOT_HIGH        used pages climbing from below ``HOT_HIGH`` to
-                        ``HOT_HIGH`` or more
+   7    HOT_HIGH        used pages going from below ``HOT_HIGH`` to
+                        ``HOT_HIGH`` or more, because pages were taken or
+                        because a ``HOT_WM`` write lowered the mark
    8    Q_DENY          a denied Q-Channel request
    ===  ==============  ==============================================
 
