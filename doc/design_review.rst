@@ -6,8 +6,7 @@ each working concrete cases through it step by step. A second reading of
 the plan against the requirements added four cases (R-1 to R-4). Each
 finding below holds a failing case against the plan as it stood, the fix
 taken into the plan and the specification, and the test or run that covers
-it. A test marked *planned* does not exist yet, because the unit it needs
-is not built.
+it.
 
 A code review of the landed RTL and testbench found the cases of the
 second table. They were fixed in the specification and the RTL, each with a
@@ -19,10 +18,10 @@ test that fails on the design as it stood.
    id     severity  failing case                                     fix                                              covered by
    =====  ========  ===============================================  ===============================================  ================================
    DR-1   serious   Plain delta-of-delta gives three nonzero codes   Nominal grid with the previous timestamp and     timestamp simulation
-                    per jittered sample, about 2.3 bits per          residual in the context, re-anchor from the      (``make ts-bits``), model
-                    timestamp. A grid kept with only a reference     actual interval, two equal residuals move the    self-test, ``ts_bits``,
+                    per jittered sample, about 2.3 bits per          residual in the context, re-anchor from the      (``make ts-bits``), ``model``
+                    timestamp. A grid kept with only a reference     actual interval, two equal residuals move the    unit test, ``ts_bits``,
                     and a delta cycles after an early jitter.        grid, a ramp of residuals re-anchors, starting   ``ts_bits_streams``,
-                                                                     delta in the header.                             ``ts_ramps``
+                                                                     delta in the header.                             ``ts_ramps``, ``ts_codes``
    DR-2   serious   A 16-cycle window reload per stream switch       Two CAM window sets, the next stream's history   ``rate_lzss`` (one stream, and a
                     gives 0.83 B/cycle at 80-byte records.           loaded in free SRAM cycles, one-cycle swap.      stream switch every record),
                                                                                                                       ``cam`` unit test
@@ -48,8 +47,8 @@ test that fails on the design as it stood.
                     leaves holes, so TREADY falls anyway.            records free their chain at once.
    DR-10  serious   One staging buffer serializes cold fetch and     Two staging buffers with prefetch, RAW frames    ``rate_cold``, ``cold_prefetch``
                     decode below 0.95 B/cycle.                       seek by page.
-   DR-11  minor     A record checked at arrival against LZSS         Length and enable checks at dispatch, against    ``malformed``
-                    reaches the TS encoder after a mode change.      the mode of the frame the record enters.
+   DR-11  minor     A record checked at arrival against LZSS         Length and enable checks at dispatch, against    ``malformed``, ``mode_change``,
+                    reaches the TS encoder after a mode change.      the mode of the frame the record enters.         ``mode_size``
    DR-12  minor     Interleaved TID fills the buffer with partial    TID must not change before TLAST, a change       ``malformed``
                     records that cannot be dropped.                  drops the partial record.
    DR-13  minor     A waiting reservation does not start migration,  Waiting reservation raises an urgent request;    ``pressure``,
@@ -60,8 +59,8 @@ test that fails on the design as it stood.
    DR-15  minor     Reset in mid-burst leaves the interconnect       The specification resets the interconnect and    ``reset_traffic``,
                     waiting for W beats.                             cold memory with the block.                      ``reset_mid_frames``,
                                                                                                                       ``reset_migration``
-   DR-16  minor     Interleaved bursts of two frames restart decode  RAW frames seek by page; the rate target covers  ``rate_read``
-                    from the frame start.                            sequential bursts.
+   DR-16  minor     Interleaved bursts of two frames restart decode  RAW frames seek by page; the rate target covers  ``rate_read``,
+                    from the frame start.                            sequential bursts.                               ``read_interleave``
    R-1    serious   A frame faults after its successor opened, and   A frame opens only when its entry is EMPTY or    tiering model,
                     the commit retires it, losing its only copy.     COLD, otherwise the stream waits or is blocked;  ``fault_after_open``
                                                                      the drain is asked one frame early.
@@ -102,9 +101,9 @@ test that fails on the design as it stood.
                     running prefetch of another frame of up to 20    stops at its burst boundary for a demand miss    ``cold_fetch`` unit test
                     blocks (575 to 765 cycles against 133 alone at   of another frame.
                     a read latency of 40).
-   C-7    minor     The decompressor's fetch goes on reading ahead   Both keep the read clock running. A check runs   ``gate-check`` (``cold_errors``,
-                    after a burst, and a decoder stage goes on       the top-level tests with the gates as designed   ``rate_decode_cold_ts``),
-                    taking input, while the unit reports itself      and held open and compares every output cycle    ``gate-check-ci``
+   C-7    minor     The decompressor's fetch goes on reading ahead   Both keep the read clock running. A check runs   ``make gate-check``
+                    after a burst, and a decoder stage goes on       the top-level tests with the gates as designed   (``cold_errors``,
+                    taking input, while the unit reports itself      and held open and compares every output cycle    ``rate_decode_cold_ts``)
                     idle, so its clock can stop with work left.      by cycle.
                     Only qactive_o showed it.
    =====  ========  ===============================================  ===============================================  ================================
