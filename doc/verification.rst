@@ -207,7 +207,8 @@ Tests
    read_errors             every SLVERR case of the read slave, writes           beat responses, ``READ_ERRORS``, B response
    read_race               bursts held open while their stream commits more      pinned entries unchanged, bytes exact, a
                                                                                  missed lookup pins nothing
-   slots_rollover          a stream's 17th frame while its first is read         17th frame opens, fails until migration exists
+   slots_rollover          20 frames of one stream, each read as soon as it      every frame commits, the 17th once the first
+                           commits                                               has left the hot tier, bytes
    pressure                every page held by open frames, illegal writes        pressure close, ``HOT_USAGE``, ``CFG_ERROR``
    hot_high                used pages crossing ``HOT_HIGH``                      ``HOT_HIGH`` interrupt
    register_map            every register, reset values, illegal writes          values, ``CFG_ERROR``, ``PSLVERR``
@@ -396,9 +397,8 @@ the watermark alone, with ``MIGRATE_ALL``. Each frame is then checked in the
 tier that owns it: through the slave while it is HOT or FAULTED, and
 through its cold image once it went COLD, was evicted or was retired. A
 cold image is compared byte for byte with the model's frame, header and
-CRC included. A test that needs a unit that is not built stays in the list
-and is named in ``dv/known_issues.list``. Further seeds of ``tiering_random``
-run under the names ``tiering_random_2`` and ``tiering_random_3``.
+CRC included. Further seeds of ``tiering_random`` run under the names
+``tiering_random_2`` and ``tiering_random_3``.
 
 .. table:: Tests of power control and reset
 
@@ -493,39 +493,17 @@ The corner cases of the requirements each have a test of their own.
    ``qreqn_i`` falling while a cold fetch is open        ``q_cold_fetch``
    ====================================================  ========================
 
-Reset of the block alone in mid-traffic is tested in ``reset_traffic`` and
-``reset_random``. The AXIS source and the APB driver are not reset and keep
+Reset of the block alone in mid-traffic is tested in ``reset_traffic``,
+``reset_mid_frames`` and ``reset_migration``, and ``reset_random`` is
+planned. The AXIS source and the APB driver are not reset and keep
 their requests up through it. The host reader and the cold memory are reset
 with the block, as the interface specification assumes in section Reset.
 An access is presented in the first cycle after reset ends and again in the
 first cycle after the sweep.
 
-.. table:: Design review findings and their tests
-
-   =====  ======================================================================
-   id     tests
-   =====  ======================================================================
-   DR-1   ``ts_bits``, ``ts_codes``, model self-test
-   DR-2   ``rate_lzss`` with a stream switch every record
-   DR-3   ``lzss_windows``, ``lzss_matches``, ``modes_random``
-   DR-4   ``read_race``, ``migrate_read_resume``
-   DR-5   ``eviction``, tiering model
-   DR-6   ``migrate_fault``, tiering model
-   DR-7   ``pressure``, ``pressure_modes``
-   DR-8   ``q_full_hot``
-   DR-9   ``overflow_drop``
-   DR-10  ``cold_prefetch``, ``rate_cold``
-   DR-11  ``malformed``, ``mode_change``, ``mode_size``
-   DR-12  ``malformed``
-   DR-13  ``pressure``, ``urgent_migration``, regs unit test
-   DR-14  ``cold_stale_tag``, ``cold_errors``
-   DR-15  ``reset_traffic``, ``reset_migration``
-   DR-16  ``rate_read``, ``read_interleave``
-   R-1    ``fault_after_open``, tiering model
-   R-2    ``slow_stream``
-   R-3    ``drop_announced``, ingest unit test
-   R-4    ``q_accept``
-   =====  ======================================================================
+The tests and runs that cover each finding of the design review, and of
+the code review of the landed design, are named in the tables of the
+Design review.
 
 Targets
 -------
@@ -856,13 +834,14 @@ allow, what simulation misses most easily:
   which every table write is a step of the entry states of the
   specification, a COLD entry follows an OKAY answer to every burst of the
   frame, and hot pages are freed only after that swap and are never held by
-  two entries,
+  two entries (bounded, see below),
 - the CAM's longest and nearest choice against a brute-force search of a
-  16-byte window,
-- order, no loss and no duplication in the ingest and hot-tier free lists,
-  the hot queue and the read port's AR queue,
-- an answer to every Q-Channel request within a nonzero ``Q_TIMEOUT`` plus
-  the synchronizer delay.
+  16-byte window.
+
+Two more proofs are planned and not built: order, no loss and no
+duplication in the ingest and hot-tier free lists, the hot queue and the
+read port's AR queue, and an answer to every Q-Channel request within a
+nonzero ``Q_TIMEOUT`` plus the synchronizer delay.
 
 Yosys reads only immediate assertions and clocked properties of one
 expression, so each formal property is written that way in a harness beside
@@ -1001,8 +980,8 @@ no check passes for lack of a case. ``make model`` runs it outside CI with
 a limit of five minutes, and it explored 3,662,689 states in 70 s on eight
 threads. It leaves out more than one stream, the records inside a frame and
 the timing of the tier-table port. A second model, of that port cycle by
-cycle, is planned with the migration unit, because migration and eviction
-read an entry and write it later. Each counterexample that a model finds
+cycle, is planned, because migration and eviction read an entry and write
+it later. Each counterexample that a model finds
 becomes a test.
 
 We tried a version with two streams, with streams and pages as scalarsets so
@@ -1154,14 +1133,20 @@ Sign-off
    elab            no unintended latch, loop, undriven or multiply driven net          CI, now
    test            unit and top-level tests, assertions on, targets measured           CI, now
    test-verilator  twelve top-level tests run in Verilator from a random start         CI, now
+   crc-tables      the committed CRC tables are what the generator writes              CI, now
+   ts-bits         the timestamp rule at 1.5 bits per timestamp or less                CI, now
+   gate-check-ci   six top-level tests with the clock gates as designed and held open  CI, now
+   gate-check      the same over every top-level test                                  outside CI, now
+   regress         the random top-level tests on new seeds                             outside CI, now
    coverage        90% of lines and branches, required cover point bins hit            outside CI, now
    cover-points    covergroup bins of the cover set, each hit or missed with a reason  outside CI, now
    formal          the SymbiYosys proofs above (the CAM choice and tier ownership      CI, now
                    proofs exist)
    mutants         every fault of the table killed, proved equivalent or waived        CI, now
-   model           the Murphi models                                                   outside CI, now
+   model           the Murphi model of the tiering protocol                            outside CI, now
    synth           the full design synthesized and timed                               outside CI, now
    eq              synthesized netlist equal to the RTL, routed netlist equal to it    outside CI, now
+   eq-units        each unit's own netlist equal to its RTL                            outside CI, now
    gls             eight top-level tests on the gate netlist from unknown values       outside CI, now
    pnr             routed, setup slack of at least 0 at the slow corner and hold       outside CI, now
                    slack of at least 0 at the fast corner with extracted parasitics,
@@ -1169,8 +1154,9 @@ Sign-off
    ==============  ==================================================================  ================
 
 Every lint waiver and coverage exclusion carries its reason. Every unit
-now runs at the top level, and CI runs ``lint``, ``elab``, ``test``,
-``test-verilator``, ``mutants`` and ``formal``. ``coverage`` stays outside
+now runs at the top level, and CI runs ``lint``, ``elab``, ``crc-tables``,
+``ts-bits``, ``mutants``, ``formal``, ``test-verilator``, ``gate-check-ci``
+and ``test``. ``coverage`` stays outside
 CI for now, because a run from scratch at four jobs took 28 minutes on the
 eight-core build machine, while other work held its load average between 30
 and 50. CI aims at half an hour. A release has every feature built and
