@@ -30,7 +30,7 @@ Units
    ================  ==================================================  ==============================
    kz_regs           APB slave, configuration, mode table, counters,     flops
                      interrupts
-   kz_ingest         AXIS slave, record checks, chunked buffer,          2P 512x32, context RAM
+   kz_ingest         AXIS slave, record checks, chunked buffer,          2P 512x32, 1P 64x64
                      overflow policy, classifier, reservations
    kz_ts_enc         timestamp and value codes, bit packing              1P 64x64 x3
    kz_cam            match finder with two window sets                   1P 1024x64 x4
@@ -185,26 +185,26 @@ Tier table
 ----------
 
 The table is one 1024x64 macro behind a single port. A fixed-priority
-arbiter serializes, in this order, commits, migration updates, the
-classifier's entry checks, the read port's lookups and the APB directory
-view. After reset a sweep writes EMPTY into every entry and every port
-waits until it ends. Commits push their frame index onto a 256-entry hot
-queue that gives migration its order. Retirement, swaps, frees, evictions
-and an entry going FAULTED are broadcast as events. The decompressor drops
-any state it holds for that frame, the cold fetch unit drops a staged copy
-on a retirement or eviction, and a record waiting in the classifier on that
-entry checks it again, so a FAULTED entry drops its record within a few
-cycles.
+arbiter serializes, in this order, commits, migration's evictions, updates,
+frees and reads, the classifier's entry checks, the read port's lookups,
+the cold fetch unit's prefetch lookups and the APB directory view. After
+reset a sweep writes EMPTY into every entry and every port waits until it
+ends. Commits push their frame index onto a 256-entry hot queue that gives
+migration its order. Retirement, swaps, frees, evictions and an entry going
+FAULTED are broadcast as events. The decompressor drops any state it holds
+for that frame, the cold fetch unit drops a staged copy on a retirement or
+eviction, and a record waiting in the classifier on that entry checks it
+again, so a FAULTED entry drops its record within a few cycles.
 
 Read path
 ---------
 
-The read port takes up to four AR requests into a queue and serves them in
-order. While one burst streams, the next one is looked up, and each lookup
-pins its frame in the grant cycle. The two pins are compared by commits,
-frees and evictions. The read port asks the decompressor for the byte range
-of the burst below the raw length and assembles beats from its byte stream,
-one byte per cycle.
+The read port takes up to four AR requests into a queue, behind the two
+slots that it serves in order. While one burst streams in one slot, the
+next one is looked up in the other, and each lookup pins its frame in the
+grant cycle. The two pins are compared by commits, frees and evictions. The
+read port asks the decompressor for the byte range of the burst below the
+raw length and assembles beats from its byte stream, one byte per cycle.
 
 The decompressor has four stages joined by short queues. The fetch stage
 reads the header and walks the page chain into a four-word buffer, with the
@@ -307,8 +307,9 @@ Power
 ``kz_power`` runs the Q-Channel. It judges a request once a cycle from the
 idle flags of every unit, the port valids, the held commands, the open
 frames and the time-out, holds migration's watermark and migrate-all starts
-while a request is pending, asks the classifier to close the open frames
-under policy 1, and blocks the ingest and slave ports after an accept.
+while a request is pending or accepted, asks the classifier to close the
+open frames under policy 1, and blocks the ingest and slave ports after an
+accept.
 
 After an accept nothing may change on its own, so every timer and trigger
 that could run in the stopped state is held or waited for:
@@ -385,11 +386,13 @@ Every gated clock also runs while the block is in reset and in the first
 cycle after it, so each unit and its checker see clock edges while the
 reset holds them.
 
-With every unit gated, ``make build/test/idle_activity/result`` counts 5
-of 39,207 flop bits enabled per cycle (0.013%) in both of its idle windows,
-against the 2% target. They are the two Q-Channel synchronizer flops, the
-two reset synchronizer flops and the reset wake flop of ``kz_power``, which
-synthesis builds without an enable because its only load value is 0.
+With every unit gated, ``make build/test/idle_activity/result`` counts at
+most 5 of 38,746 flop bits enabled in a cycle (0.013%) in three of its four
+idle windows, against the 2% target. They are the two Q-Channel
+synchronizer flops, the two reset synchronizer flops and the reset wake flop
+of ``kz_power``, which synthesis builds without an enable because its only
+load value is 0. With frames open and the age timeout on, the ingest's
+epoch counter adds up to 16 bits, for a worst cycle of 21 bits (0.054%).
 
 Timers are kept off the idle path. The Q-Channel time-out counts only while
 a request is pending, and the ingest's age epoch counts only while a frame
@@ -429,6 +432,7 @@ Budgets
    cold staging buffers         RM_IHPSG13_1P_1024x64_c2_bm_bist   2
    cold allocation list         RM_IHPSG13_1P_1024x32_c2_bm_bist   1
    ingest buffer, 2 KiB         RM_IHPSG13_2P_512x32_c2_bm_bist    1
+   classifier frame contexts    RM_IHPSG13_1P_64x64_c2_bm_bist     1
    time-series contexts         RM_IHPSG13_1P_64x64_c2_bm_bist     3
    frame builder contexts       RM_IHPSG13_1P_64x64_c2_bm_bist     4
    ===========================  =================================  =====
