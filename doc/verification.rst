@@ -400,6 +400,12 @@ cold image is compared byte for byte with the model's frame, header and
 CRC included. Further seeds of ``tiering_random`` run under the names
 ``tiering_random_2`` and ``tiering_random_3``.
 
+The Q-Channel tests count edges from the first edge that samples
+``qreqn_i`` low, as edge 1, and see an answer at the edge after the one that
+the interface specification names in section Judging a request. An accept
+in the first judged cycle is therefore seen on edge 4, and a time-out on
+edge ``Q_TIMEOUT`` + 3.
+
 .. table:: Tests of power control and reset
 
    ======================  ==================================================  ==============================================  ========
