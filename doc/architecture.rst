@@ -449,7 +449,7 @@ netlist of ``make synth``, at the slow corner (1.08 V, 125 °C) for setup and
 the fast corner (1.32 V, -40 °C) for hold.
 
 - The core is sized for 55% utilization with the macros counted, which
-  gives a die of 3.85 mm by 3.85 mm. The flow's macro placer puts the 21
+  gives a square die of 14.93 mm². The flow's macro placer puts the 21
   SRAM macros with a 20 µm halo, most of them along the core edges.
 - The standard cells take the platform's power grid. The macros bring
   ``VDD!``, ``VDDARRAY!`` and ``VSS!`` out as Metal4 rails. Both supplies of
