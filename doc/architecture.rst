@@ -441,6 +441,28 @@ The wrappers place every array whose shape matches an SRAM macro of the PDK
 in that macro, the 64x64 context RAMs among them, and build the other
 arrays from flops.
 
+The queues between and inside the units are built from flops.
+
+.. table:: Queues
+
+   ==============  ================================================  ===========
+   unit            queue                                             depth
+   ==============  ================================================  ===========
+   kz_ingest       records waiting for dispatch                      64
+   kz_ingest       announces of dispatched records                   8
+   kz_ingest       dispatched work, beats on their way out           2, 4
+   kz_ts_enc       jobs behind the head register, coded segments     4, 4
+   kz_cam          tokens out, OPEN and CLOSE facts in flight        12, 4
+   kz_tier         hot queue                                         256
+   kz_migrate      drain requests, requeues, chains to free          4 each
+   kz_migrate      frames between the take and the swap              8
+   kz_migrate_axi  words read ahead, bursts in flight, re-issues     8 each
+   kz_read_port    AR requests, R beats                              4, 2
+   kz_decomp       fetched words, LZSS output bytes                  4, 4
+   kz_cold_fetch   read bursts outstanding                           4
+   kz_regs         commands held while stopped                       4
+   ==============  ================================================  ===========
+
 Physical design
 ---------------
 
