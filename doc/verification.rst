@@ -741,7 +741,7 @@ conditional operator. We count:
   chain, which Verilator marks as a line point, included), both arms of every
   conditional operator and every case item.
 
-Continuous assignments carry no point, so the 1,254 ``assign`` statements
+Continuous assignments carry no point, so the 1,303 ``assign`` statements
 of the design are measured by neither figure. Nor is code that no
 elaborated instance holds, such as a generate branch that no parameter set
 selects. A unit is the set of files
