@@ -208,7 +208,7 @@ Tests
    read_race               bursts held open while their stream commits more      pinned entries unchanged, bytes exact, a
                                                                                  missed lookup pins nothing
    slots_rollover          20 frames of one stream, each read as soon as it      every frame commits, the 17th once the first
-                           commits                                               has left the hot tier, bytes
+                           commits                                               went COLD, bytes
    pressure                every page held by open frames, illegal writes        pressure close, ``HOT_USAGE``, ``CFG_ERROR``
    hot_high                used pages crossing ``HOT_HIGH``                      ``HOT_HIGH`` interrupt
    register_map            every register, reset values, illegal writes          values, ``CFG_ERROR``, ``PSLVERR``
@@ -987,8 +987,7 @@ a limit of five minutes, and it explored 3,662,689 states in 70 s on eight
 threads. It leaves out more than one stream, the records inside a frame and
 the timing of the tier-table port. A second model, of that port cycle by
 cycle, is planned, because migration and eviction read an entry and write
-it later. Each counterexample that a model finds
-becomes a test.
+it later. Each counterexample that a model finds becomes a test.
 
 We tried a version with two streams, with streams and pages as scalarsets so
 that symmetric states are explored once, and with the drain targets kept per
