@@ -26,7 +26,8 @@ agents see with the model.
    =====================  ===========================================================================
    AXIS record source     records of random stream, length and gap, bad ``TKEEP``, ``TID`` changes
    APB driver             register accesses, commands, directory reads, unmapped and illegal writes
-   AXI4 host reader       bursts of every type, size and alignment, four outstanding, refused writes
+   AXI4 host reader       bursts of every type, size and alignment, four outstanding (one to six in
+                          ``raw_random``), refused writes
    AXI4 cold memory       latency and stalls per channel, SLVERR, DECERR and read corruption at a set
                           rate, by address, by burst count or by frame, every write and read burst
                           checked, the outcome of a fetch predicted from the stored image
