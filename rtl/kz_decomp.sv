@@ -544,6 +544,8 @@ module kz_decomp
   logic                           ts_from_lz;
   logic                           elem_pop;
   logic                           fetch_quiet;
+  logic                           lz_busy;
+  logic                           ts_busy;
 
   kz_decomp_fetch u_fetch (
       .clk_i            (clk_i),
@@ -598,7 +600,8 @@ module kz_decomp
       .out_elem_o      (lz_elem),
       .out_next_valid_o(lz_next_valid),
       .out_next_o      (lz_next),
-      .out_take_i      (lz_out_take)
+      .out_take_i      (lz_out_take),
+      .busy_o          (lz_busy)
   );
 
   // The time-series decoder reads up to two bytes a cycle, of the payload in
@@ -638,7 +641,8 @@ module kz_decomp
       .in_take_o    (ts_take),
       .out_valid_o  (ts_valid),
       .out_elem_o   (ts_elem),
-      .out_ready_i  (ts_ready)
+      .out_ready_i  (ts_ready),
+      .busy_o       (ts_busy)
   );
 
   // ==========================================================================
@@ -757,10 +761,27 @@ module kz_decomp
   // ==========================================================================
   // POWER
   // ==========================================================================
-  // A stage that still takes input works ahead of the next burst, which in
-  // turn starts a read-ahead, so it keeps the clock running until it stops.
+  // The decoders work ahead of the next burst on their own, and a step that
+  // takes no byte can still make room for the next take and read-ahead. The
+  // unit is idle only after a cycle in which no job ran, the fetch was quiet
+  // and neither decoder was busy. Nothing but a request, a read or an event
+  // sets them going again, and each has a wake term of its own. The flag is
+  // a register, which keeps the late take off the idle output.
+  logic stage_move;
+  logic stage_moved_q;
+
+  assign stage_move = job_valid_q || !fetch_quiet || left_set || lz_busy || ts_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_moved_q <= 1'b0;
+    end else if (stage_move || stage_moved_q) begin
+      stage_moved_q <= stage_move;
+    end
+  end
+
   assign power_idle_o = !pend_valid_q && !job_valid_q && !out_valid_q && (evt_seen_q == '0)
-                     && !stage_busy && fetch_quiet && (src_take == '0);
+                     && !stage_busy && fetch_quiet && !stage_moved_q;
   assign out_data_o = out_data_q;
   assign out_error_o = out_error_q;
 

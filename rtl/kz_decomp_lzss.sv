@@ -21,7 +21,9 @@ module kz_decomp_lzss
     output kz_dec_elem_t       out_elem_o,
     output logic               out_next_valid_o,  // a second element follows the first
     output kz_dec_elem_t       out_next_o,
-    input  logic         [1:0] out_take_i         // elements taken, 0 to 2
+    input  logic         [1:0] out_take_i,        // elements taken, 0 to 2
+
+    output logic busy_o  // may parse or copy, or a history write or position step is due
 );
 
   localparam int unsigned ROW_W = HIST_W - 1;  // history row of an even and an odd byte
@@ -484,5 +486,14 @@ module kz_decomp_lzss
       outq_count_q <= outq_count_q + OUTQ_COUNT_W'(outq_push) - OUTQ_COUNT_W'(out_take_i);
     end
   end
+
+  // ==========================================================================
+  // ACTIVITY
+  // ==========================================================================
+  // The parse counts from its try on, which leaves the payload bytes and the
+  // token checks out of the flag. A try that finds too few bytes at hand
+  // lasts only while the fetch is reading. The output takes come from the
+  // job or from the time-series decoder, and each of those counts itself.
+  assign busy_o = init_i || parse_try || copy_go || (step_q != '0) || even_wr_q || odd_wr_q;
 
 endmodule

@@ -20,7 +20,9 @@ module kz_decomp_ts
 
     output logic         out_valid_o,
     output kz_dec_elem_t out_elem_o,
-    input  logic         out_ready_i
+    input  logic         out_ready_i,
+
+    output logic busy_o  // takes bytes or makes a step in this cycle
 );
 
   localparam int unsigned ACC_W = 64;
@@ -477,5 +479,12 @@ module kz_decomp_ts
   assign out_valid_o = rec_count_q != '0;
   assign out_elem_o.kind = out_head.fault ? ELEM_FAULT : ELEM_BYTE;
   assign out_elem_o.data = out_head[8*out_byte_q+:8];
+
+  // ==========================================================================
+  // ACTIVITY
+  // ==========================================================================
+  // Output pops come only from a job, which counts itself.
+  assign busy_o = init_i || time_go || value_go || sum_go || emit_go || pad_go || fail
+               || (take != 2'd0);
 
 endmodule

@@ -53,7 +53,9 @@ module kz_decomp_chk
     input logic          [COLD_BLOCK_W-1:0] tag_loc_q,
     input logic                             pend_same_q,
     input logic                             pend_at_end_q,
-    input logic                             pend_past_end_q
+    input logic                             pend_past_end_q,
+    input logic                             power_idle_o,
+    input logic                             stage_move
 );
 
   // ==========================================================================
@@ -204,6 +206,12 @@ module kz_decomp_chk
     job_restart && pend_cold |=> stage_req_valid_o)
   else $error("kz_decomp: restart of a COLD frame sent no stage request");
 
+  // The idle output lags the decoders by a cycle, which holds only while
+  // nothing else can set them going.
+  a_idle_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) power_idle_o |-> !stage_move)
+  else $error("kz_decomp: a decoder moves while the unit reports idle");
+
 endmodule
 
 bind kz_decomp kz_decomp_chk u_decomp_chk (
@@ -255,5 +263,7 @@ bind kz_decomp kz_decomp_chk u_decomp_chk (
     .tag_loc_q        (tag_loc_q),
     .pend_same_q      (pend_same_q),
     .pend_at_end_q    (pend_at_end_q),
-    .pend_past_end_q  (pend_past_end_q)
+    .pend_past_end_q  (pend_past_end_q),
+    .power_idle_o     (power_idle_o),
+    .stage_move       (stage_move)
 );
