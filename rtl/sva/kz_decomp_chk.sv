@@ -55,7 +55,9 @@ module kz_decomp_chk
     input logic                             pend_at_end_q,
     input logic                             pend_past_end_q,
     input logic                             power_idle_o,
-    input logic                             stage_move
+    input logic                             lz_busy,
+    input logic                             ts_busy,
+    input logic          [      TAKE_W-1:0] src_take
 );
 
   // ==========================================================================
@@ -209,7 +211,8 @@ module kz_decomp_chk
   // The idle output lags the decoders by a cycle, which holds only while
   // nothing else can set them going.
   a_idle_still :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) power_idle_o |-> !stage_move)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    power_idle_o |-> !lz_busy && !ts_busy && (src_take == '0))
   else $error("kz_decomp: a decoder moves while the unit reports idle");
 
 endmodule
@@ -265,5 +268,7 @@ bind kz_decomp kz_decomp_chk u_decomp_chk (
     .pend_at_end_q    (pend_at_end_q),
     .pend_past_end_q  (pend_past_end_q),
     .power_idle_o     (power_idle_o),
-    .stage_move       (stage_move)
+    .lz_busy          (lz_busy),
+    .ts_busy          (ts_busy),
+    .src_take         (src_take)
 );
