@@ -326,6 +326,18 @@ that could run in the stopped state is held or waited for:
   table update and the event it raises can trail migration by a cycle or
   two, and the decompressor keeps a short history of events. The hot tier
   serves only units that already count, so it is left out.
+- The decompressor's decoders go on decoding ahead of the next burst after
+  a job ends. A time-series step or an LZSS copy takes no payload byte, but
+  it makes room for the next take, which in turn starts a read-ahead. The
+  decompressor therefore reports itself idle only after a cycle in which it
+  ran no job, its fetch was quiet and neither decoder was busy (the LZSS
+  parse counts from the cycle it tries a token). That flag is a register,
+  so the late take of the decoders stays off ``qactive_o`` and the read
+  clock enable. The lag loses no wake cycle, because after such a cycle
+  the decoders stand still until a request, a read return or a tier event
+  comes, and each of those has a wake term of its own. The checker
+  ``kz_decomp_chk`` asserts that no decoder is busy while the unit reports
+  itself idle.
 
 The checker ``kz_power_chk`` asserts that in the stopped state, with no
 port valid, no APB select and no held command, every unit clock enable is
@@ -374,9 +386,10 @@ clock runs for any of these reasons holds the flops that have nothing to do.
    kz_tier             a request at any port (commit, check, the two lookups,
                        directory, the four migration requests), the init sweep, a
                        response or event pulse
-   kz_read_port,       the read port, the cold fetch or the decompressor busy, an
-   kz_decomp           AR, AW or W valid, a tier event (the decompressor keeps a
-                       short history of them), the read error pulse
+   kz_read_port,       the read port, the cold fetch or the decompressor busy (its
+   kz_decomp           decoders working ahead, and the cycle after), an AR, AW or
+                       W valid, a tier event (the decompressor keeps a short
+                       history of them), the read error pulse
    kz_cold_fetch       work in flight or a staging hold change, a stage request or
                        staging read, a tier event (it clears a staged frame's tag)
    ==================  =============================================================

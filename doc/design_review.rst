@@ -107,4 +107,10 @@ test that fails on the design as it stood.
                     taking input, while the unit reports itself      and held open and compares every output cycle    ``gate-check-ci``
                     idle, so its clock can stop with work left.      by cycle.
                     Only qactive_o showed it.
+   C-8    minor     The decompressor's decoders go on decoding       The unit reports idle only after a cycle with    ``gate-check``
+                    ahead after a burst, and a time-series step or   no job, a quiet fetch and neither decoder busy.  (``tiering_random_2``,
+                    an LZSS copy takes no payload byte in its        The flag is a register, which also takes the     ``ts_read_offsets``,
+                    cycle, so the unit reported itself idle while    decoders' late take off qactive_o.               ``ts_read_cold``), assertion
+                    they still moved and took bytes again. Only                                                       ``a_idle_still``
+                    qactive_o showed it (3 of 99 tests).
    =====  ========  ===============================================  ===============================================  ================================

@@ -901,7 +901,9 @@ The block is quiescent in a cycle when all of these hold:
 - migration has no frame in progress, no free or eviction pending and no trigger that the hold does
   not block, and every burst it issued on the master port has had its write response,
 - the read port has no read burst accepted and not completed and no write burst in progress,
-- the tier table and the decompressor have no request, update, event or job in flight,
+- the tier table and the decompressor have no request, update, event or job in flight, and in the
+  cycle before, the decompressor ran no job, had no read to issue or in flight, and its decoders,
+  which go on decoding ahead of the next burst after a job, made no step,
 - no cold fetch or prefetch is pending or running, and every read burst it issued on the master port
   has had its last beat,
 - no port valid is high,

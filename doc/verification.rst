@@ -171,11 +171,19 @@ The first run over every top-level test found two wake terms missing from
 the read path clock, both seen only in ``qactive_o``. The decompressor's
 fetch went on reading ahead after a burst, and its stages went on decoding
 ahead, while the unit reported itself idle (``cold_errors`` and
-``rate_decode_cold_ts``). Both now keep the read clock running.
+``rate_decode_cold_ts``). Both now keep the read clock running. A later
+run over 99 tests found three more differences in ``qactive_o``
+(``tiering_random_2``, ``ts_read_offsets`` and ``ts_read_cold``). The
+decoders also make steps that take no payload byte (a time-series step
+or an LZSS copy) and then take again. The decompressor now reports idle only
+after a cycle in which neither decoder was busy.
 
 The kz_power checker restates each enable of the power controller, so a
 term deleted there also fails an assertion. Wake terms inside a unit's idle
-output are seen by this check alone. The faults below are deliberate test
+output are seen by this check alone. The decompressor's checker also
+asserts that no decoder flags itself busy while the unit reports idle,
+which catches a decoder flag left out of the idle output, but not a step
+left out of a decoder's own flag. The faults below are deliberate test
 bugs, each applied to a copy of ``rtl/`` and run with ``GATE_RTL``.
 
 .. table:: Deliberate test bugs of the clock gate check
@@ -188,6 +196,8 @@ bugs, each applied to a copy of ``rtl/`` and run with ``GATE_RTL``.
    decompressor fetch ``quiet_o`` without its read-ahead term  ``cold_errors`` fails at ``qactive_o`` (the design before
                                                                the fix)
    guard term deleted from the cold fetch's idle output        not seen by ``cold_read`` or ``tiering_random``
+   decompressor idle output with the take term in place of     ``tiering_random_2`` fails at ``qactive_o`` in cycle
+   the decoder activity flag (the design before the fix)       131,740, and ``a_idle_still`` fires in both runs
    ==========================================================  ==========================================================
 
 Tests
