@@ -107,18 +107,24 @@ module kz_migrate
   // never meet in one path. A read keeps the client until its answer is
   // registered and used, so no update of another owner falls between a read
   // and its use.
+  //
+  // The picked offer is copied into req_q, so the table sees a register and
+  // not the slot and owner multiplexers, which would otherwise reach the
+  // read port's slots through the table's arbiter. Every owner holds its
+  // offer from its pick until its grant or answer, which the checker asserts,
+  // so the copy never differs from the live offer while it is presented.
   logic             [4:0] want;  // indexed by kz_mig_owner_e
   kz_mig_tier_req_t [4:0] offer;
   logic                   lock_q;
   kz_mig_owner_e          owner_q;
   kz_mig_owner_e          owner_pick;
-  kz_mig_owner_e          owner;
   logic                   pick;
   logic                   active;
   logic                   ack;
   logic                   read_wait_q;  // read granted, answer not yet registered
   logic                   rsp_valid_q;
   kz_tier_entry_t         rsp_q;
+  kz_mig_tier_req_t       req_q;
   kz_mig_tier_req_t       req;
   logic                   lock_release;
   logic             [4:0] owned;  // locked owner, one-hot
@@ -137,8 +143,7 @@ module kz_migrate
 
   assign pick = !lock_q && (want != '0);
   assign active = lock_q;
-  assign owner = owner_q;
-  assign req = offer[owner];
+  assign req = req_q;
 
   assign tier_read_valid_o = active && !read_wait_q && !rsp_valid_q && (req.op == TIER_OP_READ);
   assign tier_read_idx_o = req.idx;
@@ -178,8 +183,10 @@ module kz_migrate
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owner_q <= OWNER_FRONT;
+      req_q   <= '0;
     end else if (pick) begin
       owner_q <= owner_pick;
+      req_q   <= offer[owner_pick];
     end
   end
 

@@ -48,6 +48,8 @@ module kz_migrate_chk
     input logic           [ FRAME_SLOT_W-1:0]                    start_slot,
     input logic           [  FRAME_SLOTS-1:0]                    slot_issued_q,
     input logic                                                  lock_q,
+    input kz_mig_tier_req_t                                      req_q,
+    input kz_mig_tier_req_t                                      locked_offer,
     input logic                                                  axi_burst_push,
     input logic                                                  axi_burst_room,
     input logic                                                  axi_retry_push,
@@ -179,6 +181,15 @@ module kz_migrate_chk
   else $error("kz_migrate: frame length %0d disagrees with its page count", axi_cur_bytes_q);
 
   // ==========================================================================
+  // TIER CLIENT
+  // ==========================================================================
+  // The table is given the offer copied at the pick, so the locked owner must
+  // not move its offer before its grant or answer.
+  a_offer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_q |-> req_q == locked_offer)
+  else $error("kz_migrate: owner %0d changed its offer while locked", req_q.owner);
+
+  // ==========================================================================
   // FRAMES
   // ==========================================================================
   a_take_hot :
@@ -298,7 +309,7 @@ module kz_migrate_chk
   else $error("kz_migrate: allocation list has a head without a tail");
 
   logic unused_chk;
-  assign unused_chk = ^{pins_i, lock_q, hot_rd_valid_o, hot_rd_ready_i, hot_free_o.last_page,
+  assign unused_chk = ^{pins_i, hot_rd_valid_o, hot_rd_ready_i, hot_free_o.last_page,
                         head_loc.pad, head_loc.last_page, head_entry.spare, head_entry.raw_len,
                         head_entry.seq, head_entry.state, tier_upd_entry_o.seq,
                         tier_upd_entry_o.raw_len, tier_upd_entry_o.spare, front_entry_q[$bits(
@@ -350,6 +361,8 @@ bind kz_migrate kz_migrate_chk u_migrate_chk (
     .start_slot       (start_slot),
     .slot_issued_q    (slot_issued_q),
     .lock_q           (lock_q),
+    .req_q            (req_q),
+    .locked_offer     (offer[owner_q]),
     .axi_burst_push   (u_axi.burst_push),
     .axi_burst_room   (u_axi.burst_room),
     .axi_retry_push   (u_axi.b_fire && u_axi.m_axi_bresp_i[1] && u_axi.resp_retry_i),
