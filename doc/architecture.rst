@@ -301,6 +301,22 @@ read keeps the client until its answer is used, so no other update falls
 between a read and its write. Eviction is a compare-and-empty in the table,
 so a commit that retires the frame first wins.
 
+The client copies the request of the owner it picks into a register in the
+pick cycle and presents that copy to the table from the next cycle, as it
+presented the live request before. The table's arbiter, and through its
+grant the read port's slot update, therefore starts from flops and not
+from the frame slots behind the owner multiplexer, which had made it the
+longest path of the design (34 levels, +0.78 ns in ``make synth``). No
+access takes a cycle longer. The copy is only correct while every owner
+holds its request from its pick to its grant or answer. A frame slot leaves
+only on the grant of its swap or fault, a queue head or chain only on its
+answer or free, and the eviction and take requests only on their grants,
+so none moves earlier. The checker ``kz_migrate_chk`` asserts in every
+locked cycle that the copy equals the live request. The pins are still
+compared in the table in the grant cycle against the registered index,
+so a pin taken in the cycle before a free or an eviction still holds it
+off.
+
 Power
 -----
 
