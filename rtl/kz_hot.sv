@@ -85,13 +85,16 @@ module kz_hot
 
   // The allocation and the free both settle late in the cycle, the free
   // behind the table's grant, so every sum is formed from registers ahead of
-  // them and they only pick one.
+  // them and they only pick one. The pick is an AND-OR and not a
+  // multiplexer, because synthesis turns a multiplexer between a sum and the
+  // sum less one into a subtraction with the allocation as its carry in.
   assign count_en = alloc_fire || free_fire;
   assign count_freed = free_count_q + PAGE_COUNT_W'(free_i.pages);
   assign count_freed_less = count_freed - PAGE_COUNT_W'(1);
   assign count_less = free_count_q - PAGE_COUNT_W'(1);
-  assign free_count_d = free_fire ? (alloc_fire ? count_freed_less : count_freed)
-                                  : (alloc_fire ? count_less : free_count_q);
+  assign free_count_d = ({PAGE_COUNT_W{free_fire && alloc_fire}} & count_freed_less)
+                      | ({PAGE_COUNT_W{free_fire && !alloc_fire}} & count_freed)
+                      | ({PAGE_COUNT_W{!free_fire && alloc_fire}} & count_less);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,12 +186,14 @@ module kz_hot
   logic [PAGE_COUNT_W-1:0] resv_moved_less;
   logic [PAGE_COUNT_W-1:0] resv_d;
 
-  // Late allocation request picks between two sums
+  // Late allocation request picks between two sums, through an AND-OR for
+  // the same reason as the free count
   assign resv_en = resv_valid_i || release_valid_i || alloc_fire;
   assign resv_moved = resv_q + (resv_valid_i ? PAGE_COUNT_W'(resv_pages_i) : '0)
                     - (release_valid_i ? PAGE_COUNT_W'(release_pages_i) : '0);
   assign resv_moved_less = resv_moved - PAGE_COUNT_W'(1);
-  assign resv_d = alloc_fire ? resv_moved_less : resv_moved;
+  assign resv_d = ({PAGE_COUNT_W{alloc_fire}} & resv_moved_less)
+                | ({PAGE_COUNT_W{!alloc_fire}} & resv_moved);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
