@@ -512,11 +512,19 @@ module kz_frame_build
   // Payload words win the port and the close path takes the cycles left free.
   // Writes leave through a register, so the last header write of a frame
   // reaches its page in the cycle that the commit is first offered.
+  //
+  // The packer's word and the close path's write are registered apart, each
+  // on an early enable, and a flag of the source picks one after the
+  // registers. The step of the beat comes late from the packer, and as the
+  // select of one write register it reached a hundred flops. Between writes
+  // the port then shows a word that is not written, which every reader
+  // ignores without the valid.
   logic       wr_valid_d;
-  kz_hot_wr_t wr_d;
+  logic       wr_close_q;  // the write in the register came from the close path
+  kz_hot_wr_t wr_pack_q;
+  kz_hot_wr_t wr_close_word_q;
 
   assign wr_valid_d = beat_word || (close_wr_valid && close_wr_ready);
-  assign wr_d       = beat_word ? pack_word : close_wr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -528,11 +536,29 @@ module kz_frame_build
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_q <= '0;
+      wr_close_q <= 1'b0;
     end else if (wr_valid_d) begin
-      wr_q <= wr_d;
+      wr_close_q <= !beat_word;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_pack_q <= '0;
+    end else if (beat_valid_q) begin
+      wr_pack_q <= pack_word;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_close_word_q <= '0;
+    end else if (close_wr_valid) begin
+      wr_close_word_q <= close_wr;
+    end
+  end
+
+  assign wr_q = wr_close_q ? wr_close_word_q : wr_pack_q;
 
   assign hot_wr_valid_o = wr_valid_q;
   assign hot_wr_o       = wr_q;
