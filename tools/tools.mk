@@ -76,9 +76,11 @@ EQ_KIT = $(PDK_ROOT)/ihp-sg13g2/libs.ref
 EQ_LIBS = $(EQ_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
           $(sort $(wildcard $(EQ_KIT)/sg13g2_sram/lib/RM_IHPSG13_*_bm_bist_slow_1p08V_125C.lib))
 
-# EQ_REF(top, file list, job folder) writes the RTL as the reference
-# in/ref.v, with the checker's notes on it in in/findings.txt.
-EQ_REF = gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) -f $(2) \
+# EQ_REF(top, file list, job folder, boxed modules) writes the RTL as the
+# reference in/ref.v, with the checker's notes on it in in/findings.txt. The
+# modules of the last argument are black boxes, whose ports go to
+# in/ref.v.boxes and are compared at their pins.
+EQ_REF = gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(4)) -f $(2) \
            -o $(3)/in/ref.v --findings $(3)/in/findings.txt
 
 # EQ_JOB(top, golden file, candidate file, hints folder, job folder) writes the
