@@ -535,12 +535,16 @@ $(COVER_DIR)/%.result: FORCE
 # ==============================================================================
 # SYNTHESIS
 # ==============================================================================
-# The whole design is built at the slow corner with the SRAM macros. Each unit
-# can also be built alone from its own files, for example while the top does
-# not build, with the constraints of the top on its ports.
+# The whole design is built at the slow corner with the SRAM macros. Every
+# unit keeps its ports as written and is optimized inside, so that each unit
+# of the netlist can be proved against its own RTL and the top against the
+# units' ports. Each unit can also be built alone from its own files, for
+# example while the top does not build, with the constraints of the top on
+# its ports.
 SYNTH_DIR := $(BUILD_DIR)/synth
 SYNTH_SDC := syn/kz_top.sdc
 SYNTH_RESET := rst_ni
+SYNTH_KEEP := $(RTL_UNITS:%=kz_%)
 
 .PHONY: synth synth-units synth-pdk-check
 synth-pdk-check:
@@ -551,7 +555,7 @@ synth-pdk-check:
 synth: filelists-check synth-pdk-check
 	@rm -rf $(SYNTH_DIR)/kz_top
 	@mkdir -p $(SYNTH_DIR)/kz_top
-	$(call SYNTH_RUN,kz_top,$(RTL_LIST),$(SYNTH_SDC),$(SYNTH_RESET),$(SYNTH_DIR)/kz_top,$(SYNTH_DIR)/kz_top/stages) \
+	$(call SYNTH_RUN,kz_top,$(RTL_LIST),$(SYNTH_SDC),$(SYNTH_RESET),$(SYNTH_DIR)/kz_top,,$(SYNTH_KEEP)) \
 	  2>&1 | tee $(SYNTH_DIR)/kz_top/synth.log
 	@$(call SYNTH_SUMMARY,$(SYNTH_DIR)/kz_top,$(SYNTH_DIR)/kz_top/synth.log)
 
@@ -609,15 +613,19 @@ pnr-report:
 # ==============================================================================
 # EQUIVALENCE
 # ==============================================================================
-# Not part of ci. The netlist of synth is proved against the RTL, with the
-# inner stages of the same synthesis run as hints. The routed netlist of pnr is
-# proved against the netlist of synth. A job passes only when the checker
-# proves it. A difference, no answer within EQ_BUDGET seconds or a missing
-# input fails it, and its reason goes into the summary.
+# Not part of ci. The netlist of synth is proved against the RTL in parts:
+# each unit module of the netlist against that unit's RTL, and the top module
+# against the RTL of kz_top with the units as black boxes, compared at their
+# pins. The routed netlist of pnr is proved against the whole netlist of
+# synth. Every module of the netlist must be the subject of a job. A job
+# passes only when the checker proves it. A difference, no answer within
+# EQ_BUDGET seconds or a missing input fails it, and its reason goes into the
+# summary.
 EQ_DIR := $(BUILD_DIR)/eq
 EQ_BUDGET ?= 3600
 EQ_THREADS ?= 2
-EQ_JOBS := kz_top kz_top_routed
+EQ_NETLIST := $(SYNTH_DIR)/kz_top/kz_top.v
+EQ_JOBS := kz_top $(SYNTH_KEEP) kz_top_routed
 
 .PHONY: eq
 eq: synth-pdk-check
@@ -629,7 +637,14 @@ eq: synth-pdk-check
 	  printf '%-8s %s  %s\n' "$$(head -1 $$result 2>/dev/null || echo FAILED)" $$job "$$(tail -n +2 $$result 2>/dev/null)"; \
 	  [ "$$(head -1 $$result 2>/dev/null)" = PROVED ] || status=1; \
 	done; \
+	for module in $$(sed -n -e 's/^module \([^ (]*\).*/\1/p' $(EQ_NETLIST) 2>/dev/null); do \
+	  case " $(EQ_JOBS) " in *" $$module "*) ;; *) echo "FAILED   $$module  no job proves this module of the netlist"; status=1 ;; esac; \
+	done; \
 	exit $$status
+
+# eq_module(module, netlist, file) copies one module out of a netlist
+eq_module = awk -v name='$(1)' '$$1 == "module" { keep = ($$2 == name || index($$2, name "(") == 1) } \
+              keep { print } $$1 == "endmodule" { keep = 0 }' $(2) > $(3)
 
 # eq_run(job folder) leaves PROVED or FAILED, then the reason, in result.
 define eq_run
@@ -649,16 +664,27 @@ endef
 
 $(EQ_DIR)/kz_top/result:
 	@mkdir -p $(@D)/in
-	@test -f $(SYNTH_DIR)/kz_top/kz_top.v && test -d $(SYNTH_DIR)/kz_top/stages \
-	  || { printf 'FAILED\nno netlist with stages, run synth first\n' > $@; exit 1; }
-	@cp -r $(SYNTH_DIR)/kz_top/kz_top.v $(SYNTH_DIR)/kz_top/stages $(@D)/in/
-	@$(call EQ_REF,kz_top,$(RTL_LIST),$(@D)) > $(@D)/ref.log 2>&1 \
+	@test -f $(EQ_NETLIST) || { printf 'FAILED\nno netlist, run synth first\n' > $@; exit 1; }
+	@$(call eq_module,kz_top,$(EQ_NETLIST),$(@D)/in/kz_top.v)
+	@test -s $(@D)/in/kz_top.v || { printf 'FAILED\nthe netlist holds no module kz_top\n' > $@; exit 1; }
+	@$(call EQ_REF,kz_top,$(RTL_LIST),$(@D),$(SYNTH_KEEP)) > $(@D)/ref.log 2>&1 \
 	  || { printf 'FAILED\nthe reference was not written, see $(@D)/ref.log\n' > $@; exit 1; }
-	@$(call EQ_JOB,kz_top,ref.v,kz_top.v,stages,$(@D))
+	@$(call EQ_JOB,kz_top,ref.v,kz_top.v,,$(@D))
 	@$(call eq_run,$(@D))
 
-# eq-units proves each unit's own netlist of synth-units against its RTL, for
-# a design that is too large to prove whole.
+$(SYNTH_KEEP:%=$(EQ_DIR)/%/result): $(EQ_DIR)/%/result:
+	@mkdir -p $(@D)/in
+	@test -f $(EQ_NETLIST) || { printf 'FAILED\nno netlist, run synth first\n' > $@; exit 1; }
+	@$(call eq_module,$*,$(EQ_NETLIST),$(@D)/in/$*.v)
+	@test -s $(@D)/in/$*.v || { printf 'FAILED\nthe netlist holds no module $*\n' > $@; exit 1; }
+	@printf '%s\n' $(RTL_HEAD) $(call unit_files,$(*:kz_%=%)) > $(@D)/files.f
+	@$(call EQ_REF,$*,$(@D)/files.f,$(@D)) > $(@D)/ref.log 2>&1 \
+	  || { printf 'FAILED\nthe reference was not written, see $(@D)/ref.log\n' > $@; exit 1; }
+	@$(call EQ_JOB,$*,ref.v,$*.v,,$(@D))
+	@$(call eq_run,$(@D))
+
+# eq-units proves each unit's own netlist of synth-units against its RTL, with
+# the stages of that run as hints, for example while the top does not build.
 .PHONY: eq-units
 eq-units: synth-pdk-check
 	@rm -rf $(EQ_DIR)/units
@@ -683,9 +709,9 @@ $(RTL_UNITS:%=$(EQ_DIR)/units/kz_%/result): $(EQ_DIR)/units/kz_%/result:
 
 $(EQ_DIR)/kz_top_routed/result:
 	@mkdir -p $(@D)/in
-	@test -f $(SYNTH_DIR)/kz_top/kz_top.v && test -f $(PNR_RESULTS)/6_final.v \
+	@test -f $(EQ_NETLIST) && test -f $(PNR_RESULTS)/6_final.v \
 	  || { printf 'FAILED\nno netlist or no routed netlist, run synth and pnr first\n' > $@; exit 1; }
-	@cp $(SYNTH_DIR)/kz_top/kz_top.v $(@D)/in/kz_top.v
+	@cp $(EQ_NETLIST) $(@D)/in/kz_top.v
 	@cp $(PNR_RESULTS)/6_final.v $(@D)/in/kz_top_routed.v
 	@touch $(@D)/in/ref.v.boxes
 	@$(call EQ_JOB,kz_top,kz_top.v,kz_top_routed.v,,$(@D))
