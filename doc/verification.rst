@@ -1065,17 +1065,29 @@ Netlist checks
 The synthesized netlist is checked twice outside CI, by a proof and by
 simulation.
 
-``make eq`` proves the netlist of ``make synth`` equal to the RTL with the
-equivalence checker, guided by the inner stages of the same synthesis run.
-The SRAM macros are compared at their pins. The proof takes the whole
-design at once, so every unit is in it. Registers are not paired by name,
-and every start state of the netlist must act as some start state of the
-RTL. Where
-the RTL reads past the end of an array (two reads in ``kz_cam_out`` and one
-in ``kz_migrate``), its value is left free. The routed netlist of
-``make pnr`` is proved against the synthesized one in a second job. Only a
-proof passes. A difference, no answer within the budget or a missing input
-fails the target, and the reason is printed beside the job.
+``make synth`` builds the whole design once, with the ports of the twelve
+units kept as written, and ``make pnr`` lays out that netlist. Inside a unit
+the netlist is optimized as usual, but no logic crosses a unit's ports.
+``make eq`` proves it equal to the RTL in a chain of fourteen jobs:
+
+- each unit module of the netlist against the RTL of that unit alone,
+- the module ``kz_top`` of the netlist against the RTL of ``kz_top`` with the
+  twelve units as black boxes, which covers the reset synchronizer, the ten
+  unit clock gates, the wake terms and the wiring, and compares every pin of
+  every unit,
+- the routed netlist of ``make pnr`` against the whole synthesized netlist.
+
+The SRAM macros are library cells without a function and are compared at
+their pins. Registers are not paired by name, and every start state of the
+netlist must act as some start state of the RTL. Where the RTL reads past the
+end of an array (two reads in ``kz_cam_out`` and one in ``kz_migrate``), its
+value is left free. The clock gates are the library's cell in both designs
+and are compared as cells, and each unit's own clock port is a clock of its
+job. The checker's guard against pulses on clocks and clears is best effort
+only, and no clock-crossing check is made. Every module of the
+netlist must be the subject of a job. Only a proof passes. A difference, no
+answer within the budget or a missing input fails the target, and the reason
+is printed beside the job.
 
 ``make gls`` runs eight top-level tests on a gate netlist with the PDK's
 cell models, without timing. The netlist comes from a second synthesis run
@@ -1109,32 +1121,43 @@ reset, or a bus is unknown while its valid is high.
    =====================================  ==============================================  ================
    check                                  result                                          measured by
    =====================================  ==============================================  ================
-   routed netlist against the netlist of  proved in 29 s                                  ``make eq``
+   the twelve unit modules of the         all proved, ``kz_cam`` in 1,155 s,              ``make eq``
+   netlist, each against its RTL          ``kz_migrate`` in 53 s, the others within 29 s
+   ``kz_top`` of the netlist against its  proved in 1 s                                   ``make eq``
+   RTL, units boxed
+   routed netlist against the netlist of  proved in 64 s                                  ``make eq``
    synthesis
-   whole design against the RTL           no answer within the 3,600 s budget, on the     ``make eq``
-                                          design before the last changes of this release
-   the same from 4 cycles of reset        a difference at ``s_axi_rresp_o[0]`` after 9    run by hand
-                                          cycles (1,993 s), and again with clock edges
-                                          at the end of a clear left out (1,110 s), on
-                                          the same earlier design
    each unit's own netlist against its    all twelve proved, ``kz_tier`` in 148 s,        ``make eq-units``
    RTL                                    ``kz_cam`` in 56 s, the others within 25 s
    eight gate-level tests                 all passed, 8 s (``q_deny_open``) to 154 s      ``make gls``
                                           (``cold_read``) each
    =====================================  ==============================================  ================
 
-The times were taken on a shared machine. The whole-design
-job of ``make eq`` was run with the job that the target writes, but by hand
-in its own folder, and once more with both designs compared from four cycles
-of reset. The difference from reset is not explained yet. The checker left
-1,176 registers of the RTL without a partner in the netlist and gives only a
-partial trace, and the gate-level tests, which read back every frame through
-the slave, pass on the netlist with unit borders kept. Until the difference
-is understood, the netlist that is laid out is not proved equal to the RTL.
+The times were taken on a shared machine, with the layout of ``make pnr``
+running beside the jobs for most of the time. The chain was run on the
+design of this release. Two faults planted by hand in copies of the netlist
+(deliberate test bugs: a unit's clock pin moved to another unit's gated
+clock in ``kz_top``, and one gate of ``kz_power`` changed) were both reported
+as differences.
+
+An earlier whole-design job, on the flat netlist that was laid out before,
+gave no answer within 3,600 s, and a run from four cycles of reset reported
+a difference at ``s_axi_rresp_o[0]``. The flat job is no longer run. The
+difference is not a fault, by our reading of the RTL and of the register
+record of synthesis (the job itself was not run again). Bit 0 of the read
+response is only ever written as 0, because the
+slave answers OKAY or SLVERR alone, so synthesis removes those bits of the
+R queue as constant. In the RTL they have no reset and show their power-up
+value while ``s_axi_rvalid_o`` is low. A comparison from reset that does not
+let these bits power up as the netlist needs sees a difference there, which
+the bus allows. The 1,176 registers of the RTL that were left without a
+partner are exactly the bits that the register record of the flat run
+lists as merged into a twin (124) or removed as constant (751) or unused
+(301).
+
 The unit netlists of ``make synth-units`` are built from each unit's files
-alone, so ``eq-units`` does not prove the netlist that is laid out, and the
-reset synchronizer and clock gates that ``kz_top`` holds itself are in no
-unit. A copy of the gate netlist with one read data bit of the slave driven
+alone, so ``eq-units`` does not prove the netlist that is laid out.
+A copy of the gate netlist with one read data bit of the slave driven
 unknown failed ``q_deny_open`` on the watch, so the watch can fail.
 
 Tests that read a net inside a unit cannot run on the netlist:
