@@ -620,17 +620,18 @@ pnr-report:
 # synth. Every module of the netlist must be the subject of a job. A job
 # passes only when the checker proves it. A difference, no answer within
 # EQ_BUDGET seconds or a missing input fails it, and its reason goes into the
-# summary.
+# summary. EQ_PARALLEL jobs run at once, each on EQ_THREADS threads.
 EQ_DIR := $(BUILD_DIR)/eq
 EQ_BUDGET ?= 3600
 EQ_THREADS ?= 2
+EQ_PARALLEL ?= 3
 EQ_NETLIST := $(SYNTH_DIR)/kz_top/kz_top.v
 EQ_JOBS := kz_top $(SYNTH_KEEP) kz_top_routed
 
 .PHONY: eq
 eq: synth-pdk-check
 	@rm -rf $(EQ_JOBS:%=$(EQ_DIR)/%)
-	@$(MAKE) --no-print-directory -k $(EQ_JOBS:%=$(EQ_DIR)/%/result) || true
+	@$(MAKE) --no-print-directory -k -j$(EQ_PARALLEL) $(EQ_JOBS:%=$(EQ_DIR)/%/result) || true
 	@status=0; \
 	for job in $(EQ_JOBS); do \
 	  result=$(EQ_DIR)/$$job/result; \
