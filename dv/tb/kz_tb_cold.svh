@@ -10,6 +10,14 @@
     ATTEMPT_FAULTED
   } kz_attempt_state_e;
 
+  // Outcome of a frame's migration, for the cover point
+  typedef enum int unsigned {
+    MIGRATION_CLEAN,
+    MIGRATION_RETRIED,
+    MIGRATION_FAULTED,
+    MIGRATION_REQUEUED
+  } kz_migration_e;
+
   // One try at migrating a frame: its blocks from the first burst's header on
   class kz_cold_attempt;
     bit [5:0] stream;
@@ -306,6 +314,7 @@
       if (passed_over(from, block, attempt.pages, alloc_list[i])) begin
         alloc_list[i].evicted = 1;
         evictions++;
+        tb_cov.evicted(expected != from);
         alloc_list.delete(i);
         i--;
       end
@@ -432,6 +441,7 @@
       attempt.state = ATTEMPT_FAULTED;
       attempt.end_cycle = tb_cycle;
       faulted++;
+      tb_cov.migration_ended(MIGRATION_FAULTED);
     endfunction
 
     // A failure within the limit always gets its re-issue, so a frame past its limit still waits
@@ -479,9 +489,15 @@
       end else if (!attempt.doomed && all_ok && attempt.issued_pages == attempt.pages) begin
         kz_frame decoded;
         string error = kz_frame::decode(attempt.image, decoded);
+        kz_migration_e outcome = attempt.failures != 0 ? MIGRATION_RETRIED : MIGRATION_CLEAN;
+        foreach (attempts[i])
+          if (attempts[i] != attempt && attempts[i].stream == attempt.stream &&
+              attempts[i].seq == attempt.seq && attempts[i].state == ATTEMPT_FAULTED)
+            outcome = MIGRATION_REQUEUED;
         attempt.state = ATTEMPT_DONE;
         attempt.end_cycle = tb_cycle;
         migrated++;
+        tb_cov.migration_ended(outcome);
         alloc_list.push_back(attempt);
         completed.push_back(attempt);
         if (error != "") tb_fail($sformatf("cold image of %s: %s", attempt.name(), error));

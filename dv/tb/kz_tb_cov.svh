@@ -36,6 +36,21 @@
     CAUSE_PAST_END
   } kz_read_cause_e;
 
+  typedef enum int unsigned {
+    ILLEGAL_LIMIT_LOW,
+    ILLEGAL_LIMIT_HIGH,
+    ILLEGAL_WM_LOW,
+    ILLEGAL_WM_ORDER,
+    ILLEGAL_WM_HIGH,
+    ILLEGAL_BLOCKS_LOW,
+    ILLEGAL_BLOCKS_HIGH,
+    ILLEGAL_WINDOW,
+    ILLEGAL_POLICY,
+    ILLEGAL_OP_ZERO,
+    ILLEGAL_OP_HIGH,
+    ILLEGAL_NONE
+  } kz_illegal_e;
+
   class kz_coverage;
     kz_cold_memory cold;
     kz_axi_host host;
@@ -59,6 +74,14 @@
     bit q_answered;
 
     int unsigned causes[6];
+
+    // record port and counters
+    int unsigned partial_beats;  // beats of the last record that ended without TLAST
+    int partial_stream = -1;
+    int last_stream = -1;
+    int unsigned switch_run;
+    bit [31:0] drop_seen[CNT_DROP_FORMAT:CNT_DROP_BLOCKED];
+    int unsigned pressure_run;
 
     // FRAMES
     covergroup frame_cg with function sample (bit [1:0] frame_mode, bit [1:0] frame_window,
@@ -209,6 +232,103 @@
       }
     endgroup
 
+
+    // RECORDS AND FRAMES
+    // One length per mode, so that TS lengths other than 8 form no bins
+    covergroup record_cg with function sample (int unsigned raw_bytes, int unsigned lzss_bytes,
+                                               int unsigned ts_bytes, int unsigned ts_lzss_bytes);
+      raw: coverpoint raw_bytes {
+        bins four = {4}; bins five_to_7 = {[5 : 7]}; bins eight = {8}; bins nine_to_31 = {[9 : 31]};
+        bins thirty_two = {32}; bins up_to_255 = {[33 : 255]}; bins most = {256};
+      }
+      lzss: coverpoint lzss_bytes {
+        bins four = {4}; bins five_to_7 = {[5 : 7]}; bins eight = {8}; bins nine_to_31 = {[9 : 31]};
+        bins thirty_two = {32}; bins up_to_255 = {[33 : 255]}; bins most = {256};
+      }
+      ts: coverpoint ts_bytes {bins eight = {8};}
+      ts_lzss: coverpoint ts_lzss_bytes {bins eight = {8};}
+    endgroup
+
+    covergroup pages_cg with function sample (int unsigned frame_pages);
+      pages: coverpoint frame_pages {
+        bins one = {1}; bins two_to_4 = {[2 : 4]}; bins five_to_16 = {[5 : 16]};
+        bins seventeen_up = {[17 : 20]};
+      }
+    endgroup
+
+    covergroup frames_per_stream_cg with function sample (int unsigned frames);
+      frames_committed: coverpoint frames {
+        bins none = {0}; bins one = {1}; bins two_to_15 = {[2 : 15]}; bins sixteen = {16};
+        bins more = {[17 : $]};
+      }
+    endgroup
+
+    covergroup pressure_cg with function sample (int unsigned run);
+      closes_in_a_row: coverpoint run {bins one = {1}; bins two_to_4 = {[2 : 4]}; bins more = {[5 : $]};}
+    endgroup
+
+    // RECORD PORT
+    // keep_class: 0 to 3 the legal last-beat patterns, 4 an illegal last beat, 5 an illegal
+    // middle beat
+    covergroup tkeep_cg with function sample (int unsigned keep_class);
+      keep: coverpoint keep_class {
+        bins one_byte = {0}; bins two_bytes = {1}; bins three_bytes = {2}; bins four_bytes = {3};
+        bins illegal_last = {4}; bins illegal_middle = {5};
+      }
+    endgroup
+
+    covergroup tid_change_cg with function sample (bit after_first);
+      change: coverpoint after_first {bins after_first_beat = {1}; bins later = {0};}
+    endgroup
+
+    // 0 same stream, 1 another stream, 2 another stream for the eighth record in a row or more
+    covergroup stream_switch_cg with function sample (int unsigned switch_kind);
+      switch_kind_point: coverpoint switch_kind {
+        bins same = {0}; bins different = {1}; bins different_every_record = {2};
+      }
+    endgroup
+
+    covergroup drop_reason_cg with function sample (kz_counter_e counter);
+      reason: coverpoint counter {
+        bins format = {CNT_DROP_FORMAT}; bins tid = {CNT_DROP_TID}; bins mode = {CNT_DROP_MODE};
+        bins disabled = {CNT_DROP_DISABLED}; bins overflow = {CNT_DROP_OVERFLOW};
+        bins blocked = {CNT_DROP_BLOCKED};
+      }
+    endgroup
+
+    // READ SLAVE, PLANNED POINTS
+    covergroup straddle_cg with function sample (int unsigned in_frame);
+      bytes_inside: coverpoint in_frame {bins one = {1}; bins two = {2}; bins three = {3};}
+    endgroup
+
+    covergroup ar_outstanding_cg with function sample (int unsigned held);
+      held_bursts: coverpoint held {bins count[] = {[0 : 4]};}
+    endgroup
+
+    // REGISTERS
+    covergroup illegal_write_cg with function sample (kz_illegal_e cause);
+      field: coverpoint cause {
+        bins frame_limit_low = {ILLEGAL_LIMIT_LOW}; bins frame_limit_high = {ILLEGAL_LIMIT_HIGH};
+        bins hot_wm_low = {ILLEGAL_WM_LOW}; bins hot_wm_order = {ILLEGAL_WM_ORDER};
+        bins hot_wm_high = {ILLEGAL_WM_HIGH}; bins cold_blocks_low = {ILLEGAL_BLOCKS_LOW};
+        bins cold_blocks_high = {ILLEGAL_BLOCKS_HIGH}; bins mode_window = {ILLEGAL_WINDOW};
+        bins q_policy = {ILLEGAL_POLICY}; bins cmd_op_zero = {ILLEGAL_OP_ZERO};
+        bins cmd_op_high = {ILLEGAL_OP_HIGH};
+      }
+    endgroup
+
+    // MIGRATION OUTCOMES
+    covergroup migration_cg with function sample (kz_migration_e outcome);
+      result: coverpoint outcome {
+        bins clean = {MIGRATION_CLEAN}; bins retried = {MIGRATION_RETRIED};
+        bins faulted = {MIGRATION_FAULTED}; bins requeued = {MIGRATION_REQUEUED};
+      }
+    endgroup
+
+    covergroup eviction_cg with function sample (bit wrapped);
+      cause: coverpoint wrapped {bins overlap = {0}; bins wrap = {1};}
+    endgroup
+
     function new();
       frame_cg = new();
       match_cg = new();
@@ -225,6 +345,19 @@
       q_cg = new();
       q_bursts_cg = new();
       irq_cg = new();
+      record_cg = new();
+      pages_cg = new();
+      frames_per_stream_cg = new();
+      pressure_cg = new();
+      tkeep_cg = new();
+      tid_change_cg = new();
+      stream_switch_cg = new();
+      drop_reason_cg = new();
+      straddle_cg = new();
+      ar_outstanding_cg = new();
+      illegal_write_cg = new();
+      migration_cg = new();
+      eviction_cg = new();
       reset();
     endfunction
 
@@ -240,6 +373,10 @@
       timeout = 0;
       q_timeout = 4096;
       drop_count = 0;
+      foreach (drop_seen[i]) drop_seen[i] = 0;
+      partial_stream = -1;
+      last_stream = -1;
+      switch_run = 0;
     endfunction
 
     // Records of the stream taken at the port and not yet found in a committed frame
@@ -255,7 +392,35 @@
       else register_read(addr, data);
     endfunction
 
+    static function kz_illegal_e illegal_cause(bit [11:0] addr, bit [31:0] data);
+      case (addr)
+        ADDR_CTRL: if (data[2:1] == 2'd3) return ILLEGAL_POLICY;
+        ADDR_FRAME_LIMIT: begin
+          if (data[12:0] < 256) return ILLEGAL_LIMIT_LOW;
+          if (data[12:0] > 4096) return ILLEGAL_LIMIT_HIGH;
+        end
+        ADDR_HOT_WM: begin
+          if (data[8:0] < 1) return ILLEGAL_WM_LOW;
+          if (data[24:16] > 190) return ILLEGAL_WM_HIGH;
+          if (data[8:0] >= data[24:16]) return ILLEGAL_WM_ORDER;
+        end
+        ADDR_COLD_BLOCKS: begin
+          if (data[24:0] < 20) return ILLEGAL_BLOCKS_LOW;
+          if (data[24:0] > 25'd16_777_216) return ILLEGAL_BLOCKS_HIGH;
+        end
+        ADDR_CMD: begin
+          if (data[2:0] == 0) return ILLEGAL_OP_ZERO;
+          if (data[2:0] > 4) return ILLEGAL_OP_HIGH;
+        end
+        default:
+        if (addr >= ADDR_MODE && addr < ADDR_STREAM_STATUS && data[4:3] == 2'd3) return ILLEGAL_WINDOW;
+      endcase
+      return ILLEGAL_NONE;
+    endfunction
+
     function void register_write(bit [11:0] addr, bit [31:0] data);
+      kz_illegal_e cause = illegal_cause(addr, data);
+      if (cause != ILLEGAL_NONE) illegal_write_cg.sample(cause);
       if (addr >= ADDR_MODE && addr < ADDR_STREAM_STATUS) begin
         int unsigned stream = (addr - ADDR_MODE) / 4;
         bit [31:0] old = mode_word[stream];
@@ -288,6 +453,11 @@
       if (addr == ADDR_IRQ_STATUS)
         for (int source = 0; source <= IRQ_Q_DENY; source++)
           if (data[source]) irq_cg.sample(kz_irq_e'(source));
+      for (int index = CNT_DROP_FORMAT; index <= CNT_DROP_BLOCKED; index++)
+        if (addr == ADDR_COUNTER + 12'(4 * index)) begin
+          if (data > drop_seen[index]) drop_reason_cg.sample(kz_counter_e'(index));
+          drop_seen[index] = data;
+        end
       if (addr == ADDR_COUNTER + 4 * CNT_DROP_OVERFLOW) begin
         if (data != drop_count) overflow_cg.sample(0, ovf_drop, 1);
         drop_count = data;
@@ -325,6 +495,14 @@
       if (model == null) return;
       cause = close_cause(model.stream, frame);
       causes[cause]++;
+      if (cause == CLOSE_PRESSURE) pressure_run++;
+      else pressure_closes_end();
+      pages_cg.sample(frame.pages);
+      foreach (model.records[i]) begin
+        int unsigned length = model.records[i].length();
+        record_cg.sample(model.mode == MODEL_RAW ? length : 0, model.mode == MODEL_LZSS ? length : 0,
+                         model.mode == MODEL_TS ? length : 0, model.mode == MODEL_TS_LZSS ? length : 0);
+      end
       frame_cg.sample(model.mode, model.window, cause);
       flush_asked[model.stream] = 0;
       case (model.mode)
@@ -471,6 +649,74 @@
                                                                            ANSWER_DENY);
         q_answered = 1;
       end
+    endfunction
+
+    function void pressure_closes_end();
+      if (pressure_run != 0) pressure_cg.sample(pressure_run);
+      pressure_run = 0;
+    endfunction
+
+    // RECORD PORT BEATS
+    // Called at every beat taken. A record that ended without TLAST is dropped by the TID of the
+    // next beat when that differs.
+    function void beat_taken(bit [3:0] keep, bit last, bit first, int unsigned stream,
+                             int unsigned record_beats, bit partial_end);
+      int unsigned keep_class;
+      if (first && partial_stream >= 0 && partial_stream != int'(stream))
+        tid_change_cg.sample(partial_beats == 1);
+      if (first) partial_stream = -1;
+      if (last) begin
+        case (keep)
+          4'b0001: keep_class = 0;
+          4'b0011: keep_class = 1;
+          4'b0111: keep_class = 2;
+          4'b1111: keep_class = 3;
+          default: keep_class = 4;
+        endcase
+        tkeep_cg.sample(keep_class);
+        if (last_stream >= 0) begin
+          if (last_stream == int'(stream)) begin
+            switch_run = 0;
+            stream_switch_cg.sample(0);
+          end else begin
+            switch_run++;
+            stream_switch_cg.sample(1);
+            if (switch_run >= 8) stream_switch_cg.sample(2);
+          end
+        end
+        last_stream = stream;
+      end else if (keep != 4'b1111) begin
+        tkeep_cg.sample(5);
+      end
+      if (partial_end) begin
+        partial_stream = stream;
+        partial_beats = record_beats;
+      end
+    endfunction
+
+    // READ SLAVE
+    function void ar_presented(int unsigned held);
+      ar_outstanding_cg.sample(held);
+    endfunction
+
+    function void straddled(int unsigned in_frame);
+      straddle_cg.sample(in_frame);
+    endfunction
+
+    // MIGRATION
+    function void migration_ended(kz_migration_e outcome);
+      migration_cg.sample(outcome);
+    endfunction
+
+    function void evicted(bit wrapped);
+      eviction_cg.sample(wrapped);
+    endfunction
+
+    // END OF A TEST
+    function void test_ended(kz_frame_monitor monitor, kz_scoreboard board);
+      pressure_closes_end();
+      for (int s = 0; s < STREAMS; s++)
+        if (board.used[s]) frames_per_stream_cg.sample(monitor.frames[s].size());
     endfunction
 
     function string summary();

@@ -455,6 +455,9 @@ package kz_tb_pkg;
             beats_accepted++;
             bytes_accepted += taken;
             if (beat == 0) current.first_cycle = tb_cycle;
+            tb_cov.beat_taken(keep, !current.partial && beat == current.beats() - 1, beat == 0,
+                              current.stream, current.beats(),
+                              current.partial && beat == current.beats() - 1);
             if (stall_run != 0) tb_cov.stalled(stall_run);
             stall_run = 0;
             beat++;
@@ -691,6 +694,7 @@ package kz_tb_pkg;
       end
       if (ar_queue.size() != 0 && r_queue.size() < max_outstanding) begin
         kz_read_burst burst = ar_queue[0];
+        tb_cov.ar_presented(r_queue.size());
         vif.cb.arvalid <= 1'b1;
         vif.cb.arid <= burst.id;
         vif.cb.araddr <= burst.addr;
@@ -1705,6 +1709,11 @@ package kz_tb_pkg;
           for (int lane = low; lane <= high; lane++)
           if (word_address[11:0] + lane >= raw_len) okay = 0;
           if (hit && !okay) past_end = 1;
+          if (hit && word_address[31:12] == burst.addr[31:12]) begin
+            int unsigned in_frame = 0;
+            for (int lane = low; lane <= high; lane++) in_frame += word_address[11:0] + lane < raw_len;
+            if (in_frame != 0 && in_frame <= high - low) tb_cov.straddled(in_frame);
+          end
         end
         if (!okay) expect_error = 1;
         if (burst.resp[beat] != (okay ? RESP_OKAY : RESP_SLVERR)) begin
@@ -2192,6 +2201,7 @@ package kz_tb_pkg;
       env.start();
       env.bring_up();
       body();
+      tb_cov.test_ended(env.frames, env.sb);
       env.check_frame_count();
       env.check_irq_quiet();
       env.cycles(10);
