@@ -302,7 +302,7 @@
     endgroup
 
     covergroup ar_outstanding_cg with function sample (int unsigned held);
-      held_bursts: coverpoint held {bins count[] = {[0 : 4]};}
+      held_bursts: coverpoint held {bins count[] = {[0 : 6]};}
     endgroup
 
     // REGISTERS
