@@ -272,8 +272,8 @@
     endtask
   endclass
 
-  // q_bursts_count: QREQn falls with 1, 2, 4, 5, 6 and 7 write bursts in flight, under each
-  // policy and outcome. Every answer follows the judging rules, the bursts' responses are taken
+  // q_bursts_count: QREQn falls with 1 to 7 write bursts in flight, under each policy and
+  // outcome. Every answer follows the judging rules, the bursts' responses are taken
   // whatever the answer, and an accept comes only after the last of them.
   class kz_test_q_bursts_count extends kz_reach_test;
     function new(string name, kz_env env);
@@ -421,6 +421,26 @@
         q_raise("after 6 bursts");
       end
       quiet_block();
+
+      // 3 bursts of one frame at RETRY_LIMIT 0, the second answered DECERR: the frame goes FAULTED
+      // while the request is pending, and the accept follows its last response
+      set_retry_limit(0);
+      begin
+        kz_cold_rule rule = env.cold.fail_count(env.cold.write_number + 1, RESP_DECERR);
+        bursts_out(stream, '{3}, seqs);
+        q_lower();
+        q_expect(Q_ACCEPTED, Q_ANSWER_EDGES + 1, 4000, "3 bursts in flight, one DECERR past the limit");
+        tb_check_equal(rule.hits, 1, "DECERR given among the 3 bursts");
+        after_accept(3, "3 bursts and a fault");
+        expect_states_of(stream, seqs, MODEL_FAULTED, "at the accept with 3 bursts");
+        board.check_counter(CNT_MIG_FAULTS, "at the accept with 3 bursts");
+        board.check_counter(CNT_MIG_RETRIES, "at the accept with 3 bursts");
+        q_raise("after 3 bursts");
+        set_retry_limit(3);
+        requeue(stream, seqs[0]);
+      end
+      quiet_block();
+      expect_states_of(stream, seqs, MODEL_COLD, "requeued after the fault");
 
       // 7 bursts of two frames, Q_POLICY 2: a host read of a migrating frame while pending denies
       // the request on the next edge, and reads back the hot copy
