@@ -348,7 +348,7 @@ $(TOP_TESTS:%=$(GATE_DIR)/compare/%/result): $(GATE_DIR)/compare/%/result: $(GAT
 # ended, for example while a long regression is still going.
 REGRESS_DIR := $(BUILD_DIR)/regress
 REGRESS_TESTS := raw_random random_init modes_random tiering_random cold_read cold_errors q_deny reset_traffic \
-                 read_wide_unaligned migrate_decerr q_bursts_count
+                 read_wide_unaligned migrate_decerr q_bursts_count pressure_closes
 SEEDS ?= 10
 
 regress_runs = $(shell for test in $(REGRESS_TESTS); do \
@@ -499,7 +499,7 @@ COVER_TESTS ?= raw_random frame_limit timeout_flush overflow_backpressure overfl
                ts_wrap_mid_frame migrate_retry migrate_fault migrate_read_slverr cold_read \
                cold_errors cold_prefetch q_accept q_flush q_deny_open q_timeout q_bursts \
                q_flush_deny q_accept_age q_deny_activity q_timeout_policy dispatch_drop eviction \
-               irq_sources read_wide_unaligned migrate_decerr q_bursts_count
+               irq_sources read_wide_unaligned migrate_decerr q_bursts_count pressure_closes
 COVER_BINS = python3 util/cover_bins.py $(1) --groups dv/tb/kz_tb_cov.svh --plan doc/verification.rst
 
 .PHONY: cover-points

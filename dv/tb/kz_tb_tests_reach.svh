@@ -1,4 +1,4 @@
-  // WIDE READS, DECERR FAULTS AND WRITE BURSTS AT A Q-CHANNEL REQUEST
+  // WIDE READS, DECERR FAULTS, WRITE BURSTS AT A Q-CHANNEL REQUEST AND PRESSURE CLOSES
 
   // BASE OF THESE TESTS
   class kz_reach_test extends kz_cold_test;
@@ -137,6 +137,26 @@
 
       // hot frames
       foreach (sources[i]) read_round(sources[i].stream, seqs[i], "hot");
+
+      // more bursts presented than the slave holds, RREADY low until the address channel stalls
+      begin
+        kz_read_burst many[$];
+        byte unsigned bytes[$];
+        bit have[$];
+        int unsigned raw_len;
+        window_of(sources[1].stream, seqs[1], bytes, have, raw_len);
+        env.host.max_outstanding = 8;
+        env.host.rready_hold = 1;
+        for (int i = 0; i < 8; i++)
+          many.push_back(kz_read_burst::make(read_address(sources[1].stream, seqs[1], 16 * i), 3));
+        foreach (many[i]) env.host.read(many[i]);
+        env.cycles(400);
+        tb_note($sformatf("%0d read bursts accepted with RREADY held low", env.host.r_queue.size()));
+        env.host.rready_hold = 0;
+        foreach (many[i]) env.host.wait_burst(many[i]);
+        foreach (many[i]) env.check_burst(many[i], 1, raw_len, bytes, have, 1);
+        env.host.max_outstanding = 4;
+      end
       board.check_counter(CNT_READ_ERRORS, "after the hot rounds");
 
       // the same frames COLD
@@ -478,11 +498,91 @@
     endtask
   endclass
 
+  // pressure_closes: the hot tier held by FAULTED frames and by open frames that each reserve one
+  // page more than they use, then records that each need one more page while the write responses
+  // are held back. Open frames close one at a time, each closed frame starts migrating, and the
+  // closes stop once a closed frame would have to wait for migration.
+  class kz_test_pressure_closes extends kz_reach_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      int unsigned open_streams = 56;
+      int unsigned waiting_records = 7;
+      int unsigned streams[$];
+      int unsigned fill_lengths[$];
+      bit [13:0] faulted[$];
+      kz_cold_rule fill_rule;
+      bit [13:0] seq;
+      bit [63:0] entry;
+      bit [31:0] usage, committed_before, committed_after;
+      for (int s = 0; s < STREAMS; s++) streams.push_back(s);
+      enable_streams(streams);
+      set_ring(32'h0100_0000, 1024);
+      set_watermarks(189, 190);
+      set_retry_limit(0);
+      env.set_frame_limit(4096);
+      random_latency(2, 20);
+
+      // 144 pages held by nine FAULTED frames of 16 pages each
+      fill_rule = env.cold.fail_address(env.cold.block_address(0), env.cold.block_address(1023),
+                                        RESP_SLVERR, 0);
+      repeat (15) fill_lengths.push_back(256);
+      fill_lengths.push_back(232);
+      for (int f = 0; f < 9; f++) begin
+        commit_frame(open_streams + f % 8, fill_lengths, seq);
+        faulted.push_back(seq);
+      end
+      migrate_all();
+      for (int f = 0; f < 9; f++) wait_state(open_streams + f % 8, faulted[f], MODEL_FAULTED, 60000, entry);
+      board.wait_idle();
+      fill_rule.enabled = 0;
+
+      // one 230-byte record on each other stream: one page used and two reserved, so the tier is full
+      for (int s = 0; s < open_streams; s++) void'(good(s, 230));
+      env.settle();
+      env.reg_read(ADDR_HOT_USAGE, usage);
+      tb_check_equal(usage[8:0], 144 + open_streams, "used pages with every stream open");
+      tb_check_equal(usage[8:0] + usage[24:16], HOT_PAGES, "used and reserved pages with every stream open");
+      env.counter(CNT_FRAMES_COMMITTED, committed_before);
+
+      // Each 256-byte record needs a third page for its frame, and each close returns one page.
+      // No page is freed while the responses are held, and a ninth closed frame waits for the
+      // eight bursts in flight, which stops the closes.
+      env.cold.latency = 40000;
+      env.cold.latency_max = 40000;
+      for (int r = 0; r < int'(waiting_records); r++) void'(good(r, 256));
+      env.cycles(15000);
+      env.counter(CNT_FRAMES_COMMITTED, committed_after);
+      tb_check(committed_after - committed_before >= waiting_records &&
+               committed_after - committed_before <= COLD_MAX_IN_FLIGHT + 1, $sformatf(
+               "%0d frames closed by pressure with %0d records waiting and the responses held, expected %0d to %0d",
+               committed_after - committed_before, waiting_records, waiting_records,
+               COLD_MAX_IN_FLIGHT + 1));
+      tb_check_equal(env.cold.in_flight, COLD_MAX_IN_FLIGHT, "write bursts in flight while the closes stop");
+      tb_note($sformatf("%0d frames closed by pressure while the responses were held",
+                        committed_after - committed_before));
+
+      // the responses come, the frames free their pages and the records go on
+      env.cold.latency = 8;
+      env.cold.latency_max = 8;
+      board.wait_idle(200000);
+      env.settle();
+      for (int f = 0; f < 9; f++) begin
+        requeue(open_streams + f % 8, faulted[f]);
+        env.cycles(200);
+      end
+      board.final_check(1);
+    endtask
+  endclass
+
   // TEST SELECTION
   function automatic kz_test create_reach_test(string name, kz_env env);
     kz_test_read_wide_unaligned read_wide_unaligned;
     kz_test_migrate_decerr migrate_decerr;
     kz_test_q_bursts_count q_bursts_count;
+    kz_test_pressure_closes pressure_closes;
     case (name)
       "read_wide_unaligned": begin
         read_wide_unaligned = new(name, env);
@@ -495,6 +595,10 @@
       "q_bursts_count": begin
         q_bursts_count = new(name, env);
         return q_bursts_count;
+      end
+      "pressure_closes": begin
+        pressure_closes = new(name, env);
+        return pressure_closes;
       end
       default: return null;
     endcase
