@@ -134,7 +134,10 @@ The tests are named in the Makefile (``REGRESS_TESTS``):
 - ``tiering_random``, migration with write errors, faults and requeues,
 - ``cold_read`` and ``cold_errors``, cold reads and random read faults,
 - ``q_deny``, Q-Channel requests under random policies and traffic,
-- ``reset_traffic``.
+- ``reset_traffic``,
+- ``read_wide_unaligned``, ``migrate_decerr``, ``q_bursts_count`` and
+  ``pressure_closes``, whose sizes, offsets, frame lengths and answer delays
+  are drawn from the seed.
 
 Seed k of a test is 100000 * k plus a hash of the test name below 100000,
 so the same N always gives the same runs. Each run has its own folder
@@ -248,9 +251,18 @@ Tests
    cam_quarter             LZSS at each window                                   comparators enabled per cycle (Targets)
    pressure_modes          LZSS and TS+LZSS frames whose worst cases fill the    pressure close, waiting record goes on, the
                            hot tier                                              frame it enters closed last, no deadlock
+   pressure_closes         a hot tier full of FAULTED frames and of open         closes one at a time, from the number of
+                           frames that each reserve a page more than they use,   records waiting to at most one closed frame
+                           then records that each need one page more, while      waiting behind 8 bursts, no page lost, every
+                           write responses are held back                         frame read back after the responses
    read_interleave         bursts alternating between two frames of LZSS,        bytes against the committed frames, rate
                            TS+LZSS and RAW; ``read_interleave_2`` on a second    printed with no target
                            seed
+   read_wide_unaligned     INCR bursts of ``ARSIZE`` 3 to 7 from unaligned       every wide beat SLVERR with zero data, one
+                           addresses, 1 to 256 beats, outstanding among legal    ``READ_ERRORS`` count per burst, ``READ_ERROR``
+                           bursts of the same frame, on hot and then COLD        interrupt, the legal bursts' bytes exact
+                           frames of every mode, eight bursts presented with
+                           ``RREADY`` low
    ======================  ====================================================  ==============================================
 
 The time-series corner tests drive residuals chosen through the model's own
@@ -344,6 +356,11 @@ every flop bit and its enable (see Targets).
                            failing twice
    migrate_fault           a frame that always gets SLVERR, then ``REQUEUE``   FAULTED, read back hot, only its stream       exists
                            on it and on other entries                          blocked, ``DROP_BLOCKED``, interrupts
+   migrate_decerr          DECERR after two and three earlier failures of a    FAULTED after the last re-issue, re-issues    exists
+                           frame, a frame faulted by DECERR at                 per frame, a re-issue owed within the limit
+                           ``RETRY_LIMIT`` 3, 1 and 0, three bursts failing    still made, frames end in the order taken,
+                           together with a good frame behind them, DECERR      the re-written image, counters,
+                           within the limit, then the faulted frames requeued  ``MIG_FAULT`` interrupt
    migrate_read_slverr     host reads of frames whose migration gets SLVERR,   bytes from the hot pages and then the cold    exists
                            until the frame is COLD                             ring, OKAY beats
    migrate_read_resume     a burst held across the swap, sequential bursts     no byte from a reused page, bursts after the  exists
@@ -437,6 +454,11 @@ run under the names ``tiering_random_2`` and ``tiering_random_3``.
    q_bursts                ``qreqn_i`` falls with 8 write bursts in flight,    accept only after the last B response, at most  exists
                            B responses 300 to 400 cycles late                  eight frames started ahead, frames still HOT,
                                                                                nothing moves while stopped
+   q_bursts_count          ``qreqn_i`` falls with 1, 2, 4, 5, 6 and 7 write    accept only after the last response, deny on    exists
+                           bursts in flight: ``Q_POLICY`` 2, 0 with a frame    edge 4 for the open frame and on edge
+                           open, 1 with frames open, ``Q_TIMEOUT`` 40, an      ``Q_TIMEOUT`` + 3, deny one edge after the AR,
+                           SLVERR re-issued while pending, an AR while         flushed frames HOT, every frame COLD after
+                           pending                                             each answer, the read's bytes
    q_timeout               a held read with ``Q_TIMEOUT`` 1, 2, 37, 300, a     deny on edge ``Q_TIMEOUT`` + 3, none at 0,      exists
                            random value and 4096, then 0                       accept once the read ends
    q_timeout_policy        a held read under ``Q_POLICY`` 0 and 1 with every   deny on edge ``Q_TIMEOUT`` + 3 under both       exists
@@ -489,7 +511,7 @@ The corner cases of the requirements each have a test of their own.
    a window or mode change requested mid-frame           ``mode_change``
    a delta-of-delta escape at timestamp wrap             ``ts_wrap``
    a host read of a frame whose migration gets SLVERR    ``migrate_read_slverr``
-   ``qreqn_i`` falling with bursts in flight             ``q_bursts``
+   ``qreqn_i`` falling with bursts in flight             ``q_bursts``, ``q_bursts_count``
    ``qreqn_i`` falling while a cold fetch is open        ``q_cold_fetch``
    ====================================================  ========================
 
@@ -596,45 +618,72 @@ The covergroups of the top-level testbench are members of one class
 (``kz_coverage`` in ``dv/tb/kz_tb_cov.svh``). They are sampled only from the
 testbench's own classes, never from the RTL: the frame monitor and the
 model's frame at each commit, the APB driver at the end of each access, the
-host reader at the last beat of each burst, the cold memory at each write
-response and fetch, the Q-Channel driver at each edge, and the record
-source at the end of each stall. They use plain coverpoints and crosses,
+host reader at each AR it presents and the last beat of each burst, the
+burst check at each beat, the cold memory and its ring model at each write
+response, fetch, eviction and end of a frame's migration, the Q-Channel
+driver at each edge, the record source at each beat taken and at the end of
+each stall, and the test at its end. They use plain coverpoints and crosses,
 because Verilator ignores ``binsof`` and returns 0 from ``get_coverage()``.
 Bins are therefore read one by one from the coverage data, not as a
 percentage.
 
 .. table:: Covergroups
 
-   ================  ===================================  ==============================================================
-   covergroup        sampled                              bins
-   ================  ===================================  ==============================================================
-   frame_cg          each committed frame                 mode crossed with window (128, 256, 512), close cause: limit,
-                                                          age, flush, Q-Channel flush, pressure
-   match_cg          each match of an LZSS or TS+LZSS     length 3, 4 to 8, 9 to 16, 17 to 33, 34, distance 1, 2 to 15,
-                     frame, from the model's payload      16 to W - 1 and W, each crossed with the window
-   literal_cg        each run of literals                 1, 2 to 7, 8 and more
-   boundary_cg       each match that ends on a record     record end (LZSS), segment end (TS+LZSS)
-                     or segment end
-   ts_cg             each record of a TS or TS+LZSS       residual class 0, 7, 9, 12 and 32 bits, value class 0, 8, 16
-                     frame, replayed through the model    and 32 bits, a 32-bit wrap, a timestamp below the previous one
-   change_cg         each legal ``MODE`` write            mode, window or enable changed while the stream has records
-                                                          not yet in a committed frame
-   overflow_cg       each stall of the record port and    stall of 1, 2 to 15 and 16 or more cycles, under either
-                     each read of ``DROP_OVERFLOW``       ``OVF_DROP``, drop-oldest seen
-   read_cg           each burst on the read slave         type, size, aligned or not, 1, 2 to 15, 16, 17 to 255 and 256
-                                                          beats, all OKAY, all SLVERR or mixed, size crossed with
-                                                          alignment, type crossed with the answer
-   read_cause_cg     each checked burst with an error     illegal type or size, entry miss, bytes past the raw length
-   bresp_cg          each write response on the master    OKAY, SLVERR and DECERR, each crossed with the failures of the
-                                                          frame before it (0, 1, 2, 3 or more) and with FAULTED after it
-   fetch_cg          the last block of each cold fetch    good, CRC, header, SLVERR, DECERR
-   prefetch_cg       each read in ``cold_prefetch`` of    hit, miss
-                     a frame already staged, each cold
-                     fetch
-   q_cg              each Q-Channel answer                ``Q_POLICY`` 0, 1 and 2 crossed with accept, deny and time-out
-   q_bursts_cg       each fall of ``qreqn_i``             0 to 8 master write bursts in flight
-   irq_cg            each read of ``IRQ_STATUS``          every one of the nine sources set
-   ================  ===================================  ==============================================================
+   ====================  ===================================  ==============================================================
+   covergroup            sampled                              bins
+   ====================  ===================================  ==============================================================
+   frame_cg              each committed frame                 mode crossed with window (128, 256, 512), close cause: limit,
+                                                              age, flush, Q-Channel flush, pressure
+   match_cg              each match of an LZSS or TS+LZSS     length 3, 4 to 8, 9 to 16, 17 to 33, 34, distance 1, 2 to 15,
+                         frame, from the model's payload      16 to W - 1 and W, each crossed with the window
+   literal_cg            each run of literals                 1, 2 to 7, 8 and more
+   boundary_cg           each match that ends on a record     record end (LZSS), segment end (TS+LZSS)
+                         or segment end
+   ts_cg                 each record of a TS or TS+LZSS       residual class 0, 7, 9, 12 and 32 bits, value class 0, 8, 16
+                         frame, replayed through the model    and 32 bits, a 32-bit wrap, a timestamp below the previous one
+   change_cg             each legal ``MODE`` write            mode, window or enable changed while the stream has records
+                                                              not yet in a committed frame
+   overflow_cg           each stall of the record port and    stall of 1, 2 to 15 and 16 or more cycles, under either
+                         each read of ``DROP_OVERFLOW``       ``OVF_DROP``, drop-oldest seen
+   read_cg               each burst on the read slave         type, size, aligned or not, 1, 2 to 15, 16, 17 to 255 and 256
+                                                              beats, all OKAY, all SLVERR or mixed, size crossed with
+                                                              alignment, type crossed with the answer
+   read_cause_cg         each checked burst with an error     illegal type or size, entry miss, bytes past the raw length
+   bresp_cg              each write response on the master    OKAY, SLVERR and DECERR, each crossed with the failures of the
+                                                              frame before it (0, 1, 2, 3 or more) and with FAULTED after it
+   fetch_cg              the last block of each cold fetch    good, CRC, header, SLVERR, DECERR
+   prefetch_cg           each read in ``cold_prefetch`` of    hit, miss
+                         a frame already staged, each cold
+                         fetch
+   q_cg                  each Q-Channel answer                ``Q_POLICY`` 0, 1 and 2 crossed with accept, deny and time-out
+   q_bursts_cg           each fall of ``qreqn_i``             0 to 8 master write bursts in flight
+   irq_cg                each read of ``IRQ_STATUS``          every one of the nine sources set
+   record_cg             each record of a committed frame,    4, 5 to 7, 8, 9 to 31, 32, 33 to 255 and 256 bytes in RAW and
+                         from the model's frame               in LZSS frames, 8 bytes in TS and in TS+LZSS frames
+   pages_cg              each committed frame                 1, 2 to 4, 5 to 16 and 17 to 20 pages
+   frames_per_stream_cg  each stream that took records, at    0, 1, 2 to 15, 16, 17 and more frames committed
+                         the end of a test
+   pressure_cg           each run of pressure closes, in      1, 2 to 4, 5 and more frames in a row
+                         commit order
+   tkeep_cg              each beat taken on the record port   the four legal ``TKEEP`` values of a last beat, an illegal last
+                                                              beat, an illegal middle beat
+   tid_change_cg         the first beat of a record after a   after the record's first beat, later
+                         record ended without ``TLAST``
+   stream_switch_cg      the last beat of each record         same stream as the record before, another, another for the
+                                                              eighth record in a row or more
+   drop_reason_cg        each read of a drop counter          format, ``TID``, mode, disabled, overflow, blocked
+   straddle_cg           each checked beat that holds the     1, 2 or 3 of its active bytes below the raw length
+                         end of its frame
+   ar_outstanding_cg     each AR that the host reader         0 to 6 bursts accepted by the slave and not yet ended
+                         presents
+   illegal_write_cg      each APB write of an illegal value   ``FRAME_LIMIT`` low and high, ``HOT_WM`` low mark 0, low mark
+                                                              not below the high one, high mark above 190, ``COLD_BLOCKS``
+                                                              low and high, window code 3, ``Q_POLICY`` 3, ``CMD`` op 0 and
+                                                              above 4
+   migration_cg          each frame's migration as the ring   clean, retried, faulted, requeued
+                         model ends it
+   eviction_cg           each eviction of the ring model      the pointer passing over a frame's blocks, a wrap
+   ====================  ===================================  ==============================================================
 
 Some points cannot be seen at the ports and are derived from what the
 testbench does see:
@@ -658,6 +707,15 @@ testbench does see:
   first edge that samples ``qreqn_i`` low. Any other deny counts as a deny.
 - A ``MODE`` change is mid-frame when the stream has records taken at the
   port that no committed frame holds yet.
+- A drop is counted by reason when a read of its counter has moved since
+  the last read, so several drops between two reads count once.
+- A ``TID`` change is a record that the source ends without ``TLAST``,
+  followed by a beat of another stream. Records switch streams in port
+  order, which is the order of dispatch.
+- A migration is requeued when it ends COLD after an earlier attempt of the
+  same frame went FAULTED, and retried when it ends COLD after a failure.
+  An eviction is a wrap when the frame that caused it started at block 0
+  after the pointer passed the ring's end.
 
 A match never runs past a record end in LZSS or a segment end in TS+LZSS,
 so a boundary inside a match is a fault that the comparison with the model
@@ -676,9 +734,8 @@ bins (``make cover-points``), and the other 17 are listed below.
 in the same way. The covergroups also build and sample in the simulator in
 every test, which writes no coverage data.
 
-The bins below are missed by the cover set. The first group cannot be hit,
-because the specification rules the case out. The second group is a gap in
-the tests, which we leave open for now.
+The bins below are missed by the cover set. None of them can be hit,
+because the specification rules the case out.
 
 .. table:: Missed bins
 
@@ -692,16 +749,6 @@ the tests, which we leave open for now.
    ``read_cg.type_result.wrap_x_part``                  every beat of a WRAP burst is SLVERR
    ``read_cg.type_result.reserved_x_okay``              every beat of a burst of type 3 is SLVERR
    ``read_cg.type_result.reserved_x_part``              every beat of a burst of type 3 is SLVERR
-   ``read_cg.size_alignment.above_x_unaligned``         gap: no test issues an ``ARSIZE`` above 2 at an unaligned address
-   ``bresp_cg.resp_retries.decerr_x_two``               gap: no frame takes a DECERR after two earlier failures
-   ``bresp_cg.resp_retries.decerr_x_three_up``          gap: as above
-   ``bresp_cg.resp_faulted.decerr_x_yes``               gap: the tests that fault a frame use SLVERR
-   ``q_bursts_cg.bursts.count[1]``                      gap: requests fall with 0, 3 or 8 write bursts in flight
-   ``q_bursts_cg.bursts.count[2]``                      gap: as above
-   ``q_bursts_cg.bursts.count[4]``                      gap: as above
-   ``q_bursts_cg.bursts.count[5]``                      gap: as above
-   ``q_bursts_cg.bursts.count[6]``                      gap: as above
-   ``q_bursts_cg.bursts.count[7]``                      gap: as above
    ===================================================  ====================================================================
 
 The ``q_outcome`` and ``cold_fetch`` covergroups of the Q-Channel watch and
@@ -709,30 +756,20 @@ the cold memory predate these. They sample an enumeration with automatic
 bins, so most of their bins are values that are never drawn, and the listing
 leaves them out of the count.
 
-The cover points below are planned and not built yet.
+Two cover points are planned and not built yet, because what they count
+cannot be told at the ports: a record that waits for pages shows only as
+``s_axis_tready_o`` low, as a full buffer does, and an eviction that waits
+for a read pin shows only as a later AW. They need a probe of the ingest and
+migration units first.
 
 .. table:: Planned cover points
 
    ====================  ==============================================  ===================================================
    name                  sampled                                         bins
    ====================  ==============================================  ===================================================
-   record_length         record length and frame mode at dispatch        4, 5 to 7, 8, 9 to 31, 32, 33 to 255, 256, per mode
-   tkeep                 ``TKEEP`` of the last beat                      each legal pattern, illegal, on a middle beat
-   tid_change            ``TID`` change before ``TLAST``                 after the first beat, later
-   drop_reason           every record drop                               format, TID, mode, disabled, overflow, blocked
-   frames_per_stream     frames committed per stream                     0, 1, 2 to 15, 16, 17 and more
-   frame_pages           pages of a committed frame                      1, 2 to 4, 5 to 16, 17 to 20
-   straddle              a beat across the raw length                    one, two and three bytes inside
-   ar_outstanding        AR requests held by the read port               0 to 4
    reservation_wait      a record waiting for pages                      short, long, ended by commit, by pressure close
-   pressure_close        frames closed by pressure in a row              1, 2 to 4, more
-   stream_switch         stream of consecutive dispatched records        same, different, different every record
-   illegal_write         register and cause of a ``CFG_ERROR``           every checked field, low and high side
-   migration             outcome of each frame's migration               clean, retried, faulted, requeued
-   eviction              cause of each eviction                          overlap, wrap, waited for a pin
+   eviction pin wait     an eviction held by a read pin                  the pinned read ending, the eviction after it
    ====================  ==============================================  ===================================================
-
-The ``cover-points`` target does not read these yet.
 
 Line and branch coverage
 ------------------------
