@@ -232,18 +232,28 @@
       commit_frame(22, lengths_for_pages(3), seq_b);
       commit_frame(23, lengths_for_pages(2), seq_c);
       migrate_all();
-      wait_state(23, seq_c, MODEL_COLD, 30000, entry);
+
+      // The good frame's entry is read before the faulted one's, so a COLD good frame next to a
+      // faulted frame not yet FAULTED means the good one went COLD first.
+      begin
+        bit [63:0] good, bad;
+        longint unsigned start = tb_cycle;
+        bit order_broken = 0;
+        do begin
+          env.dir_entry(23, seq_c, good);
+          env.dir_entry(22, seq_b, bad);
+          if (entry_holds(good, seq_c) && good[2:0] == MODEL_COLD &&
+              !(entry_holds(bad, seq_b) && bad[2:0] == MODEL_FAULTED))
+            order_broken = 1;
+        end while (!(good[2:0] == MODEL_COLD && bad[2:0] == MODEL_FAULTED) && tb_cycle - start < 30000);
+        tb_check(!order_broken, $sformatf(
+                 "frame %0d/%0d went COLD while %0d/%0d, taken before it, was not yet FAULTED",
+                 23, seq_c, 22, seq_b));
+      end
+      wait_state(23, seq_c, MODEL_COLD, 100, entry);
       board.wait_idle();
       wait_state(22, seq_b, MODEL_FAULTED, 100, entry);
       expect_reissues(last_attempt(22, seq_b), 1, "of a three-page frame at RETRY_LIMIT 1");
-      begin
-        kz_cold_attempt faulted = last_attempt(22, seq_b);
-        kz_cold_attempt good = last_attempt(23, seq_c);
-        if (faulted != null && good != null)
-          tb_check(good.end_cycle >= faulted.end_cycle, $sformatf(
-                   "frame %0d/%0d went COLD at cycle %0d, before %0d/%0d went FAULTED at %0d",
-                   23, seq_c, good.end_cycle, 22, seq_b, faulted.end_cycle));
-      end
       board.check_counter(CNT_MIG_RETRIES, "at RETRY_LIMIT 1");
       board.check_counter(CNT_MIG_FAULTS, "at RETRY_LIMIT 1");
       board.check_counter(CNT_FRAMES_MIGRATED, "at RETRY_LIMIT 1");
