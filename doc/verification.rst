@@ -728,8 +728,8 @@ missed with ``util/cover_bins.py``. The listing is kept in
 ``build/cover/bins.txt`` and ends with the count of bins hit. The target
 fails when a test fails that is not a known issue, the data cannot be read,
 a covergroup of ``kz_coverage`` has no data, or a bin is missed without its
-reason in the table below. The cover set of 38 tests hits 164 of the 181
-bins (``make cover-points``), and the other 17 are listed below.
+reason in the table below. The cover set of 42 tests hits 246 of the 253
+bins (``make cover-points``), and the other 7 are listed below.
 ``make coverage`` lists the bins of its own merged data, from every test,
 in the same way. The covergroups also build and sample in the simulator in
 every test, which writes no coverage data.
