@@ -97,7 +97,6 @@
     virtual task body();
       kz_mode_stream sources[$];
       bit [13:0] seqs[$];
-      bit [63:0] entry;
       bit [31:0] errors_before, errors_after;
       sources.push_back(mode_stream(30, MODEL_RAW, 2));
       sources.push_back(mode_stream(31, MODEL_LZSS, 0));
