@@ -2,6 +2,7 @@
 
   // BASE OF THESE TESTS
   class kz_reach_test extends kz_cold_test;
+    int unsigned wide_bursts;
     function new(string name, kz_env env);
       super.new(name, env);
     endfunction
@@ -32,17 +33,6 @@
       while (bytes.size() < 4096) bytes.push_back(0);
       have.delete();
       for (int i = 0; i < 4096; i++) have.push_back(1);
-    endfunction
-  endclass
-
-  // read_wide_unaligned: INCR bursts of ARSIZE 3 to 7 from unaligned addresses, among legal
-  // bursts of the same frame that are outstanding with them, on HOT and then COLD frames of every
-  // mode. Every beat of a wide burst is SLVERR with zero data, and each counts once in READ_ERRORS.
-  class kz_test_read_wide_unaligned extends kz_reach_test;
-    int unsigned wide_bursts;
-
-    function new(string name, kz_env env);
-      super.new(name, env);
     endfunction
 
     function kz_read_burst wide(int unsigned stream, bit [13:0] seq, int unsigned raw_len);
@@ -93,6 +83,15 @@
           tb_fail($sformatf("%s: OKAY beat in %s", where, bursts[i].to_string()));
       end
     endtask
+  endclass
+
+  // read_wide_unaligned: INCR bursts of ARSIZE 3 to 7 from unaligned addresses, among legal
+  // bursts of the same frame that are outstanding with them, on HOT and then COLD frames of every
+  // mode. Every beat of a wide burst is SLVERR with zero data, and each counts once in READ_ERRORS.
+  class kz_test_read_wide_unaligned extends kz_reach_test;
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
 
     virtual task body();
       kz_mode_stream sources[$];
@@ -218,6 +217,8 @@
       board.check_counter(CNT_MIG_FAULTS, "after the DECERR fault");
       board.check_counter(CNT_FRAMES_MIGRATED, "after the DECERR fault");
       board.check_irq("after the DECERR fault");
+      read_round(21, seq_a, "FAULTED");
+      board.check_counter(CNT_READ_ERRORS, "after reads of the FAULTED frame");
       check_all();
 
       // RETRY_LIMIT 1, three pages in flight together, all DECERR, with a good frame behind it.
