@@ -358,9 +358,10 @@ every flop bit and its enable (see Targets).
                            on it and on other entries                          blocked, ``DROP_BLOCKED``, interrupts
    migrate_decerr          DECERR after two and three earlier failures of a    FAULTED after the last re-issue, re-issues    exists
                            frame, a frame faulted by DECERR at                 per frame, a re-issue owed within the limit
-                           ``RETRY_LIMIT`` 3, 1 and 0, three bursts failing    still made, frames end in the order taken,
-                           together with a good frame behind them, DECERR      the re-written image, counters,
-                           within the limit, then the faulted frames requeued  ``MIG_FAULT`` interrupt
+                           ``RETRY_LIMIT`` 3, 1 and 0, three bursts failing    still made, the entries go COLD and FAULTED
+                           together with a good frame behind them, DECERR      in the order taken, the re-written image,
+                           within the limit, wide and legal reads of a         the FAULTED frame's bytes, counters,
+                           FAULTED frame, then the faulted frames requeued     ``MIG_FAULT`` interrupt
    migrate_read_slverr     host reads of frames whose migration gets SLVERR,   bytes from the hot pages and then the cold    exists
                            until the frame is COLD                             ring, OKAY beats
    migrate_read_resume     a burst held across the swap, sequential bursts     no byte from a reused page, bursts after the  exists
