@@ -5,6 +5,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -297,7 +298,54 @@ def prepare(row):
     return True
 
 
+# JOB SLOTS
+
+class JobSlots:
+    """Job slots of the make that started us with -j, shared with its other jobs.
+
+    One run goes on the slot that make gave this process. Every further run
+    takes a token from make's job server first and puts it back after. Outside
+    such a make, or with a server we cannot open, the pool size alone limits.
+    """
+
+    def __init__(self):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.server = None
+        if match:
+            try:
+                self.server = os.open(match.group(1), os.O_RDWR)
+            except OSError:
+                self.server = None
+        self.own_free = True
+        self.lock = threading.Lock()
+
+    def take(self):
+        with self.lock:
+            if self.own_free or self.server is None:
+                self.own_free = False
+                return None
+        return os.read(self.server, 1)
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.server, token)
+
+
+SLOTS = None
+
+
 def run_one(row):
+    token = SLOTS.take()
+    try:
+        return run_mutant(row)
+    finally:
+        SLOTS.give(token)
+
+
+def run_mutant(row):
     if not prepare(row):
         return "line-gone"
     result = subprocess.run(
@@ -318,6 +366,8 @@ def run(ids, units, record, check, jobs):
     if not selected:
         print("mutants: no rows selected")
         return 1
+    global SLOTS
+    SLOTS = JobSlots()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         verdicts = dict(zip([row["id"] for row in selected], pool.map(run_one, selected)))
 
