@@ -5,6 +5,9 @@ SHELL := /bin/bash
 
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
+# A make started by a make with -j takes its job slots from that one, so that
+# stages run side by side in ci share one limit.
+sub_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(1))
 TEST_TIMEOUT ?= 600
 MODEL_TIMEOUT ?= 300
 UNIT_SEED ?= 1
@@ -101,6 +104,14 @@ ACTIVITY_TEST := idle_activity
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(ACTIVITY_TEST)
 FAIL_PATTERN := FAIL|Error|$(SIM_FAIL_PATTERN)
 
+# make starts the tests in this order, the slowest first, so that none of them
+# is left to run alone at the end. TEST_SLOW lists the longest tests, longest
+# first, by the CPU time of a run of make test. The file time in each test's
+# folder holds its wall, user and system seconds.
+TEST_SLOW :=
+in_order = $(foreach name,$(1),$(filter $(name),$(2))) $(filter-out $(1),$(2))
+TEST_ORDER = $(call in_order,$(TEST_SLOW),$(ALL_TESTS))
+
 top_field = $(shell sed -e 's/\#.*//' $(TESTS_LIST) | awk '$$1 == "$(1)" { print $$$(2) }')
 
 # RTL_ROOT can name a copy of rtl/ whose own file lists point into it, such as
@@ -119,7 +130,9 @@ if [ ! -f $(2) ]; then \
   echo "file list $(2) is missing" > $$log; status=1; \
 else \
   echo "$(strip $(call SIM_RUN,$(2),$(3),$(4),$(5)))" > $$log; \
-  timeout -k 30 $(TEST_TIMEOUT) $(call SIM_RUN,$(2),$(3),$(4),$(5)) >> $$log 2>&1; status=$$?; \
+  TIMEFORMAT='%R %U %S'; \
+  { time timeout -k 30 $(TEST_TIMEOUT) $(call SIM_RUN,$(2),$(3),$(4),$(5)) >> $$log 2>&1; } 2> $(TEST_DIR)/$(1)/time; \
+  status=$$?; \
   [ $$status -ne 124 ] || echo "time-out after $(TEST_TIMEOUT) s" >> $$log; \
 fi; \
 if [ $$status -eq 0 ] && ! tail -n +2 $$log | grep -E '$(FAIL_PATTERN)' > /dev/null; then \
@@ -133,7 +146,7 @@ endef
 test: tests-check
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
-	@$(MAKE) --no-print-directory -j$(JOBS) test-run
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(JOBS)) test-run
 	@passed=0; failed=0; known=0; \
 	for name in $(ALL_TESTS); do \
 	  result=$$(cat $(TEST_DIR)/$$name/result 2>/dev/null || echo FAIL); \
@@ -154,7 +167,7 @@ test: tests-check
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$((passed + known)) -gt 0 ]
 
-test-run: $(ALL_TESTS:%=$(TEST_DIR)/%/result)
+test-run: $(TEST_ORDER:%=$(TEST_DIR)/%/result)
 
 $(UNIT_TESTS:%=$(TEST_DIR)/%/result): $(TEST_DIR)/%/result: FORCE
 	@$(call copy_list,dv/unit/$*/tb.f,$*)
@@ -223,36 +236,160 @@ tests-check:
 	  END { exit bad }'
 
 # ==============================================================================
+# VERILATOR RUNS
+# ==============================================================================
+# The simulator counts no coverage, so every test also runs in Verilator. One
+# build of the top-level testbench and one of each unit testbench, all with
+# line, branch and user coverage, serve test-verilator, coverage and
+# cover-points, and each run leaves its result, log and data file in VL_RUNS.
+# A run passes on exit 0 with no failure report, and a top-level test must
+# also print its closing line. Top-level tests start every variable from
+# random values drawn from their seed. In unit tests every X is zero, because
+# the RAM scoreboards expect the X of a word never written, or of the read
+# data after a write, to match an X of their own, which two random values
+# would not.
+VL_DIR := $(BUILD_DIR)/verilator
+VL_RUNS := $(VL_DIR)/run
+VL_JOBS ?= 4
+VL_BUILD := verilator --main --exe --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+            --coverage-line --coverage-user
+VL_SLOW := ts_bits_streams ts_read_offsets ts_bits
+known_reason = sed -e 's/\#.*//' $(KNOWN_ISSUES) 2>/dev/null | awk -v name=$(1) '$$1 == name { $$1 = ""; print substr($$0, 2); exit }'
+
+# Verilator writes the C++ and its make file, and the C++ is compiled by a
+# make below this one, so that the compilers take job slots like the runs.
+# The C++ is joined into a few large files, because each of the 550 files of
+# the top-level testbench reads the same headers again: compiled one by one
+# they took several times the CPU time of eight groups.
+# Verilator links its DPI library only into a testbench that imports a
+# function, so the C files go only to those that use the model or import one.
+cov_dpi = $(if $(shell grep -l -e 'DPI-C' -e 'dv/model/' dv/unit/$(1)/* 2> /dev/null),$(DPI_SOURCES))
+
+$(VL_DIR)/top/Vkz_tb:
+	@mkdir -p $(@D)
+	@{ $(VL_BUILD) --x-initial unique --x-assign unique --top-module kz_tb -f $(TOP_TB_LIST) $(DPI_SOURCES) \
+	     -LDFLAGS -lz --output-groups 8 -Mdir $(@D) \
+	   && $(MAKE) --no-print-directory $(call sub_jobs,$(VL_JOBS)) -C $(@D) -f Vkz_tb.mk; } > $(@D)/build.log 2>&1 \
+	  || { echo "Verilator build failed, see $(@D)/build.log"; exit 1; }
+
+$(UNIT_TESTS:%=$(VL_DIR)/unit/%/Vtb): $(VL_DIR)/unit/%/Vtb:
+	@mkdir -p $(@D)
+	@{ $(VL_BUILD) --x-initial 0 --x-assign 0 --top-module tb -f dv/unit/$*/tb.f $(call cov_dpi,$*) \
+	     -LDFLAGS -lz --output-groups 2 -Mdir $(@D) \
+	   && $(MAKE) --no-print-directory $(call sub_jobs,$(VL_JOBS)) -C $(@D) -f Vtb.mk; } > $(@D)/build.log 2>&1 \
+	  || { echo "Verilator build of $* failed, see $(@D)/build.log"; exit 1; }
+
+vl_run_args = +verilator+seed+$(2) +verilator+coverage+file+$(VL_RUNS)/$(1).dat
+
+$(TOP_TESTS:%=$(VL_RUNS)/%.result): $(VL_RUNS)/%.result: $(VL_DIR)/top/Vkz_tb
+	@mkdir -p $(@D)
+	@log=$(VL_RUNS)/$*.log; \
+	timeout -k 30 $(TEST_TIMEOUT) $< +TEST=$* +verilator+rand+reset+2 $(call vl_run_args,$*,$(call top_field,$*,2)) \
+	  > $$log 2>&1 \
+	  && grep -q "^TEST $* PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
+	  && echo PASS > $@ || echo FAIL > $@
+
+$(UNIT_TESTS:%=$(VL_RUNS)/%.result): $(VL_RUNS)/%.result: $(VL_DIR)/unit/%/Vtb
+	@mkdir -p $(@D)
+	@log=$(VL_RUNS)/$*.log; \
+	timeout -k 30 $(TEST_TIMEOUT) $< $(call vl_run_args,$*,$(UNIT_SEED)) > $$log 2>&1 \
+	  && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
+	  && echo PASS > $@ || echo FAIL > $@
+
+# vl-runs runs the tests named in VL_NAMES from fresh builds, and never fails.
+# vl_results(names, label, passes) prints the failed runs, and the passed ones
+# too when the third word is given, and fails on a failed run that is not a
+# known issue.
+.PHONY: vl-runs test-verilator test-verilator-report coverage coverage-report cover-points cover-points-report
+vl-runs: tests-check
+	@rm -rf $(VL_DIR)
+	@$(MAKE) --no-print-directory -k $(call sub_jobs,$(VL_JOBS)) \
+	  $(patsubst %,$(VL_RUNS)/%.result,$(call in_order,$(VL_SLOW),$(VL_NAMES))) || true
+
+define vl_results
+failed=0; known=0; \
+for name in $(1); do \
+  result=$$(cat $(VL_RUNS)/$$name.result 2>/dev/null || echo FAIL); \
+  reason=$$($(call known_reason,$$name)); \
+  if [ "$$result" = PASS ]; then \
+    $(if $(3),printf 'PASS        %s (Verilator%s)\n' $$name "$(2)",:); \
+  elif [ -n "$$reason" ]; then \
+    known=$$((known + 1)); printf 'KNOWN-FAIL  %s (Verilator%s)  (%s)\n' $$name "$(2)" "$$reason"; \
+  else \
+    failed=$$((failed + 1)); printf 'FAIL        %s (Verilator%s, %s)\n' $$name "$(2)" $(VL_RUNS)/$$name.log; \
+  fi; \
+done; \
+echo "Verilator: $(words $(1)) tests run, $$failed failed, $$known known issues"; \
+[ $$failed -eq 0 ]
+endef
+
+# ==============================================================================
 # TOP-LEVEL TESTS IN VERILATOR
 # ==============================================================================
-# Line and branch coverage will be measured in Verilator, so the top-level
-# testbench must keep building and passing there too. The build starts every
-# variable from random values, and each run draws them from its seed.
-VL_DIR := $(BUILD_DIR)/verilator
-VL_BIN := $(VL_DIR)/obj/Vkz_tb
-VL_TESTS ?= raw_random read_errors read_race q_deny rate_read random_init irq_sources cold_read cold_errors first_access rate_decode_random ts_read_resume_match
-VL_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
-            -Wno-fatal -Wno-lint -Wno-style --top-module kz_tb
+# The top-level testbench must keep building and passing in Verilator, where
+# coverage is measured.
+VL_TESTS ?= raw_random read_errors read_race q_deny rate_read random_init irq_sources cold_read cold_errors \
+            first_access rate_decode_random ts_read_resume_match
 
-.PHONY: test-verilator
-test-verilator: tests-check
-	@rm -rf $(VL_DIR)
-	@mkdir -p $(VL_DIR)
-	@$(VL_BUILD) -f $(TOP_TB_LIST) $(DPI_SOURCES) -LDFLAGS -lz -Mdir $(VL_DIR)/obj -j $(JOBS) \
-	  > $(VL_DIR)/build.log 2>&1 || { echo "Verilator build failed, see $(VL_DIR)/build.log"; exit 1; }
-	@passed=0; failed=0; \
-	for name in $(VL_TESTS); do \
-	  seed=$$(sed -e 's/#.*//' $(TESTS_LIST) | awk -v name=$$name '$$1 == name { print $$2 }'); \
-	  log=$(VL_DIR)/$$name.log; \
-	  if [ -z "$$seed" ]; then echo "test $$name is not in $(TESTS_LIST)" > $$log; status=1; \
-	  else timeout -k 30 $(TEST_TIMEOUT) $(VL_BIN) +TEST=$$name +verilator+seed+$$seed +verilator+rand+reset+2 \
-	         > $$log 2>&1; status=$$?; fi; \
-	  if [ $$status -eq 0 ] && grep -q "^TEST $$name PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null; then \
-	    passed=$$((passed + 1)); echo "PASS        $$name (Verilator)"; \
-	  else failed=$$((failed + 1)); echo "FAIL        $$name (Verilator, $$log)"; fi; \
-	done; \
-	echo "Verilator: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+test-verilator:
+	@$(MAKE) --no-print-directory vl-runs VL_NAMES="$(VL_TESTS)"
+	@$(MAKE) --no-print-directory test-verilator-report
+
+test-verilator-report:
+	@$(call vl_results,$(VL_TESTS),,passes)
+
+# ==============================================================================
+# LINE AND BRANCH COVERAGE
+# ==============================================================================
+# Every unit test and top-level test runs once in Verilator on its fixed seed,
+# and util/coverage.py merges the data and prints the figures of each unit.
+# The covergroup bins of all the runs are listed too.
+COV_EXCLUSIONS := dv/coverage_exclusions.list
+COV_MERGED := $(VL_DIR)/merged.dat
+COV_TESTS = $(TOP_TESTS) $(UNIT_TESTS)
+COV_GROUPS = --unit shared $(RTL_HEAD) rtl/kz_top.sv \
+             $(foreach unit,$(RTL_UNITS),--unit $(unit) $(call unit_files,$(unit)))
+COVER_BINS = python3 util/cover_bins.py $(1) --groups dv/tb/kz_tb_cov.svh --plan doc/verification.rst
+
+coverage:
+	@$(MAKE) --no-print-directory vl-runs VL_NAMES="$(COV_TESTS)"
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@status=0; \
+	{ $(call vl_results,$(COV_TESTS),,); } || status=1; \
+	python3 util/coverage.py --data $(VL_RUNS) --tests $(COV_TESTS) --exclusions $(COV_EXCLUSIONS) \
+	  --merged $(COV_MERGED) $(COV_GROUPS) || status=1; \
+	$(call COVER_BINS,$(COV_MERGED)) > $(VL_DIR)/bins.txt || status=1; \
+	grep -v '^hit ' $(VL_DIR)/bins.txt; \
+	exit $$status
+
+# ==============================================================================
+# COVER POINTS
+# ==============================================================================
+# The covergroups of a set of tests alone, merged and listed bin by bin as hit
+# or missed. A missed bin without its reason in the plan, a covergroup with no
+# data, a failed build or a failed test that is not a known issue fails it.
+COVER_TESTS ?= raw_random frame_limit timeout_flush overflow_backpressure overflow_drop malformed \
+               read_errors pressure modes_random lzss_windows lzss_matches mode_change mode_size \
+               ts_codes ts_wrap ts_lzss_segments ts_class_edges ts_value_edges ts_time_back \
+               ts_wrap_mid_frame migrate_retry migrate_fault migrate_read_slverr cold_read \
+               cold_errors cold_prefetch q_accept q_flush q_deny_open q_timeout q_bursts \
+               q_flush_deny q_accept_age q_deny_activity q_timeout_policy dispatch_drop eviction \
+               irq_sources
+
+cover-points:
+	@$(MAKE) --no-print-directory vl-runs VL_NAMES="$(COVER_TESTS)"
+	@$(MAKE) --no-print-directory cover-points-report
+
+cover-points-report:
+	@status=0; \
+	{ $(call vl_results,$(COVER_TESTS), coverage,passes); } || status=1; \
+	verilator_coverage --write $(VL_DIR)/cover.dat $(COVER_TESTS:%=$(VL_RUNS)/%.dat) \
+	  > $(VL_DIR)/cover-merge.log 2>&1 || { echo "coverage merge failed, see $(VL_DIR)/cover-merge.log"; status=1; }; \
+	$(call COVER_BINS,$(VL_DIR)/cover.dat) > $(VL_DIR)/cover-bins.txt || status=1; \
+	grep -v '^hit ' $(VL_DIR)/cover-bins.txt; \
+	exit $$status
 
 # ==============================================================================
 # CLOCK GATE CHECK
@@ -283,7 +420,7 @@ gate-check: tests-check
 	  printf '%s\n' $(TOP_TESTS) | grep -qx "$$name" || { echo "$$name is not a top-level test"; exit 1; }; \
 	done
 	@rm -rf $(GATE_DIR)
-	@$(MAKE) --no-print-directory -j$(JOBS) $(GATE_TESTS:%=$(GATE_DIR)/compare/%/result)
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(JOBS)) $(GATE_TESTS:%=$(GATE_DIR)/compare/%/result)
 	@passed=0; failed=0; \
 	for name in $(GATE_TESTS); do \
 	  log=$(GATE_DIR)/compare/$$name/compare.log; \
@@ -409,128 +546,6 @@ regress-report:
 	[ $$pending -eq 0 ] || echo "$$pending runs not ended yet"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
-
-# ==============================================================================
-# LINE AND BRANCH COVERAGE
-# ==============================================================================
-# Every unit test and top-level test runs once in Verilator on its fixed seed
-# with line, branch and user coverage, and util/coverage.py merges the data
-# and prints the figures of each unit. The longest runs are started first.
-COV_DIR := $(BUILD_DIR)/coverage
-COV_JOBS ?= 4
-COV_EXCLUSIONS := dv/coverage_exclusions.list
-COV_MERGED := $(COV_DIR)/merged.dat
-COV_SLOW := ts_bits_streams ts_read_offsets ts_bits
-COV_TOP_TESTS := $(filter $(COV_SLOW),$(TOP_TESTS)) $(filter-out $(COV_SLOW),$(TOP_TESTS))
-COV_TESTS := $(COV_TOP_TESTS) $(UNIT_TESTS)
-COV_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-             --coverage-line --coverage-user
-COV_RUN_ARGS = +verilator+seed+$(2) +verilator+coverage+file+$(COV_DIR)/data/$(1).dat
-COV_GROUPS = --unit shared $(RTL_HEAD) rtl/kz_top.sv \
-             $(foreach unit,$(RTL_UNITS),--unit $(unit) $(call unit_files,$(unit)))
-
-.PHONY: coverage cov-run
-coverage: tests-check
-	@rm -rf $(COV_DIR)
-	@mkdir -p $(COV_DIR)/data
-	@$(MAKE) --no-print-directory -k -j$(COV_JOBS) cov-run
-	@failed=0; \
-	for name in $(COV_TESTS); do \
-	  if [ "$$(cat $(COV_DIR)/data/$$name.result 2>/dev/null)" != PASS ]; then \
-	    failed=$$((failed + 1)); echo "FAIL        $$name (Verilator, $(COV_DIR)/data/$$name.log)"; \
-	  fi; \
-	done; \
-	echo "Verilator: $(words $(COV_TESTS)) tests run, $$failed failed"; \
-	python3 util/coverage.py --data $(COV_DIR)/data --tests $(COV_TESTS) --exclusions $(COV_EXCLUSIONS) \
-	  --merged $(COV_MERGED) $(COV_GROUPS) || failed=1; \
-	$(call COVER_BINS,$(COV_MERGED)) > $(COV_DIR)/bins.txt || failed=1; \
-	grep -v '^hit ' $(COV_DIR)/bins.txt; \
-	[ $$failed -eq 0 ]
-
-cov-run: $(COV_TESTS:%=$(COV_DIR)/data/%.result)
-
-$(COV_DIR)/top/Vkz_tb:
-	@mkdir -p $(COV_DIR)/top
-	@$(COV_BUILD) --x-initial unique --x-assign unique --top-module kz_tb -f $(TOP_TB_LIST) $(DPI_SOURCES) -LDFLAGS -lz \
-	  -Mdir $(COV_DIR)/top -j $(COV_JOBS) > $(COV_DIR)/top/build.log 2>&1 || { echo "Verilator build failed, see $(COV_DIR)/top/build.log"; exit 1; }
-
-# Verilator links its DPI library only into a testbench that imports a
-# function, so the C files go only to those that use the model or import one.
-cov_dpi = $(if $(shell grep -l -e 'DPI-C' -e 'dv/model/' dv/unit/$(1)/* 2> /dev/null),$(DPI_SOURCES))
-
-$(UNIT_TESTS:%=$(COV_DIR)/unit/%/Vtb): $(COV_DIR)/unit/%/Vtb:
-	@mkdir -p $(COV_DIR)/unit/$*
-	@$(COV_BUILD) --x-initial 0 --x-assign 0 --top-module tb -f dv/unit/$*/tb.f $(call cov_dpi,$*) -LDFLAGS -lz \
-	  -Mdir $(COV_DIR)/unit/$* -j $(COV_JOBS) > $(COV_DIR)/unit/$*/build.log 2>&1 || { echo "Verilator build of $* failed, see $(COV_DIR)/unit/$*/build.log"; exit 1; }
-
-# A run passes on exit 0 with no failure report, and a top-level test must
-# also print its closing line. Top-level tests start from random values as in
-# test-verilator. In unit tests every X is zero, because the RAM scoreboards
-# expect the X of a word never written, or of the read data after a write,
-# to match an X of their own, which two random values would not.
-$(TOP_TESTS:%=$(COV_DIR)/data/%.result): $(COV_DIR)/data/%.result: $(COV_DIR)/top/Vkz_tb
-	@log=$(COV_DIR)/data/$*.log; \
-	timeout -k 30 $(TEST_TIMEOUT) $< +TEST=$* +verilator+rand+reset+2 $(call COV_RUN_ARGS,$*,$(call top_field,$*,2)) \
-	  > $$log 2>&1 \
-	  && grep -q "^TEST $* PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
-	  && echo PASS > $@ || echo FAIL > $@
-
-$(UNIT_TESTS:%=$(COV_DIR)/data/%.result): $(COV_DIR)/data/%.result: $(COV_DIR)/unit/%/Vtb
-	@log=$(COV_DIR)/data/$*.log; \
-	timeout -k 30 $(TEST_TIMEOUT) $< $(call COV_RUN_ARGS,$*,$(UNIT_SEED)) > $$log 2>&1 \
-	  && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
-	  && echo PASS > $@ || echo FAIL > $@
-
-# ==============================================================================
-# COVER POINTS
-# ==============================================================================
-# The covergroups are counted in Verilator with --coverage-user. Each test of
-# the set writes its own data file, the files are merged, and every bin is
-# listed as hit or missed. A missed bin without its reason in the plan, a
-# covergroup with no data, a failed build or a failed test that is not a
-# known issue fails the target.
-COVER_DIR := $(BUILD_DIR)/cover
-COVER_BIN := $(COVER_DIR)/obj/Vkz_tb
-COVER_JOBS ?= 2
-COVER_TESTS ?= raw_random frame_limit timeout_flush overflow_backpressure overflow_drop malformed \
-               read_errors pressure modes_random lzss_windows lzss_matches mode_change mode_size \
-               ts_codes ts_wrap ts_lzss_segments ts_class_edges ts_value_edges ts_time_back \
-               ts_wrap_mid_frame migrate_retry migrate_fault migrate_read_slverr cold_read \
-               cold_errors cold_prefetch q_accept q_flush q_deny_open q_timeout q_bursts \
-               q_flush_deny q_accept_age q_deny_activity q_timeout_policy dispatch_drop eviction \
-               irq_sources
-COVER_BINS = python3 util/cover_bins.py $(1) --groups dv/tb/kz_tb_cov.svh --plan doc/verification.rst
-
-.PHONY: cover-points
-cover-points: tests-check
-	@rm -rf $(COVER_DIR)
-	@mkdir -p $(COVER_DIR)
-	@$(VL_BUILD) --coverage-user -f $(TOP_TB_LIST) $(DPI_SOURCES) -LDFLAGS -lz -Mdir $(COVER_DIR)/obj -j $(JOBS) \
-	  > $(COVER_DIR)/build.log 2>&1 || { echo "Verilator build failed, see $(COVER_DIR)/build.log"; exit 1; }
-	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) $(COVER_TESTS:%=$(COVER_DIR)/%.result) || true
-	@status=0; \
-	for name in $(COVER_TESTS); do \
-	  result=$$(cat $(COVER_DIR)/$$name.result 2>/dev/null || echo FAIL); \
-	  if [ "$$result" != PASS ] && sed -e 's/#.*//' $(KNOWN_ISSUES) 2>/dev/null | awk '{ print $$1 }' \
-	       | grep -qx $$name; then result=KNOWN-FAIL; fi; \
-	  printf '%-11s %s (Verilator, coverage)\n' $$result $$name; \
-	  [ "$$result" != FAIL ] || status=1; \
-	done; \
-	verilator_coverage --write $(COVER_DIR)/merged.dat $(COVER_TESTS:%=$(COVER_DIR)/%.dat) \
-	  > $(COVER_DIR)/merge.log 2>&1 || { echo "coverage merge failed, see $(COVER_DIR)/merge.log"; status=1; }; \
-	$(call COVER_BINS,$(COVER_DIR)/merged.dat) > $(COVER_DIR)/bins.txt || status=1; \
-	grep -v '^hit ' $(COVER_DIR)/bins.txt; \
-	exit $$status
-
-# A run passes on exit 0 with its closing line and no failure report
-$(COVER_DIR)/%.result: FORCE
-	@seed=$$(sed -e 's/\#.*//' $(TESTS_LIST) | awk -v name=$* '$$1 == name { print $$2 }'); \
-	log=$(COVER_DIR)/$*.log; \
-	if [ -z "$$seed" ]; then echo "test $* is not in $(TESTS_LIST)" > $$log; false; \
-	else timeout -k 30 $(TEST_TIMEOUT) $(COVER_BIN) +TEST=$* +verilator+seed+$$seed +verilator+rand+reset+2 \
-	       +verilator+coverage+file+$(COVER_DIR)/$*.dat > $$log 2>&1 \
-	     && grep -q "^TEST $* PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null; fi \
-	  && echo PASS > $@ || echo FAIL > $@
 
 # ==============================================================================
 # SYNTHESIS
@@ -868,19 +883,49 @@ mutant-run:
 OPEN_TOOLS := verilator slang verible-verilog-format verible-verilog-lint yosys sby eqy bitwuzla python3
 
 .PHONY: ci check-tools clean
-# The test summary comes last, so that its closing line ends the CI log.
+# The stages of ci run side by side under one make, the longest started first,
+# and the makes below take their job slots from it. Each stage writes its own
+# log. Once all have ended the logs are printed whole, then the time and
+# result of each stage, and the test summary comes last, so that its closing
+# line ends the CI log. test-verilator reports its tests from the runs of
+# coverage, which builds and runs every test in Verilator.
+CI_DIR := $(BUILD_DIR)/ci
+CI_STAGES := formal coverage test gate-check-ci mutants lint elab crc-tables ts-bits test-verilator
+CI_SHOWN := lint elab crc-tables ts-bits mutants formal coverage test-verilator gate-check-ci
+
 ci:
-	@status=0; \
-	$(MAKE) --no-print-directory lint || { status=1; echo "lint failed"; }; \
-	$(MAKE) --no-print-directory elab || { status=1; echo "elab failed"; }; \
-	$(MAKE) --no-print-directory crc-tables || { status=1; echo "crc-tables failed"; }; \
-	$(MAKE) --no-print-directory ts-bits || { status=1; echo "ts-bits failed"; }; \
-	$(MAKE) --no-print-directory mutants || { status=1; echo "mutants failed"; }; \
-	$(MAKE) --no-print-directory formal || { status=1; echo "formal failed"; }; \
-	$(MAKE) --no-print-directory test-verilator || { status=1; echo "test-verilator failed"; }; \
-	$(MAKE) --no-print-directory gate-check-ci || { status=1; echo "gate-check failed"; }; \
-	$(MAKE) --no-print-directory test || status=1; \
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@date +%s > $(CI_DIR)/start
+	@$(MAKE) --no-print-directory $(call sub_jobs,$(JOBS)) $(CI_STAGES:%=$(CI_DIR)/%.status)
+	@for stage in $(CI_SHOWN); do echo "== $$stage"; cat $(CI_DIR)/$$stage.log; done
+	@status=0; cpu=0; \
+	echo "== stages"; \
+	printf '%-16s %-7s %8s %8s\n' stage result wall CPU; \
+	for stage in $(CI_SHOWN) test; do \
+	  code=1; wall=0; user=0; system=0; \
+	  { read code wall user system < $(CI_DIR)/$$stage.status; } 2>/dev/null; \
+	  if [ "$$code" = 0 ]; then result=passed; else result=FAILED; status=1; fi; \
+	  seconds=$$(awk -v user="$$user" -v sys="$$system" 'BEGIN { printf "%.0f", user + sys }'); \
+	  cpu=$$((cpu + seconds)); \
+	  printf '%-16s %-7s %6.0f s %6d s\n' $$stage $$result $$wall $$seconds; \
+	done; \
+	echo "all stages: $$(( $$(date +%s) - $$(cat $(CI_DIR)/start) )) s wall, $$cpu s CPU on $(JOBS) job slots"; \
+	echo "== test"; \
+	cat $(CI_DIR)/test.log; \
 	exit $$status
+
+# ci_stage(target, stage) leaves the exit status, then the wall, user and
+# system seconds, in the stage's status file.
+ci_stage = TIMEFORMAT='%R %U %S'; \
+  { time $(MAKE) --no-print-directory $(1) > $(CI_DIR)/$(2).log 2>&1; } 2> $(CI_DIR)/$(2).time; \
+  status=$$?; echo "$$status $$(cat $(CI_DIR)/$(2).time)" > $(CI_DIR)/$(2).status
+
+$(CI_DIR)/%.status:
+	@$(call ci_stage,$*,$*)
+
+$(CI_DIR)/test-verilator.status: $(CI_DIR)/coverage.status
+	@$(call ci_stage,test-verilator-report,test-verilator)
 
 # ==============================================================================
 # GENERATED TABLES AND FORMAT STUDIES
