@@ -108,7 +108,10 @@ FAIL_PATTERN := FAIL|Error|$(SIM_FAIL_PATTERN)
 # is left to run alone at the end. TEST_SLOW lists the longest tests, longest
 # first, by the CPU time of a run of make test. The file time in each test's
 # folder holds its wall, user and system seconds.
-TEST_SLOW :=
+TEST_SLOW := idle_activity ts_bits_streams ts_read_offsets ts_read_resume_match ts_read_cold cold_read \
+             ts_read_interleave ts_bits urgent_migration tiering_random_3 rate_ts_input tiering_random_2 \
+             read_interleave_2 rate_lzss ts_ramp_streams tiering_random lzss_windows read_interleave \
+             migrate_drain rate_decode_cold_ts q_full_hot rate_cold pressure_modes
 in_order = $(foreach name,$(1),$(filter $(name),$(2))) $(filter-out $(1),$(2))
 TEST_ORDER = $(call in_order,$(TEST_SLOW),$(ALL_TESTS))
 
@@ -253,7 +256,9 @@ VL_RUNS := $(VL_DIR)/run
 VL_JOBS ?= 4
 VL_BUILD := verilator --main --exe --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
             --coverage-line --coverage-user
-VL_SLOW := ts_bits_streams ts_read_offsets ts_bits
+# The longest runs, longest first by CPU time, start first
+VL_SLOW := ts_bits_streams ts_read_offsets ts_bits ts_read_interleave ts_read_cold ts_read_resume_match \
+           urgent_migration cold_read
 known_reason = sed -e 's/\#.*//' $(KNOWN_ISSUES) 2>/dev/null | awk -v name=$(1) '$$1 == name { $$1 = ""; print substr($$0, 2); exit }'
 
 # Verilator writes the C++ and its make file, and the C++ is compiled by a
