@@ -1,23 +1,31 @@
-# Checks tier-table ownership with the migration unit as the table's client, at 2 entries, 4 hot pages and
-# 4 cold blocks, by bounded model checking to depth 26 (a take, a swap, a fault, a retire and a free).
-# The burst engine is cut out and stands as the model of its contract in the harness.
+# Proves tier-table ownership with the migration unit as the table's client, at 2 entries, 4 hot pages
+# and 4 cold blocks, by k-induction (smtbmc with bitwuzla, depth 2) over the properties and the lemmas
+# of kz_tier_lemma.svh, none of them assumed. The burst engine is cut out and stands as the model of its
+# contract in the harness, which is the only assumption. The cover task runs a directed environment
+# (KZ_TIER_COVER). The bugs task is the bounded run that planted.py uses on copies with planted bugs.
 [tasks]
 prove
 cover
+bugs
 
 [options]
-prove: mode bmc
-prove: depth 26
+prove: mode prove
+prove: depth 2
 cover: mode cover
-cover: depth 26
+cover: depth 44
+bugs: mode bmc
+bugs: depth 26
 multiclock off
 
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
+bugs: abc bmc3
 
 [script]
-read_slang -D FORMAL --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
+prove: read_slang -D FORMAL --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
+bugs: read_slang -D FORMAL --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
+cover: read_slang -D FORMAL -D KZ_TIER_COVER --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
 hierarchy -top kz_tier_formal
 proc
 cutpoint w:u_mig.u_axi.* w:u_mig.u_axi.*_i %d w:u_mig.u_axi.rst_ni %d w:u_mig.frame_ready w:u_mig.start_valid w:u_mig.start_slot w:u_mig.start_last w:u_mig.skip_valid w:u_mig.resp_valid w:u_mig.resp_slot w:u_mig.resp_ok w:u_mig.axi_idle
@@ -27,3 +35,4 @@ prep -top kz_tier_formal
 rtl rtl
 dv/formal/cam/sg13g2_lgcp_1.sv
 dv/formal/tier/kz_tier_formal.sv
+dv/formal/tier/kz_tier_lemma.svh

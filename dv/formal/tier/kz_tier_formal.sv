@@ -8,6 +8,7 @@
 // reset.
 module kz_tier_formal
   import kz_pkg::*;
+  import kz_migrate_pkg::*;
 (
     input logic                   clk_i,
     input logic                   commit_offer_i,
@@ -534,6 +535,25 @@ module kz_tier_formal
     end
   end
 
+`ifdef KZ_TIER_COVER
+  // The cover task keeps to one plain run so that its traces stay short: no
+  // pins, drains or commands, urgent migration, and an engine that starts a
+  // page whenever it may and answers one burst in every cycle. Traces found
+  // this way are traces of the proof's environment as well.
+  logic engine_busy;
+
+  assign engine_busy = burst_count_q != '0;
+
+  directed_m :
+  assume property (@(posedge clk_i) pin_valid_i == '0 && urgent_i && !drain_valid_i
+      && cmd_op_i == CMD_NONE);
+  engine_pace_m :
+  assume property (@(posedge clk_i) !rst_ni
+      || (start == (eng_valid_q && !u_mig.slot_failed_q[eng_slot_q] && retry_count_q == '0
+                    && burst_count_q != 4'd8)
+          && resp == engine_busy));
+`endif
+
   // ==========================================================================
   // PROPERTIES
   // ==========================================================================
@@ -628,5 +648,33 @@ module kz_tier_formal
   cover property (@(posedge clk_i) rst_ni && hot_free_valid);
   retire_c :
   cover property (@(posedge clk_i) rst_ni && commit_write && old_entry.state == TIER_COLD);
+
+`include "kz_tier_lemma.svh"
+
+  // A second swap, a placement that wraps to block 0, an eviction, and a
+  // link of a list node that was linked and unlinked before
+  logic [1:0] swaps_q;
+  logic       relink;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swaps_q <= '0;
+    end else if (swap_write && swaps_q != 2'd3) begin
+      swaps_q <= swaps_q + 1'b1;
+    end
+  end
+
+  assign relink = u_mig.u_list.ram_cs && u_mig.u_list.ram_we && u_mig.u_list.ram_wmask == '1
+               && node_written_q[u_mig.u_list.ram_addr[0]];
+
+  second_swap_c :
+  cover property (@(posedge clk_i) rst_ni && swap_write && swaps_q != '0);
+  wrap_c :
+  cover property (@(posedge clk_i) rst_ni && take_done && u_mig.u_ring.ring_ptr_q != '0
+      && take_block == '0);
+  evict_c :
+  cover property (@(posedge clk_i) rst_ni && u_mig.evict_done);
+  relink_c :
+  cover property (@(posedge clk_i) rst_ni && relink);
 
 endmodule

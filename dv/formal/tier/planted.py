@@ -34,7 +34,7 @@ BUGS = [
 ]
 
 
-def run(build, name, changes):
+def run(build, name, changes, task):
     work = build / name
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(REPO / "rtl", work / "rtl")
@@ -47,18 +47,28 @@ def run(build, name, changes):
         target.write_text(source.replace(text, replacement))
     log = work / "sby.log"
     with log.open("w") as out:
-        subprocess.run(["sby", "-f", "-d", "run", PROOF, "prove"], cwd=work, stdout=out,
+        subprocess.run(["sby", "-f", "-d", "run", PROOF, task], cwd=work, stdout=out,
                        stderr=subprocess.STDOUT)
     text = log.read_text()
-    if "DONE (FAIL" not in text:
-        return f"{name}: not caught, see {log}"
-    found = re.findall(r"failed assertion \S+ at \S+ step \d+", text)
-    return f"{name}: caught, " + "; ".join(dict.fromkeys(found)) if found else f"{name}: caught"
+    if "DONE (FAIL" in text:
+        found = re.findall(r"failed assertion \S+ at \S+ step \d+", text)
+        return f"{name}: caught, " + "; ".join(dict.fromkeys(found)) if found else f"{name}: caught"
+    # A copy whose induction step fails is no longer proved, which counts as
+    # caught, although that trace need not start from reset.
+    found = re.findall(r"failed assertion (\S+)", text)
+    if task == "prove" and "DONE (UNKNOWN" in text and found:
+        return f"{name}: caught, induction step fails at " + "; ".join(dict.fromkeys(found))
+    return f"{name}: not caught, see {log}"
 
 
 def main():
-    build = Path(sys.argv[1] if len(sys.argv) > 1 else REPO / "build" / "formal_bugs").resolve()
-    names = sys.argv[2:]
+    args = sys.argv[1:]
+    task = "bugs"
+    if args[:1] == ["--task"]:
+        task = args[1]
+        args = args[2:]
+    build = Path(args[0] if args else REPO / "build" / "formal_bugs").resolve() / task
+    names = args[1:]
     status = 0
     bugs = {}
     for name, path, text, replacement in BUGS:
@@ -66,7 +76,7 @@ def main():
     for name, changes in bugs.items():
         if names and name not in names:
             continue
-        result = run(build, name, changes)
+        result = run(build, name, changes, task)
         print(result, flush=True)
         if ": caught" not in result:
             status = 1
