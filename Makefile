@@ -769,35 +769,42 @@ model:
 # ==============================================================================
 # FORMAL PROOFS
 # ==============================================================================
-# Each proof runs in its own folder and passes only when SymbiYosys ends it
-# with PASS, so a failed, undecided or timed-out proof fails.
-FORMAL := $(sort $(wildcard dv/formal/*/*.sby))
+# Each task of each proof runs in its own folder and writes its status file
+# whether it passes or not, so that make -j runs the tasks side by side. A
+# task passes only when SymbiYosys ends it with PASS, so a failed, undecided
+# or timed-out proof fails. A task name is the proof's file name and its task.
+FORMAL_TASKS := kz_cam_prove kz_cam_cover kz_tier_prove kz_tier_cover
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 1200
+FORMAL_STATUS := $(FORMAL_TASKS:%=$(FORMAL_DIR)/%/status)
 
 .PHONY: formal
-formal:
-	@test -n "$(FORMAL)" || { echo "no proofs in dv/formal"; exit 1; }
-	@mkdir -p $(FORMAL_DIR)
+formal: $(FORMAL_STATUS)
 	@status=0; \
-	for proof in $(FORMAL); do \
-	  tasks=$$(sby --dumptasks $$proof); \
-	  for task in $${tasks:-.}; do \
-	    name=$$(basename $$proof .sby); \
-	    if [ "$$task" != . ]; then name=$${name}_$$task; else task=; fi; \
-	    log=$(FORMAL_DIR)/$$name.log; \
-	    echo "== $$name"; \
-	    start=$$(date +%s); \
-	    timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$proof $$task > $$log 2>&1; \
-	    result=$$?; \
-	    grep -E 'summary:|DONE' $$log | sed -e 's/^SBY [0-9:]* \[[^]]*\] //'; \
-	    echo "$$name: exit $$result after $$(( $$(date +%s) - start )) s"; \
-	    if [ $$result -ne 0 ] || ! grep -q 'DONE (PASS' $$log; then \
-	      status=1; echo "proof $$name failed, see $$log"; \
-	    fi; \
-	  done; \
+	for task in $(FORMAL_TASKS); do \
+	  cat $(FORMAL_DIR)/$$task/status; \
+	  grep -q ': PASS' $(FORMAL_DIR)/$$task/status || status=1; \
 	done; \
 	exit $$status
+
+$(FORMAL_STATUS): $(FORMAL_DIR)/%/status: FORCE
+	@mkdir -p $(FORMAL_DIR)/$*
+	@rm -f $@
+	@task=$(lastword $(subst _, ,$*)); \
+	base=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*); \
+	proof=dv/formal/$${base#kz_}/$$base.sby; \
+	log=$(FORMAL_DIR)/$*/sby.log; \
+	start=$$(date +%s); \
+	timeout -k 30 $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$*/run $$proof $$task > $$log 2>&1; \
+	result=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "== $*"; \
+	grep -E 'summary:|DONE' $$log | sed -e 's/^SBY [0-9:]* \[[^]]*\] //'; \
+	if [ $$result -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
+	  echo "$*: PASS after $$seconds s" > $@; \
+	else \
+	  echo "$*: FAIL (exit $$result after $$seconds s), see $$log" > $@; \
+	fi
 
 # ==============================================================================
 # MUTANTS
