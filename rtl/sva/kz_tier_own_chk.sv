@@ -12,7 +12,9 @@ module kz_tier_own_chk
     input logic           ram_cs,
     input logic           ram_we,
     input kz_frame_idx_t  ram_addr,
-    input kz_tier_entry_t ram_wdata
+    input kz_tier_entry_t ram_wdata,
+    input logic           free_valid,
+    input kz_hot_free_t   free_chain
 );
 
   // The unit benches drive the table with any entries, so these rules are
@@ -116,8 +118,17 @@ module kz_tier_own_chk
     table_write && !commit_write && ram_wdata.state != TIER_EMPTY |-> same_frame)
   else $error("kz_tier: migration write changed the frame in entry %0d", ram_addr);
 
+  // The pages that migration frees end no live entry's chain.
+  a_free_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_valid |-> !page_held_q[free_chain.first_page] && !page_held_q[free_chain.last_page])
+  else $error("kz_tier: pages %0d to %0d freed while entry %0d holds them", free_chain.first_page,
+              free_chain.last_page,
+              page_held_q[free_chain.first_page] ? page_holder_q[free_chain.first_page]
+                                                 : page_holder_q[free_chain.last_page]);
+
   logic unused_own;
-  assign unused_own = ^{write_old.spare, old_loc.pad};
+  assign unused_own = ^{write_old.spare, old_loc.pad, free_chain.pages};
 
   a_page_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -134,5 +145,7 @@ bind kz_top kz_tier_own_chk u_tier_own_chk (
     .ram_cs      (u_tier.ram_cs),
     .ram_we      (u_tier.ram_we),
     .ram_addr    (u_tier.ram_addr),
-    .ram_wdata   (u_tier.ram_wdata)
+    .ram_wdata   (u_tier.ram_wdata),
+    .free_valid  (migrate_hot_free_valid),
+    .free_chain  (migrate_hot_free)
 );
