@@ -2,30 +2,36 @@
 # and 4 cold blocks, by k-induction (smtbmc with bitwuzla, depth 2) over the properties and the lemmas
 # of kz_tier_lemma.svh, none of them assumed. The burst engine is cut out and stands as the model of its
 # contract in the harness, which is the only assumption. The cover task runs a directed environment
-# (KZ_TIER_COVER). The bugs task is the bounded run that planted.py uses on copies with planted bugs.
+# (KZ_TIER_COVER), and the deep task adds the covers that need about twice its depth (KZ_TIER_DEEP, not in CI).
+# The bugs task is the bounded run that planted.py uses on copies with planted bugs.
 [tasks]
 prove
 cover
+deep
 bugs
 
 [options]
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 44
+cover: depth 26
+deep: mode cover
+deep: depth 56
 bugs: mode bmc
 bugs: depth 26
 multiclock off
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc yices
+cover: btor btormc
+deep: btor btormc
 bugs: abc bmc3
 
 [script]
 prove: read_slang -D FORMAL --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
 bugs: read_slang -D FORMAL --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
 cover: read_slang -D FORMAL -D KZ_TIER_COVER --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
+deep: read_slang -D FORMAL -D KZ_TIER_COVER -D KZ_TIER_DEEP --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
 hierarchy -top kz_tier_formal
 proc
 cutpoint w:u_mig.u_axi.* w:u_mig.u_axi.*_i %d w:u_mig.u_axi.rst_ni %d w:u_mig.frame_ready w:u_mig.start_valid w:u_mig.start_slot w:u_mig.start_last w:u_mig.skip_valid w:u_mig.resp_valid w:u_mig.resp_slot w:u_mig.resp_ok w:u_mig.axi_idle

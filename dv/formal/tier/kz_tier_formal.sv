@@ -652,7 +652,8 @@ module kz_tier_formal
 `include "kz_tier_lemma.svh"
 
   // A second swap, a placement that wraps to block 0, an eviction, and a
-  // link of a list node that was linked and unlinked before
+  // link of a list node that was linked and unlinked before. They need about
+  // twice the depth of the covers above, so they run in a task of their own.
   logic [1:0] swaps_q;
   logic       relink;
 
@@ -667,6 +668,7 @@ module kz_tier_formal
   assign relink = u_mig.u_list.ram_cs && u_mig.u_list.ram_we && u_mig.u_list.ram_wmask == '1
                && node_written_q[u_mig.u_list.ram_addr[0]];
 
+`ifdef KZ_TIER_DEEP
   second_swap_c :
   cover property (@(posedge clk_i) rst_ni && swap_write && swaps_q != '0);
   wrap_c :
@@ -676,5 +678,6 @@ module kz_tier_formal
   cover property (@(posedge clk_i) rst_ni && u_mig.evict_done);
   relink_c :
   cover property (@(posedge clk_i) rst_ni && relink);
+`endif
 
 endmodule
