@@ -849,8 +849,8 @@ shape the testbench:
 Formal proofs
 -------------
 
-SymbiYosys proves, at the smallest sizes that each unit's parameters
-allow, what simulation misses most easily:
+SymbiYosys proves two properties, at the smallest sizes that each unit's
+parameters allow, where simulation misses most easily:
 
 - tier-table ownership with the migration unit as the table's client, in
   which every table write is a step of the entry states of the
@@ -858,11 +858,12 @@ allow, what simulation misses most easily:
   frame, and hot pages are freed only after that swap and are never held by
   two entries,
 - the CAM's longest and nearest choice against a brute-force search of a
-  16-byte window,
-- order, no loss and no duplication in the ingest and hot-tier free lists,
-  the hot queue and the read port's AR queue,
-- an answer to every Q-Channel request within a nonzero ``Q_TIMEOUT`` plus
-  the synchronizer delay.
+  16-byte window.
+
+Order, no loss and no duplication in the ingest and hot-tier free lists,
+the hot queue and the read port's AR queue, and the answer to every
+Q-Channel request, are checked by their concurrent assertions in simulation
+only. No proof has been written for them.
 
 Yosys reads only immediate assertions and clocked properties of one
 expression, so each formal property is written that way in a harness beside
@@ -947,48 +948,105 @@ frame's take was answered OKAY. It asserts:
 - in every cycle each live entry owns its own chain, so no page is held by
   two entries.
 
-The proof is bounded model checking (``abc bmc3``) to a depth of 26 cycles
-from reset, and ``make formal`` took 237 s and 293 s for it in two runs on
-the shared machine. Within that depth the cover task (``smtbmc`` with yices,
-149 s to 165 s) reaches a
-take at step 16, a COLD swap and a FAULTED write at step 21, and a free and
-a commit that retires a COLD frame at step 24. Covers of an eviction and of
-a requeue were not reached by step 25 and were taken out, so the bound
-holds one frame's way from commit to free. Eviction, the allocation list, a
-second frame's swap and the ring's wrap are left to the simulation and the
-Murphi model. The hot tier's link table, the page reads and the master port
-are outside the proof. Deeper runs grow quickly (step 25 alone took about
-two minutes), so a proof by induction would be needed for a full pass of
-the ring. With the CAM proof, ``make formal`` took 8 to 9 minutes.
+The proof is unbounded. It is k-induction (``smtbmc`` with bitwuzla,
+depth 2) over these properties and a set of lemmas in
+``kz_tier_lemma.svh``, each of which is asserted and proved with the rest.
+None of them is assumed. The lemmas state that:
+
+- after the sweep the table RAM equals the harness's copy, and during it
+  every entry is EMPTY,
+- the hot queue holds distinct HOT entries, the frame the ring works on is
+  the queue's head, and from its read on the ring's copy equals the entry,
+- every frame slot in use holds the frame of a MIGRATING entry, no two
+  slots name one entry, and slots, pointers and counts agree,
+- the migration unit holds its lock on the table while its read or
+  eviction is in the table's pipeline, the RAM output in those pipelines
+  and in a commit's write phase is the entry asked for, a registered
+  request equals its owner's offer, and a read answer for a live entry
+  equals the entry,
+- each burst in flight or waiting for its re-issue belongs to a page that
+  the engine has started, each slot's open count is the number of them, a
+  block has at most one, and a started page of a frame that has not failed,
+  with nothing in flight or waiting, was answered OKAY,
+- the frames in flight lie in allocation order behind the ring pointer and
+  apart from each other and from a frame placed past the room check, and
+  the room check's late distance to the oldest frame is never more than the
+  room ahead of the pointer now,
+- every hot page is free, owned by a live entry or a pending commit that
+  holds it in its chain, or swapped and in exactly one chain that waits for
+  its free,
+- the allocation list names only nodes that a link has written, an unlink
+  waits behind the link of its frame, and its queue cannot overflow,
+  because each swap adds one link and asks for room when it is picked and
+  each retire or eviction turns one COLD entry into one unlink.
+
+The list RAM has no reset, so the written nodes are tracked by the harness.
+``abc pdr`` was tried first on the same harness without lemmas and had not
+converged after 20 minutes, so the lemmas were written for k-induction.
+``make build/formal/kz_tier_prove/status`` proved it in 331 s and 263 s of
+wall time (145 s and 125 s of process time) in two runs on the shared
+machine under a load of about 40.
+
+The cover task runs a directed environment (the define
+``KZ_TIER_COVER``): no pins, drains or commands, urgent migration, and an
+engine that starts a page whenever it may and answers one burst in every
+cycle. Its traces are traces of the proof's environment too. With
+``btor btormc`` to depth 26 it reaches a take at step 16, the first page
+burst at step 18, a COLD swap and a FAULTED write at step 21, and a free and
+a commit that retires a COLD frame at step 24, and ``make
+build/formal/kz_tier_cover/status`` took 74 s and 91 s (38 s and 43 s of
+process time). With the CAM proof, ``time make formal`` took 8 min 27 s
+with the four tasks one after the other (4 min 15 s of user time), and
+``make -j`` runs them side by side. The
+deep task (``deep``, depth 56, outside CI) adds the covers of a second
+swap, a placement that wraps to block 0, an eviction, and a link of a list
+node that was linked and unlinked before. In one run of that task the
+second swap was reached at step 32, and the other three were not reached
+by step 35 after 20 minutes, when the run was stopped. Their shortest
+traces take two frames through their swaps and place a third over one of
+them, about 45 to 52 cycles, so their reachability in this configuration
+is not shown.
+
+The hot tier's link table, the page reads and the master port are outside
+the proof, and so is the cold frames' ownership of their blocks once they
+are COLD (eviction of a frame whose blocks a new frame passes over), which
+the eviction tests and the Murphi model check.
 
 The same rules run in every top-level simulation as concurrent assertions.
 ``kz_tier_own_chk`` is bound at the top, because the unit benches drive the
 table with any entries. It checks the state steps, the chain shape of live
 writes, the frame kept by migration writes, and that no page ends the
-chains of two live entries (pages inside a chain are not seen at the
-table). ``kz_migrate_chk`` checks that every COLD write is the swap of the
-oldest slot with one OKAY answer for each page and lies inside the ring,
-and that only the pages of a frame written COLD are freed.
+chains of two live entries or is freed by migration while it ends a live
+entry's chain (pages inside a chain are not seen at the table). This last
+check held over the 88 frees of ``tiering_random_3`` and in
+``tiering_random``. ``kz_migrate_chk`` checks
+that every COLD write is the swap of the oldest slot with one OKAY answer
+for each page and lies inside the ring, and that only the pages of a frame
+written COLD are freed. The proof's lemmas have no counterparts in
+simulation, and neither has the write index check, because the table of
+the block covers every frame index.
 
-Copies of the design with these deliberate test bugs fail the proof:
+Copies of the design with these deliberate test bugs fail the proof. The
+bounded task (``bugs``, ``abc bmc3`` to depth 26) gives a trace from reset,
+and the induction of the prove task fails at a lemma:
 
 .. table:: Planted bugs of the tier ownership proof
 
-   ======================  =================================================  ==========================
-   bug                     change in the copy                                 first failing check
-   ======================  =================================================  ==========================
-   cold_on_fault           a frame that failed past its retries goes COLD     step 21, COLD write
-   retry_counted_done      a failed burst that will be re-issued counts as    step 21, COLD write
-                           answered
-   free_before_swap        the frame's chain is queued for its free at the    step 19, free
-                           take
-   free_on_fault           a FAULTED frame's pages are freed                  step 24, free
-   ======================  =================================================  ==========================
+   ======================  ==============================================  =====================  ============
+   bug                     change in the copy                              bounded run            induction
+   ======================  ==============================================  =====================  ============
+   cold_on_fault           a frame that failed past its retries goes COLD  step 21, COLD write    page lemma
+   retry_counted_done      a failed burst that will be re-issued counts    step 20, engine lemma  engine lemma
+                           as answered
+   free_before_swap        the frame's chain is queued for its free at     step 17, page lemma    page lemma
+                           the take
+   free_on_fault           a FAULTED frame's pages are freed               step 22, page lemma    page lemma
+   ======================  ==============================================  =====================  ============
 
 ``dv/formal/tier/planted.py`` applies each bug to a copy under ``build`` and
-runs the proof there. In simulation, the eviction test on the
-``cold_on_fault`` copy stops at the migration checker's COLD write check, as
-well as at the scoreboard.
+runs the ``bugs`` task there, or the task named by ``--task``. In
+simulation, the eviction test on the ``cold_on_fault`` copy stops at the
+migration checker's COLD write check, as well as at the scoreboard.
 
 The tiering protocol has a Murphi model of one stream with two entries,
 sequences modulo 4, three hot pages, frames of up to two pages, three cold

@@ -4,8 +4,8 @@
 // the burst engine kz_migrate_axi, which is cut out and replaced by the model
 // of its contract below. The frame builder, the hot tier's pages and the read
 // pins are models too. Their inputs are made legal by the models; only the
-// engine's cut outputs are assumed. Checked by bounded model checking from
-// reset.
+// engine's cut outputs are assumed. Proved by k-induction together with the
+// lemmas of kz_tier_lemma.svh.
 module kz_tier_formal
   import kz_pkg::*;
   import kz_migrate_pkg::*;
