@@ -709,19 +709,36 @@ GLS_LIST := $(GLS_DIR)/files.f
 GLS_CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                   $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v
 
+# gls_summary(folder) lists each test's result and time and fails on any miss.
+define gls_summary
+failed=0; \
+for name in $(GLS_TESTS); do \
+  result=$$(cat $(1)/$$name/result 2>/dev/null || echo FAIL); \
+  printf '%-5s %s  (%s)\n' $$result $$name "$$(cat $(1)/$$name/time 2>/dev/null)"; \
+  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
+done; \
+echo "gate-level: $$failed of $(words $(GLS_TESTS)) failed"; \
+[ $$failed -eq 0 ]
+endef
+
+# gls_test(file list, test) runs one test and leaves PASS or FAIL in result.
+define gls_test
+@mkdir -p $(@D)
+@log=$(@D)/sim.log; start=$$(date +%s); \
+nice -n 10 timeout -k 30 $(GLS_TIMEOUT) $(call SIM_RUN,$(1),kz_tb,$(call top_field,$(2),2),+TEST=$(2) $(SIM_GATE_LEVEL)) \
+  > $$log 2>&1; status=$$?; \
+echo "$$(( $$(date +%s) - start )) s" > $(@D)/time; \
+[ $$status -ne 124 ] || echo "time-out after $(GLS_TIMEOUT) s" >> $$log; \
+if [ $$status -eq 0 ] && grep -q "^TEST $(2) PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null; then \
+  echo PASS > $@; else echo FAIL > $@; fi
+endef
+
 .PHONY: gls
 gls: filelists-check synth-pdk-check
 	@rm -rf $(GLS_DIR)
 	@$(MAKE) --no-print-directory $(GLS_LIST)
 	@$(MAKE) --no-print-directory -j2 $(GLS_TESTS:%=$(GLS_DIR)/%/result)
-	@failed=0; \
-	for name in $(GLS_TESTS); do \
-	  result=$$(cat $(GLS_DIR)/$$name/result 2>/dev/null || echo FAIL); \
-	  printf '%-5s %s  (%s)\n' $$result $$name "$$(cat $(GLS_DIR)/$$name/time 2>/dev/null)"; \
-	  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
-	done; \
-	echo "gate-level: $$failed of $(words $(GLS_TESTS)) failed"; \
-	[ $$failed -eq 0 ]
+	@$(call gls_summary,$(GLS_DIR))
 
 $(GLS_NETLIST):
 	@mkdir -p $(@D)
@@ -735,14 +752,43 @@ $(GLS_LIST): $(GLS_NETLIST)
 	     dv/tb/kz_tb.sv; } > $@
 
 $(GLS_TESTS:%=$(GLS_DIR)/%/result): $(GLS_DIR)/%/result: $(GLS_LIST)
+	$(call gls_test,$(GLS_LIST),$*)
+
+# gls-routed runs the same tests on the routed netlist of pnr, or on the one
+# that GLS_ROUTED_NETLIST names. That netlist is flat, so dv/gls/kz_gls_routed_top.sv
+# takes the place of kz_top: the netlist drives the ports, and a copy of the RTL
+# runs beside it on the same inputs. The frame monitor and the rate counters read
+# the unit ports of that copy, and every output of the netlist is compared with
+# the copy after the reset. The watch is bound to the stand-in as before.
+GLS_ROUTED_DIR := $(BUILD_DIR)/gls_routed
+GLS_ROUTED_NETLIST ?= $(PNR_RESULTS)/6_final.v
+GLS_ROUTED_LIST := $(GLS_ROUTED_DIR)/files.f
+
+.PHONY: gls-routed
+gls-routed: filelists-check synth-pdk-check
+	@test -f $(GLS_ROUTED_NETLIST) || { echo "$(GLS_ROUTED_NETLIST) is missing, run pnr or set GLS_ROUTED_NETLIST"; exit 1; }
+	@rm -rf $(GLS_ROUTED_DIR)
+	@$(MAKE) --no-print-directory $(GLS_ROUTED_LIST)
+	@$(MAKE) --no-print-directory -j2 $(GLS_TESTS:%=$(GLS_ROUTED_DIR)/%/result)
+	@$(call gls_summary,$(GLS_ROUTED_DIR))
+
+# The netlist and the RTL top are copied under new module names, and a copy
+# that did not take the new name stops the run.
+$(GLS_ROUTED_LIST):
 	@mkdir -p $(@D)
-	@log=$(@D)/sim.log; start=$$(date +%s); \
-	nice -n 10 timeout -k 30 $(GLS_TIMEOUT) $(call SIM_RUN,$(GLS_LIST),kz_tb,$(call top_field,$*,2),+TEST=$* $(SIM_GATE_LEVEL)) \
-	  > $$log 2>&1; status=$$?; \
-	echo "$$(( $$(date +%s) - start )) s" > $(@D)/time; \
-	[ $$status -ne 124 ] || echo "time-out after $(GLS_TIMEOUT) s" >> $$log; \
-	if [ $$status -eq 0 ] && grep -q "^TEST $* PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null; then \
-	  echo PASS > $@; else echo FAIL > $@; fi
+	@sed -e 's/^module kz_top (/module kz_top_routed (/' $(GLS_ROUTED_NETLIST) > $(@D)/kz_top_routed.v
+	@sed -e 's/^module kz_top$$/module kz_top_ref/' rtl/kz_top.sv > $(@D)/kz_top_ref.sv
+	@[ $$(grep -c '^module kz_top_routed (' $(@D)/kz_top_routed.v) -eq 1 ] \
+	  && [ $$(grep -c '^module kz_top_ref$$' $(@D)/kz_top_ref.sv) -eq 1 ] \
+	  || { echo "the netlist or the RTL top could not be renamed"; exit 1; }
+	@{ echo "+incdir+dv/tb"; echo "-f dv/model/model.f"; \
+	   grep -v '^rtl/kz_top.sv$$' $(RTL_LIST); \
+	   printf '%s\n' $(@D)/kz_top_ref.sv dv/tb/kz_tb_if.sv dv/tb/kz_tb_pkg.sv $(GLS_CELL_MODELS) \
+	     dv/gls/kz_gls_sram.sv $(@D)/kz_top_routed.v dv/gls/kz_gls_routed_top.sv dv/gls/kz_gls_watch.sv \
+	     dv/tb/kz_tb_frame_probe.sv dv/tb/kz_tb.sv; } > $@
+
+$(GLS_TESTS:%=$(GLS_ROUTED_DIR)/%/result): $(GLS_ROUTED_DIR)/%/result: $(GLS_ROUTED_LIST)
+	$(call gls_test,$(GLS_ROUTED_LIST),$*)
 
 # ==============================================================================
 # PROTOCOL MODELS
