@@ -607,6 +607,67 @@ pnr-report:
 	@python3 syn/signoff.py --logs $(PNR_LOGS) --reports $(PNR_REPORTS) | tee $(PNR_REPORTS)/signoff.txt
 
 # ==============================================================================
+# DRC AND LVS
+# ==============================================================================
+# Not part of ci. The kit's KLayout decks check the layout of pnr, or the one
+# that LAYOUT_GDS names (with LAYOUT_NETLIST and LAYOUT_DEF for LVS). Each deck
+# is stopped after LAYOUT_CHECK_TIMEOUT seconds. syn/layout_check.py prints the
+# violations per rule and fails on a violation, a missing report or a deck
+# that did not finish. DRC runs the main rule set in deep mode. DRC_DECKS can
+# add density (the fill density rules) and sg13g2_maximal (the extra rules,
+# which run on one core).
+LAYOUT_GDS ?= $(PNR_RESULTS)/6_final.gds
+LAYOUT_NETLIST ?= $(PNR_RESULTS)/6_final.v
+LAYOUT_DEF ?= $(PNR_RESULTS)/6_final.def
+LAYOUT_CHECK_TIMEOUT ?= 7200
+KLAYOUT_TECH = $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech
+DRC_DIR := $(BUILD_DIR)/drc
+DRC_DECKS ?= main
+DRC_CORES ?= 3
+LVS_DIR := $(BUILD_DIR)/lvs
+
+# drc_deck(deck) gives the options of the kit's runner for one deck.
+drc_deck = $(if $(filter main,$(1)),--mp=1 --run_mode=deep --disable_extra_rules --no_density, \
+           $(if $(filter density,$(1)),--density_only --density_thr=$(DRC_CORES), \
+           $(if $(filter sg13g2_maximal,$(1)),--mp=1 --run_mode=deep --no_density --no_feol --no_beol --no_offgrid --no_angle --no_recommended,$(error unknown DRC deck $(1)))))
+
+.PHONY: drc lvs
+drc:
+	@test -f $(LAYOUT_GDS) || { echo "$(LAYOUT_GDS) is missing, run pnr or set LAYOUT_GDS"; exit 1; }
+	@rm -rf $(DRC_DIR)
+	@mkdir -p $(DRC_DIR)
+	@python3 syn/gds_check.py $(LAYOUT_GDS) --top kz_top
+	@for deck in $(DRC_DECKS); do \
+	  mkdir -p $(DRC_DIR)/$$deck; start=$$(date +%s); \
+	  nice -n 5 timeout -k 60 $(LAYOUT_CHECK_TIMEOUT) python3 $(KLAYOUT_TECH)/drc/run_drc.py \
+	    --path=$(abspath $(LAYOUT_GDS)) --topcell=kz_top --run_dir=$(abspath $(DRC_DIR))/$$deck \
+	    $$(case $$deck in main) echo "$(call drc_deck,main)";; density) echo "$(call drc_deck,density)";; \
+	      sg13g2_maximal) echo "$(call drc_deck,sg13g2_maximal)";; esac) \
+	    > $(DRC_DIR)/$$deck/run.log 2>&1; \
+	  echo "$$deck deck ended with status $$? after $$(( $$(date +%s) - start )) s"; \
+	done
+	@status=0; for deck in $(DRC_DECKS); do \
+	  python3 syn/layout_check.py drc $(DRC_DIR)/$$deck --deck $$deck || status=1; \
+	done; exit $$status
+
+lvs:
+	@for file in $(LAYOUT_GDS) $(LAYOUT_NETLIST) $(LAYOUT_DEF); do \
+	  test -f $$file || { echo "$$file is missing, run pnr or set LAYOUT_GDS, LAYOUT_NETLIST and LAYOUT_DEF"; exit 1; }; \
+	done
+	@rm -rf $(LVS_DIR)
+	@mkdir -p $(LVS_DIR)
+	@python3 syn/lvs_netlist.py --verilog $(LAYOUT_NETLIST) --def $(LAYOUT_DEF) --top kz_top \
+	  --cdl $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/cdl/sg13g2_stdcell.cdl \
+	    $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/cdl/RM_IHPSG13_*.cdl) \
+	  -o $(LVS_DIR)/kz_top.cdl
+	@start=$$(date +%s); \
+	nice -n 5 timeout -k 60 $(LAYOUT_CHECK_TIMEOUT) python3 $(KLAYOUT_TECH)/lvs/run_lvs.py \
+	  --layout=$(abspath $(LAYOUT_GDS)) --netlist=$(abspath $(LVS_DIR))/kz_top.cdl --topcell=kz_top \
+	  --run_dir=$(abspath $(LVS_DIR)) --run_mode=deep > $(LVS_DIR)/run.log 2>&1; \
+	echo "LVS deck ended with status $$? after $$(( $$(date +%s) - start )) s"
+	@python3 syn/layout_check.py lvs $(LVS_DIR)
+
+# ==============================================================================
 # EQUIVALENCE
 # ==============================================================================
 # Not part of ci. The netlist of synth is proved against the RTL, with the

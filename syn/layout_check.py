@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Reads the reports of the kit's DRC and LVS decks and fails on any miss."""
+import argparse
+import collections
+import pathlib
+import re
+import sys
+import xml.etree.ElementTree as ElementTree
+
+
+class CheckError(Exception):
+    pass
+
+
+# DRC
+def drc_counts(report):
+    try:
+        root = ElementTree.parse(report).getroot()
+    except (ElementTree.ParseError, OSError) as error:
+        raise CheckError(f"{report}: cannot read ({error})")
+    categories = root.find("categories")
+    items = root.find("items")
+    if categories is None or items is None:
+        raise CheckError(f"{report}: no categories or items")
+    counts = collections.OrderedDict()
+    for category in categories.iter("category"):
+        name = category.findtext("name", "").strip("'")
+        counts[name] = 0
+    for item in items.iter("item"):
+        name = item.findtext("category", "").strip("'")
+        counts[name] = counts.get(name, 0) + 1
+    return counts
+
+
+def check_drc(run_dir, decks):
+    failures = []
+    total = 0
+    rules = 0
+    for deck in decks:
+        logs = sorted(run_dir.glob(f"*_{deck}.log"))
+        reports = sorted(run_dir.glob(f"*_{deck}.lyrdb"))
+        if not logs or not reports:
+            failures.append(f"{deck}: no report or no log in {run_dir}")
+            continue
+        log = logs[-1].read_text(errors="replace")
+        finished = re.search(r"completed in ([\d.]+) seconds", log)
+        if not finished:
+            failures.append(f"{deck}: the deck did not finish ({logs[-1].name})")
+            continue
+        counts = drc_counts(reports[-1])
+        seconds = float(finished.group(1))
+        print(f"{deck}: {len(counts)} rules, finished in {seconds / 60:.1f} min")
+        for name, count in counts.items():
+            if count:
+                print(f"  {name:<24} {count}")
+        found = sum(counts.values())
+        if found:
+            failures.append(f"{deck}: {found} violations of {sum(1 for c in counts.values() if c)} rules")
+        total += found
+        rules += len(counts)
+    print(f"DRC: {total} violations, {rules} rules checked")
+    return failures
+
+
+# LVS
+def check_lvs(run_dir):
+    logs = [log for log in sorted(run_dir.glob("*.log")) if log.name != "run.log"]
+    text = "\n".join(log.read_text(errors="replace") for log in logs)
+    if not logs or "LVS Total Run time" not in text:
+        return [f"the LVS deck did not finish in {run_dir}"]
+    seconds = float(re.search(r"LVS Total Run time ([\d.]+) seconds", text).group(1))
+    if "Congratulations! Netlists match." in text:
+        print(f"LVS: netlists match, in {seconds / 60:.1f} min")
+        return []
+    if "Netlists don't match" in text:
+        print(f"LVS: netlists do not match, in {seconds / 60:.1f} min")
+        return ["the layout does not match the netlist"]
+    return [f"the LVS log gives no verdict in {run_dir}"]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("kind", choices=["drc", "lvs"])
+    parser.add_argument("run_dir", type=pathlib.Path)
+    parser.add_argument("--deck", action="append", default=[],
+                        help="DRC deck whose report must be there (main, density, sg13g2_maximal)")
+    args = parser.parse_args()
+    try:
+        failures = check_drc(args.run_dir, args.deck or ["main"]) if args.kind == "drc" \
+            else check_lvs(args.run_dir)
+    except CheckError as error:
+        failures = [str(error)]
+    for failure in failures:
+        print(f"FAILED: {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
