@@ -39,13 +39,22 @@ def check_drc(run_dir, decks):
     for deck in decks:
         logs = sorted(run_dir.glob(f"*_{deck}.log"))
         reports = sorted(run_dir.glob(f"*_{deck}.lyrdb"))
-        if not logs or not reports:
-            failures.append(f"{deck}: no report or no log in {run_dir}")
+        if not logs:
+            failures.append(f"{deck}: no log in {run_dir}")
             continue
         log = logs[-1].read_text(errors="replace")
         finished = re.search(r"completed in ([\d.]+) seconds", log)
         if not finished:
+            # The report is written at the end, so only the rules reached are known.
+            started = re.findall(r"Executing rule (\S+)", log)
+            stamps = re.findall(r"^(\d{4}-\d\d-\d\d \d\d:\d\d:\d\d)", log, re.M)
+            span = f", log from {stamps[0]} to {stamps[-1]}" if stamps else ""
+            print(f"{deck}: not finished{span}, {max(len(started) - 1, 0)} rules computed "
+                  f"with no result written: {' '.join(started[:-1])}")
             failures.append(f"{deck}: the deck did not finish ({logs[-1].name})")
+            continue
+        if not reports:
+            failures.append(f"{deck}: the deck finished but wrote no report in {run_dir}")
             continue
         counts = drc_counts(reports[-1])
         seconds = float(finished.group(1))
@@ -58,7 +67,8 @@ def check_drc(run_dir, decks):
             failures.append(f"{deck}: {found} violations of {sum(1 for c in counts.values() if c)} rules")
         total += found
         rules += len(counts)
-    print(f"DRC: {total} violations, {rules} rules checked")
+    if rules:
+        print(f"DRC: {total} violations, {rules} rules checked in the decks that finished")
     return failures
 
 
