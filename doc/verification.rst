@@ -1089,6 +1089,21 @@ and memory starts unknown, and only the reset port clears them. A watch
 bound to the top fails the test when a control output is unknown after the
 reset, or a bus is unknown while its valid is high.
 
+``make gls-routed`` runs the same eight tests on the routed netlist of
+``make pnr``, or on the one that ``GLS_ROUTED_NETLIST`` names. That netlist
+is flat, with the clock tree and the buffers of the layout, and has no unit
+ports. A stand-in for ``kz_top`` (``dv/gls/kz_gls_routed_top.sv``) drives
+the ports from the netlist and runs a copy of the RTL beside it on the same
+inputs. The frame monitor and the rate counters read the unit ports of that
+copy. After the reset, every control output of the netlist is compared with
+the copy in every cycle, and every bus while the copy marks it valid. A bit
+that the copy leaves unknown is not compared. The watch is bound to the
+stand-in, so an unknown output of the netlist still fails the test, and the
+read-back checks against the reference model read the netlist's slave port
+as before. The frame monitor's checks of the hot tier's write port and the
+tier table's commit port then apply to the RTL copy, not to the netlist. A
+fault inside the routed netlist is found only where it reaches an output.
+
 .. table:: Gate-level tests
 
    ==================  ======================================
@@ -1142,6 +1157,36 @@ Tests that read a net inside a unit cannot run on the netlist:
 bound into ``kz_cam``, and the unit tests drive units alone. The bound
 checkers of ``rtl/sva`` name internal signals too and are left out.
 
+Layout checks
+-------------
+
+``make drc`` and ``make lvs`` run the PDK's KLayout decks on the GDS of
+``make pnr``, or on the layout that ``LAYOUT_GDS`` names (with
+``LAYOUT_NETLIST`` and ``LAYOUT_DEF`` for LVS). They run once per release,
+outside CI, and each deck is stopped after two hours
+(``LAYOUT_CHECK_TIMEOUT``).
+
+Before DRC, ``syn/gds_check.py`` checks that the merged GDS holds a layout
+for every cell and macro that the top cell places, because a cell that the
+flow knew only from its LEF view arrives empty and gives false opens in LVS.
+The flow writes pin shapes on datatype 2, where the deck reads pins. DRC runs
+the main rule set in deep mode in one process, because a run split by table
+(``--mp``) derives the layers again in every part. ``DRC_DECKS`` adds the
+density rules (``density``) and the extra rule set (``sg13g2_maximal``).
+``syn/layout_check.py`` prints the violations per rule and fails on a
+violation, a missing report or a deck that did not finish. The deck writes
+its report only at the end, so for a deck that was stopped the script can
+name only the rules that the log shows as computed.
+
+LVS compares the layout with a CDL netlist that ``syn/lvs_netlist.py``
+writes from the routed Verilog netlist and the kit's CDL views of the cells
+and SRAM macros. The antenna diodes that the router added are only in the
+DEF, so they are taken from there. Every power pin goes to VDD or VSS, and
+internal nets get plain names. Fill cells hold no devices and are left out.
+
+A probe layout of one inverter and a Metal1 line 0.1 um wide failed
+``make drc`` on rule M1.a alone, so the check can fail.
+
 Sign-off
 --------
 
@@ -1163,6 +1208,9 @@ Sign-off
    synth           the full design synthesized and timed                               outside CI, now
    eq              synthesized netlist equal to the RTL, routed netlist equal to it    outside CI, now
    gls             eight top-level tests on the gate netlist from unknown values       outside CI, now
+   gls-routed      the same tests on the routed netlist, outputs held to the RTL       outside CI, now
+   drc             the PDK's DRC deck on the GDS, no violation                         outside CI, once
+   lvs             the PDK's LVS deck, layout and routed netlist match                 outside CI, once
    pnr             routed, setup slack of at least 0 at the slow corner and hold       outside CI, now
                    slack of at least 0 at the fast corner with extracted parasitics,
                    no router DRC violation
