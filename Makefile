@@ -764,6 +764,7 @@ $(EQ_DIR)/kz_top_routed/result:
 # cam_quarter cannot run here.
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_TIMEOUT ?= 3600
+GLS_JOBS ?= 2
 GLS_TESTS ?= raw_random lzss_windows ts_lzss_segments migrate_retry cold_read q_deny_open q_flush q_accept
 GLS_NETLIST := $(GLS_DIR)/synth/kz_top.v
 GLS_LIST := $(GLS_DIR)/files.f
@@ -798,7 +799,7 @@ endef
 gls: filelists-check synth-pdk-check
 	@rm -rf $(GLS_DIR)
 	@$(MAKE) --no-print-directory $(GLS_LIST)
-	@$(MAKE) --no-print-directory -j2 $(GLS_TESTS:%=$(GLS_DIR)/%/result)
+	@$(MAKE) --no-print-directory -j$(GLS_JOBS) $(GLS_TESTS:%=$(GLS_DIR)/%/result)
 	@$(call gls_summary,$(GLS_DIR))
 
 $(GLS_NETLIST):
@@ -830,7 +831,7 @@ gls-routed: filelists-check synth-pdk-check
 	@test -f $(GLS_ROUTED_NETLIST) || { echo "$(GLS_ROUTED_NETLIST) is missing, run pnr or set GLS_ROUTED_NETLIST"; exit 1; }
 	@rm -rf $(GLS_ROUTED_DIR)
 	@$(MAKE) --no-print-directory $(GLS_ROUTED_LIST)
-	@$(MAKE) --no-print-directory -j2 $(GLS_TESTS:%=$(GLS_ROUTED_DIR)/%/result)
+	@$(MAKE) --no-print-directory -j$(GLS_JOBS) $(GLS_TESTS:%=$(GLS_ROUTED_DIR)/%/result)
 	@$(call gls_summary,$(GLS_ROUTED_DIR))
 
 # The netlist and the RTL top are copied under new module names, and a copy
