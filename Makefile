@@ -624,6 +624,7 @@ KLAYOUT_TECH = $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech
 DRC_DIR := $(BUILD_DIR)/drc
 DRC_DECKS ?= main
 DRC_CORES ?= 3
+DRC_TABLES ?=
 LVS_DIR := $(BUILD_DIR)/lvs
 
 # drc_deck(deck) gives the options of the kit's runner for one deck.
@@ -631,7 +632,32 @@ drc_deck = $(if $(filter main,$(1)),--mp=1 --run_mode=deep --disable_extra_rules
            $(if $(filter density,$(1)),--density_only --density_thr=$(DRC_CORES), \
            $(if $(filter sg13g2_maximal,$(1)),--mp=1 --run_mode=deep --no_density --no_feol --no_beol --no_offgrid --no_angle --no_recommended,$(error unknown DRC deck $(1)))))
 
-.PHONY: drc lvs
+# DRC_TABLES runs the main deck on those tables alone, in the folder tables.
+# The kit's runner names its report after the tables, which makes too long a
+# file name for a long list, so KLayout gets the runner's switches directly.
+# Tables other than nwell and nbulay skip the deck's full-chip well
+# connectivity.
+DRC_SWITCHES = threads=$(DRC_CORES) run_mode=deep precheck_drc=false disable_extra_rules=true \
+  no_feol=true no_beol=true no_forbidden=true no_pin=true density=false density_sanity=false \
+  no_recommended=false no_offgrid=$(if $(filter offgrid,$(DRC_TABLES)),false,true) \
+  no_angle=$(if $(filter angle,$(DRC_TABLES)),false,true) topcell=kz_top \
+  drc_json_default=$(KLAYOUT_TECH)/drc/rule_decks/sg13g2_tech_default.json \
+  drc_json=$(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/python/sg13g2_pycell_lib/sg13g2_tech_mod.json
+
+.PHONY: drc drc-tables lvs
+drc-tables:
+	@test -n "$(DRC_TABLES)" || { echo "DRC_TABLES names no table"; exit 1; }
+	@test -f $(LAYOUT_GDS) || { echo "$(LAYOUT_GDS) is missing, run pnr or set LAYOUT_GDS"; exit 1; }
+	@rm -rf $(DRC_DIR)/tables
+	@mkdir -p $(DRC_DIR)/tables
+	@start=$$(date +%s); \
+	nice -n 5 timeout -k 60 $(LAYOUT_CHECK_TIMEOUT) klayout -b -r $(KLAYOUT_TECH)/drc/ihp-sg13g2.drc \
+	  $(foreach switch,$(DRC_SWITCHES),-rd $(switch)) -rd input=$(abspath $(LAYOUT_GDS)) \
+	  -rd report=$(abspath $(DRC_DIR))/tables/kz_top_tables.lyrdb -rd log=$(abspath $(DRC_DIR))/tables/kz_top_tables.log \
+	  -rd tables="$(DRC_TABLES)" > $(DRC_DIR)/tables/run.log 2>&1; \
+	echo "the deck ended with status $$? after $$(( $$(date +%s) - start )) s"
+	@python3 syn/layout_check.py drc $(DRC_DIR)/tables --deck main
+
 drc:
 	@test -f $(LAYOUT_GDS) || { echo "$(LAYOUT_GDS) is missing, run pnr or set LAYOUT_GDS"; exit 1; }
 	@rm -rf $(DRC_DIR)

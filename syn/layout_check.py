@@ -32,13 +32,22 @@ def drc_counts(report):
     return counts
 
 
+# The runner names a main run after its tables, so main is whatever is not another deck.
+def is_deck(stem, deck):
+    if stem.startswith("drc_run_") or stem == "run":
+        return False
+    if deck == "main":
+        return not stem.endswith(("_density", "_sg13g2_maximal", "_antenna"))
+    return stem.endswith(f"_{deck}")
+
+
 def check_drc(run_dir, decks):
     failures = []
     total = 0
     rules = 0
     for deck in decks:
-        logs = sorted(run_dir.glob(f"*_{deck}.log"))
-        reports = sorted(run_dir.glob(f"*_{deck}.lyrdb"))
+        logs = [log for log in sorted(run_dir.glob("*.log")) if is_deck(log.stem, deck)]
+        reports = [report for report in sorted(run_dir.glob("*.lyrdb")) if is_deck(report.stem, deck)]
         if not logs:
             failures.append(f"{deck}: no log in {run_dir}")
             continue
