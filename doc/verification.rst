@@ -1136,6 +1136,9 @@ fault inside the routed netlist is found only where it reaches an output.
    RTL                                    ``kz_cam`` in 56 s, the others within 25 s
    eight gate-level tests                 all passed, 8 s (``q_deny_open``) to 154 s      ``make gls``
                                           (``cold_read``) each
+   eight gate-level tests on the routed   all passed, 56 s (``q_deny_open``) to 1,017 s   ``make gls-routed``
+   netlist beside the RTL                 (``raw_random``) each                           (one test at a
+                                                                                          time)
    =====================================  ==============================================  ================
 
 The times were taken on a shared machine. The whole-design
@@ -1150,7 +1153,15 @@ The unit netlists of ``make synth-units`` are built from each unit's files
 alone, so ``eq-units`` does not prove the netlist that is laid out, and the
 reset synchronizer and clock gates that ``kz_top`` holds itself are in no
 unit. A copy of the gate netlist with one read data bit of the slave driven
-unknown failed ``q_deny_open`` on the watch, so the watch can fail.
+unknown failed ``q_deny_open`` on the watch, so the watch can fail. A copy
+of the routed netlist with the drivers of ``s_axi_rdata_o[0]`` and
+``s_axi_rdata_o[1]`` swapped (a deliberate test bug) failed ``q_deny_open``
+on the port comparison with the RTL copy, so that comparison can fail too.
+The routed runs were made on the layout of the RTL as it stood at the start
+of this release's last layout run (the same RTL as this release), with one
+test at a time on a machine whose load average was between 30 and 90, which
+is most of the spread in their times. The routed netlist holds no antenna
+diodes, fill or tap cells, as the flow leaves them out of its Verilog.
 
 Tests that read a net inside a unit cannot run on the netlist:
 ``cam_quarter`` counts the CAM's enabled comparator banks through a probe
