@@ -1137,8 +1137,7 @@ fault inside the routed netlist is found only where it reaches an output.
    eight gate-level tests                 all passed, 8 s (``q_deny_open``) to 154 s      ``make gls``
                                           (``cold_read``) each
    eight gate-level tests on the routed   all passed, 56 s (``q_deny_open``) to 1,017 s   ``make gls-routed``
-   netlist beside the RTL                 (``raw_random``) each                           (one test at a
-                                                                                          time)
+   netlist beside the RTL                 (``raw_random``) each
    =====================================  ==============================================  ================
 
 The times were taken on a shared machine. The whole-design
@@ -1157,11 +1156,12 @@ unknown failed ``q_deny_open`` on the watch, so the watch can fail. A copy
 of the routed netlist with the drivers of ``s_axi_rdata_o[0]`` and
 ``s_axi_rdata_o[1]`` swapped (a deliberate test bug) failed ``q_deny_open``
 on the port comparison with the RTL copy, so that comparison can fail too.
-The routed runs were made on the layout of the RTL as it stood at the start
-of this release's last layout run (the same RTL as this release), with one
-test at a time on a machine whose load average was between 30 and 90, which
-is most of the spread in their times. The routed netlist holds no antenna
-diodes, fill or tap cells, as the flow leaves them out of its Verilog.
+The routed runs were made on the layout of the RTL of commit 317992c.
+``raw_random`` and ``lzss_windows`` ran two at a time while the machine's
+load average was near 90, and the others one at a time at 30 to 45, which
+explains most of the spread in their times. The routed netlist holds no
+antenna diodes, fill or tap cells, because the flow leaves them out of its
+Verilog.
 
 Tests that read a net inside a unit cannot run on the netlist:
 ``cam_quarter`` counts the CAM's enabled comparator banks through a probe
