@@ -86,6 +86,9 @@ def check_lvs(run_dir):
     logs = [log for log in sorted(run_dir.glob("*.log")) if log.name != "run.log"]
     text = "\n".join(log.read_text(errors="replace") for log in logs)
     if not logs or "LVS Total Run time" not in text:
+        stages = re.findall(r"^(\d{4}-\d\d-\d\d \d\d:\d\d:\d\d) .*?: (Starting [^\n]*)", text, re.M)
+        if stages:
+            print(f"LVS: not finished, last stage {stages[-1][1]!r} from {stages[-1][0]}")
         return [f"the LVS deck did not finish in {run_dir}"]
     seconds = float(re.search(r"LVS Total Run time ([\d.]+) seconds", text).group(1))
     if "Congratulations! Netlists match." in text:
