@@ -1198,6 +1198,52 @@ internal nets get plain names. Fill cells hold no devices and are left out.
 A probe layout of one inverter and a Metal1 line 0.1 um wide failed
 ``make drc`` on rule M1.a alone, so the check can fail.
 
+The layout that was checked is the one of ``make pnr`` on the RTL of commit
+317992c (250,082 cells, 21 SRAM macros, a die of 3,863 um square). Its GDS
+holds the layouts of all 95 cell types and all five SRAM macro types that the
+top cell places. Counted flat, Metal1 holds 122 million shapes and Metal3
+20 million. No deck finished on the whole chip within the time we had, on a
+machine whose load average stayed between 30 and 90:
+
+- The full main deck in deep mode was stopped after 43 minutes, still in its
+  layer derivations, because its nwell rules NW.b and NW.b1 extract the well
+  connectivity through every metal layer of the chip. On a region of 3% of
+  the die those two rules later took 20 minutes each.
+- Every main table except nwell and nbulay, which skips that connectivity
+  (``make drc-tables``), read the layers and derived them in 58 minutes and
+  had checked five rules (PWB.e, PWB.e1, PWB.f, PWB.f1 and Act.a) when it was
+  stopped.
+- LVS in deep mode was stopped after 86 minutes, to keep memory free for the
+  other runs, while it was still in the deck's general derivations. It
+  compared nothing.
+
+The full main deck finished on one region, from (0, 1000) to (700, 1700) um,
+which holds the die's left edge, three SRAM macros and standard cells
+(``syn/gds_clip.py``, then ``make drc`` with ``LAYOUT_GDS``). All 590 rules
+ran, in 74 minutes, and found 473 violations of 16 rules. Of these, 457 lie
+on the clip boundary or in cells that the clip cut, where the cut leaves
+narrow shapes and half contacts (Act.a, Gat.a, pSD.c1, Cnt.c, Cnt.d, Cnt.g2,
+CntB.h1, M1.a, M2.a, M3.a, M5.a, V1.a, V1.c, V2.a and V2.c). The other 16 are
+metal1_pin_Offgrid on pin shapes inside the SRAM macros' own bit line driver
+cell (``RM_IHPSG13_1P_BLDRV``), as the PDK ships it. Nothing was found in
+the routing or in an uncut cell of the region. The density rules and the
+extra rule set were started on the same region and had not finished.
+
+.. table:: Layout check results
+
+   ==================================  ============================================  ==========================
+   check                               result                                        measured by
+   ==================================  ============================================  ==========================
+   cell and macro layouts in the GDS   all 95 cell types and 5 macro types present   ``make drc``
+   main DRC deck, whole chip           stopped after 43 min in the nwell             ``make drc``
+                                       connectivity, no rule result
+   main tables without nwell and       stopped after 87 min, five rules computed,    ``make drc-tables``
+   nbulay, whole chip                  no result written
+   main DRC deck, one region of 3%     590 rules in 74 min, 16 violations inside     ``make drc`` on a clip
+                                       the PDK's SRAM macro, 457 at the clip edge
+   LVS, whole chip                     stopped after 86 min in its derivations       ``make lvs``
+   ==================================  ============================================  ==========================
+
 Sign-off
 --------
 
