@@ -861,12 +861,16 @@ gls-routed: filelists-check synth-pdk-check
 	@$(call gls_summary,$(GLS_ROUTED_DIR))
 
 # The netlist and the RTL top are copied under new module names, and a copy
-# that did not take the new name stops the run.
+# that did not take the new name stops the run. Every module of a netlist
+# that kept its hierarchy is renamed too, as the RTL copy has the same names.
 $(GLS_ROUTED_LIST):
 	@mkdir -p $(@D)
-	@sed -e 's/^module kz_top (/module kz_top_routed (/' $(GLS_ROUTED_NETLIST) > $(@D)/kz_top_routed.v
+	@grep -o '^module [A-Za-z_0-9]*' $(GLS_ROUTED_NETLIST) \
+	  | awk '{ print "s/^module " $$2 "\\b/module " $$2 "_routed/"; print "s/^\\( *\\)" $$2 " /\\1" $$2 "_routed /" }' \
+	  > $(@D)/rename.sed
+	@sed -f $(@D)/rename.sed $(GLS_ROUTED_NETLIST) > $(@D)/kz_top_routed.v
 	@sed -e 's/^module kz_top$$/module kz_top_ref/' rtl/kz_top.sv > $(@D)/kz_top_ref.sv
-	@[ $$(grep -c '^module kz_top_routed (' $(@D)/kz_top_routed.v) -eq 1 ] \
+	@[ $$(grep -c '^module kz_top_routed\b' $(@D)/kz_top_routed.v) -eq 1 ] \
 	  && [ $$(grep -c '^module kz_top_ref$$' $(@D)/kz_top_ref.sv) -eq 1 ] \
 	  || { echo "the netlist or the RTL top could not be renamed"; exit 1; }
 	@{ echo "+incdir+dv/tb"; echo "-f dv/model/model.f"; \
