@@ -1134,8 +1134,8 @@ fault inside the routed netlist is found only where it reaches an output.
                                           the same earlier design
    each unit's own netlist against its    all twelve proved, ``kz_tier`` in 148 s,        ``make eq-units``
    RTL                                    ``kz_cam`` in 56 s, the others within 25 s
-   eight gate-level tests                 all passed, 8 s (``q_deny_open``) to 154 s      ``make gls``
-                                          (``cold_read``) each
+   eight gate-level tests                 all passed, 37 s (``q_deny_open``) to 1,021 s   ``make gls``
+                                          (``cold_read``) each, one at a time
    eight gate-level tests on the routed   all passed, 56 s (``q_deny_open``) to 1,017 s   ``make gls-routed``
    netlist beside the RTL                 (``raw_random``) each
    =====================================  ==============================================  ================
@@ -1210,9 +1210,10 @@ machine whose load average stayed between 30 and 90:
   connectivity through every metal layer of the chip. On a region of 3% of
   the die those two rules later took 20 minutes each.
 - Every main table except nwell and nbulay, which skips that connectivity
-  (``make drc-tables``), read the layers and derived them in 58 minutes and
-  had checked five rules (PWB.e, PWB.e1, PWB.f, PWB.f1 and Act.a) when it was
-  stopped.
+  (``make drc-tables``), read the layers and derived them in 58 minutes. It
+  was stopped after 80 minutes, at rule AFil.c1, having computed six rules
+  (PWB.e, PWB.e1, PWB.f, PWB.f1, Act.a and Act.b). The deck writes its
+  report at the end, so their results are lost.
 - LVS in deep mode was stopped after 86 minutes, to keep memory free for the
   other runs, while it was still in the deck's general derivations. It
   compared nothing.
@@ -1226,8 +1227,9 @@ narrow shapes and half contacts (Act.a, Gat.a, pSD.c1, Cnt.c, Cnt.d, Cnt.g2,
 CntB.h1, M1.a, M2.a, M3.a, M5.a, V1.a, V1.c, V2.a and V2.c). The other 16 are
 metal1_pin_Offgrid on pin shapes inside the SRAM macros' own bit line driver
 cell (``RM_IHPSG13_1P_BLDRV``), as the PDK ships it. Nothing was found in
-the routing or in an uncut cell of the region. The density rules and the
-extra rule set were started on the same region and had not finished.
+the routing or in an uncut cell of the region. The extra rule set ran on
+the same region for 72 minutes without finishing and was stopped, and the
+density rules were not run.
 
 .. table:: Layout check results
 
@@ -1237,10 +1239,11 @@ extra rule set were started on the same region and had not finished.
    cell and macro layouts in the GDS   all 95 cell types and 5 macro types present   ``make drc``
    main DRC deck, whole chip           stopped after 43 min in the nwell             ``make drc``
                                        connectivity, no rule result
-   main tables without nwell and       stopped after 87 min, five rules computed,    ``make drc-tables``
+   main tables without nwell and       stopped after 80 min, six rules computed,     ``make drc-tables``
    nbulay, whole chip                  no result written
    main DRC deck, one region of 3%     590 rules in 74 min, 16 violations inside     ``make drc`` on a clip
                                        the PDK's SRAM macro, 457 at the clip edge
+   extra rule set, the same region     stopped after 72 min, no result               ``make drc``
    LVS, whole chip                     stopped after 86 min in its derivations       ``make lvs``
    ==================================  ============================================  ==========================
 
