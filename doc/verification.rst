@@ -1203,7 +1203,9 @@ The layout that was checked is the one of ``make pnr`` on the RTL of commit
 holds the layouts of all 95 cell types and all five SRAM macro types that the
 top cell places. Counted flat, Metal1 holds 122 million shapes and Metal3
 20 million. No deck finished on the whole chip within the time we had, on a
-machine whose load average stayed between 30 and 90:
+machine whose load average stayed between 30 and 90. The whole-chip runs of
+the main deck and of LVS were started by hand, with the options and the
+netlist that the targets now use:
 
 - The full main deck in deep mode was stopped after 43 minutes, still in its
   layer derivations, because its nwell rules NW.b and NW.b1 extract the well
@@ -1227,9 +1229,9 @@ narrow shapes and half contacts (Act.a, Gat.a, pSD.c1, Cnt.c, Cnt.d, Cnt.g2,
 CntB.h1, M1.a, M2.a, M3.a, M5.a, V1.a, V1.c, V2.a and V2.c). The other 16 are
 metal1_pin_Offgrid on pin shapes inside the SRAM macros' own bit line driver
 cell (``RM_IHPSG13_1P_BLDRV``), as the PDK ships it. Nothing was found in
-the routing or in an uncut cell of the region. The extra rule set ran on
-the same region for 72 minutes without finishing and was stopped, and the
-density rules were not run.
+the routing or in an uncut cell of the region. A run of the extra rule set
+on the same region was stopped after 72 minutes, 64 of them in the extra
+rules, without a result, and the density rules were not run.
 
 .. table:: Layout check results
 
@@ -1237,14 +1239,15 @@ density rules were not run.
    check                               result                                        measured by
    ==================================  ============================================  ==========================
    cell and macro layouts in the GDS   all 95 cell types and 5 macro types present   ``make drc``
-   main DRC deck, whole chip           stopped after 43 min in the nwell             ``make drc``
-                                       connectivity, no rule result
+   main DRC deck, whole chip           stopped after 43 min in its derivations,      by hand, with the
+                                       no rule result                                options of ``make drc``
    main tables without nwell and       stopped after 80 min, six rules computed,     ``make drc-tables``
    nbulay, whole chip                  no result written
    main DRC deck, one region of 3%     590 rules in 74 min, 16 violations inside     ``make drc`` on a clip
                                        the PDK's SRAM macro, 457 at the clip edge
-   extra rule set, the same region     stopped after 72 min, no result               ``make drc``
-   LVS, whole chip                     stopped after 86 min in its derivations       ``make lvs``
+   extra rule set, the same region     stopped after 72 min, no result               ``make drc`` on a clip
+   LVS, whole chip                     stopped after 86 min in its derivations       by hand, with the
+                                                                                     steps of ``make lvs``
    ==================================  ============================================  ==========================
 
 Sign-off
