@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Checks that a merged GDS holds the layout of every cell and macro that its top cell places."""
 import argparse
 import sys
 

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Writes the part of a layout inside a box, for DRC region by region."""
 import argparse
 import sys
 

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Reads the reports of the kit's DRC and LVS decks and fails on any miss."""
 import argparse
 import collections
 import pathlib

@@ -1,12 +1,4 @@
 #!/usr/bin/env python3
-"""Writes the CDL netlist that LVS compares the layout against.
-
-The routed Verilog netlist holds the logic cells and macros. The antenna
-diodes that the router added are only in the DEF, so they are taken from
-there and put on the net of a logic pin that shares their DEF net. Every
-power pin of a cell goes to VDD or VSS. Internal nets are renamed, because
-the flow's escaped names do not survive a SPICE reader.
-"""
 import argparse
 import pathlib
 import re
@@ -256,6 +248,7 @@ def main():
                 else:
                     parent[a] = b
 
+        # The flow's escaped names do not survive a SPICE reader, so internal nets get plain names.
         renamed = {}
 
         def net_of(net):
