@@ -632,6 +632,93 @@ pnr-report:
 	@python3 syn/signoff.py --logs $(PNR_LOGS) --reports $(PNR_REPORTS) | tee $(PNR_REPORTS)/signoff.txt
 
 # ==============================================================================
+# DRC AND LVS
+# ==============================================================================
+# Not part of ci. The kit's KLayout decks check the layout of pnr, or the one
+# that LAYOUT_GDS names (with LAYOUT_NETLIST and LAYOUT_DEF for LVS). Each deck
+# is stopped after LAYOUT_CHECK_TIMEOUT seconds. syn/layout_check.py prints the
+# violations per rule and fails on a violation, a missing report or a deck
+# that did not finish. DRC runs the main rule set in deep mode. DRC_DECKS can
+# add density (the fill density rules) and sg13g2_maximal (the extra rules,
+# which run on one core).
+LAYOUT_GDS ?= $(PNR_RESULTS)/6_final.gds
+LAYOUT_NETLIST ?= $(PNR_RESULTS)/6_final.v
+LAYOUT_DEF ?= $(PNR_RESULTS)/6_final.def
+LAYOUT_CHECK_TIMEOUT ?= 7200
+KLAYOUT_TECH = $(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/tech
+DRC_DIR := $(BUILD_DIR)/drc
+DRC_DECKS ?= main
+DRC_CORES ?= 3
+DRC_TABLES ?=
+LVS_DIR := $(BUILD_DIR)/lvs
+
+# drc_deck(deck) gives the options of the kit's runner for one deck.
+drc_deck = $(if $(filter main,$(1)),--mp=1 --run_mode=deep --disable_extra_rules --no_density, \
+           $(if $(filter density,$(1)),--density_only --density_thr=$(DRC_CORES), \
+           $(if $(filter sg13g2_maximal,$(1)),--mp=1 --run_mode=deep --no_density --no_feol --no_beol --no_offgrid --no_angle --no_recommended,$(error unknown DRC deck $(1)))))
+
+# DRC_TABLES runs the main deck on those tables alone, in the folder tables.
+# The kit's runner names its report after the tables, which makes too long a
+# file name for a long list, so KLayout gets the runner's switches directly.
+# Tables other than nwell and nbulay skip the deck's full-chip well
+# connectivity.
+DRC_SWITCHES = threads=$(DRC_CORES) run_mode=deep precheck_drc=false disable_extra_rules=true \
+  no_feol=true no_beol=true no_forbidden=true no_pin=true density=false density_sanity=false \
+  no_recommended=false no_offgrid=$(if $(filter offgrid,$(DRC_TABLES)),false,true) \
+  no_angle=$(if $(filter angle,$(DRC_TABLES)),false,true) topcell=kz_top \
+  drc_json_default=$(KLAYOUT_TECH)/drc/rule_decks/sg13g2_tech_default.json \
+  drc_json=$(PDK_ROOT)/ihp-sg13g2/libs.tech/klayout/python/sg13g2_pycell_lib/sg13g2_tech_mod.json
+
+.PHONY: drc drc-tables lvs
+drc-tables:
+	@test -n "$(DRC_TABLES)" || { echo "DRC_TABLES names no table"; exit 1; }
+	@test -f $(LAYOUT_GDS) || { echo "$(LAYOUT_GDS) is missing, run pnr or set LAYOUT_GDS"; exit 1; }
+	@rm -rf $(DRC_DIR)/tables
+	@mkdir -p $(DRC_DIR)/tables
+	@start=$$(date +%s); \
+	nice -n 5 timeout -k 60 $(LAYOUT_CHECK_TIMEOUT) klayout -b -r $(KLAYOUT_TECH)/drc/ihp-sg13g2.drc \
+	  $(foreach switch,$(DRC_SWITCHES),-rd $(switch)) -rd input=$(abspath $(LAYOUT_GDS)) \
+	  -rd report=$(abspath $(DRC_DIR))/tables/kz_top_tables.lyrdb -rd log=$(abspath $(DRC_DIR))/tables/kz_top_tables.log \
+	  -rd tables="$(DRC_TABLES)" > $(DRC_DIR)/tables/run.log 2>&1; \
+	echo "the deck ended with status $$? after $$(( $$(date +%s) - start )) s"
+	@python3 syn/layout_check.py drc $(DRC_DIR)/tables --deck main
+
+drc:
+	@test -f $(LAYOUT_GDS) || { echo "$(LAYOUT_GDS) is missing, run pnr or set LAYOUT_GDS"; exit 1; }
+	@rm -rf $(DRC_DIR)
+	@mkdir -p $(DRC_DIR)
+	@python3 syn/gds_check.py $(LAYOUT_GDS) --top kz_top
+	@for deck in $(DRC_DECKS); do \
+	  mkdir -p $(DRC_DIR)/$$deck; start=$$(date +%s); \
+	  nice -n 5 timeout -k 60 $(LAYOUT_CHECK_TIMEOUT) python3 $(KLAYOUT_TECH)/drc/run_drc.py \
+	    --path=$(abspath $(LAYOUT_GDS)) --topcell=kz_top --run_dir=$(abspath $(DRC_DIR))/$$deck \
+	    $$(case $$deck in main) echo "$(call drc_deck,main)";; density) echo "$(call drc_deck,density)";; \
+	      sg13g2_maximal) echo "$(call drc_deck,sg13g2_maximal)";; esac) \
+	    > $(DRC_DIR)/$$deck/run.log 2>&1; \
+	  echo "$$deck deck ended with status $$? after $$(( $$(date +%s) - start )) s"; \
+	done
+	@status=0; for deck in $(DRC_DECKS); do \
+	  python3 syn/layout_check.py drc $(DRC_DIR)/$$deck --deck $$deck || status=1; \
+	done; exit $$status
+
+lvs:
+	@for file in $(LAYOUT_GDS) $(LAYOUT_NETLIST) $(LAYOUT_DEF); do \
+	  test -f $$file || { echo "$$file is missing, run pnr or set LAYOUT_GDS, LAYOUT_NETLIST and LAYOUT_DEF"; exit 1; }; \
+	done
+	@rm -rf $(LVS_DIR)
+	@mkdir -p $(LVS_DIR)
+	@python3 syn/lvs_netlist.py --verilog $(LAYOUT_NETLIST) --def $(LAYOUT_DEF) --top kz_top \
+	  --cdl $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/cdl/sg13g2_stdcell.cdl \
+	    $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/cdl/RM_IHPSG13_*.cdl) \
+	  -o $(LVS_DIR)/kz_top.cdl
+	@start=$$(date +%s); \
+	nice -n 5 timeout -k 60 $(LAYOUT_CHECK_TIMEOUT) python3 $(KLAYOUT_TECH)/lvs/run_lvs.py \
+	  --layout=$(abspath $(LAYOUT_GDS)) --netlist=$(abspath $(LVS_DIR))/kz_top.cdl --topcell=kz_top \
+	  --run_dir=$(abspath $(LVS_DIR)) --run_mode=deep > $(LVS_DIR)/run.log 2>&1; \
+	echo "LVS deck ended with status $$? after $$(( $$(date +%s) - start )) s"
+	@python3 syn/layout_check.py lvs $(LVS_DIR)
+
+# ==============================================================================
 # EQUIVALENCE
 # ==============================================================================
 # Not part of ci. The netlist of synth is proved against the RTL in parts:
@@ -751,25 +838,43 @@ $(EQ_DIR)/kz_top_routed/result:
 # cam_quarter cannot run here.
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_TIMEOUT ?= 3600
+GLS_JOBS ?= 2
 GLS_TESTS ?= raw_random lzss_windows ts_lzss_segments migrate_retry cold_read q_deny_open q_flush q_accept
 GLS_NETLIST := $(GLS_DIR)/synth/kz_top.v
 GLS_LIST := $(GLS_DIR)/files.f
 GLS_CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                   $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v
 
+# gls_summary(folder) lists each test's result and time and fails on any miss.
+define gls_summary
+failed=0; \
+for name in $(GLS_TESTS); do \
+  result=$$(cat $(1)/$$name/result 2>/dev/null || echo FAIL); \
+  printf '%-5s %s  (%s)\n' $$result $$name "$$(cat $(1)/$$name/time 2>/dev/null)"; \
+  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
+done; \
+echo "gate-level: $$failed of $(words $(GLS_TESTS)) failed"; \
+[ $$failed -eq 0 ]
+endef
+
+# gls_test(file list, test) runs one test and leaves PASS or FAIL in result.
+define gls_test
+@mkdir -p $(@D)
+@log=$(@D)/sim.log; start=$$(date +%s); \
+nice -n 10 timeout -k 30 $(GLS_TIMEOUT) $(call SIM_RUN,$(1),kz_tb,$(call top_field,$(2),2),+TEST=$(2) $(SIM_GATE_LEVEL)) \
+  > $$log 2>&1; status=$$?; \
+echo "$$(( $$(date +%s) - start )) s" > $(@D)/time; \
+[ $$status -ne 124 ] || echo "time-out after $(GLS_TIMEOUT) s" >> $$log; \
+if [ $$status -eq 0 ] && grep -q "^TEST $(2) PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null; then \
+  echo PASS > $@; else echo FAIL > $@; fi
+endef
+
 .PHONY: gls
 gls: filelists-check synth-pdk-check
 	@rm -rf $(GLS_DIR)
 	@$(MAKE) --no-print-directory $(GLS_LIST)
-	@$(MAKE) --no-print-directory -j2 $(GLS_TESTS:%=$(GLS_DIR)/%/result)
-	@failed=0; \
-	for name in $(GLS_TESTS); do \
-	  result=$$(cat $(GLS_DIR)/$$name/result 2>/dev/null || echo FAIL); \
-	  printf '%-5s %s  (%s)\n' $$result $$name "$$(cat $(GLS_DIR)/$$name/time 2>/dev/null)"; \
-	  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
-	done; \
-	echo "gate-level: $$failed of $(words $(GLS_TESTS)) failed"; \
-	[ $$failed -eq 0 ]
+	@$(MAKE) --no-print-directory -j$(GLS_JOBS) $(GLS_TESTS:%=$(GLS_DIR)/%/result)
+	@$(call gls_summary,$(GLS_DIR))
 
 $(GLS_NETLIST):
 	@mkdir -p $(@D)
@@ -783,14 +888,47 @@ $(GLS_LIST): $(GLS_NETLIST)
 	     dv/tb/kz_tb.sv; } > $@
 
 $(GLS_TESTS:%=$(GLS_DIR)/%/result): $(GLS_DIR)/%/result: $(GLS_LIST)
+	$(call gls_test,$(GLS_LIST),$*)
+
+# gls-routed runs the same tests on the routed netlist of pnr, or on the one
+# that GLS_ROUTED_NETLIST names. That netlist is flat, so dv/gls/kz_gls_routed_top.sv
+# takes the place of kz_top: the netlist drives the ports, and a copy of the RTL
+# runs beside it on the same inputs. The frame monitor and the rate counters read
+# the unit ports of that copy, and every output of the netlist is compared with
+# the copy after the reset. The watch is bound to the stand-in as before.
+GLS_ROUTED_DIR := $(BUILD_DIR)/gls_routed
+GLS_ROUTED_NETLIST ?= $(PNR_RESULTS)/6_final.v
+GLS_ROUTED_LIST := $(GLS_ROUTED_DIR)/files.f
+
+.PHONY: gls-routed
+gls-routed: filelists-check synth-pdk-check
+	@test -f $(GLS_ROUTED_NETLIST) || { echo "$(GLS_ROUTED_NETLIST) is missing, run pnr or set GLS_ROUTED_NETLIST"; exit 1; }
+	@rm -rf $(GLS_ROUTED_DIR)
+	@$(MAKE) --no-print-directory $(GLS_ROUTED_LIST)
+	@$(MAKE) --no-print-directory -j$(GLS_JOBS) $(GLS_TESTS:%=$(GLS_ROUTED_DIR)/%/result)
+	@$(call gls_summary,$(GLS_ROUTED_DIR))
+
+# The netlist and the RTL top are copied under new module names, and a copy
+# that did not take the new name stops the run. Every module of a netlist
+# that kept its hierarchy is renamed too, as the RTL copy has the same names.
+$(GLS_ROUTED_LIST):
 	@mkdir -p $(@D)
-	@log=$(@D)/sim.log; start=$$(date +%s); \
-	nice -n 10 timeout -k 30 $(GLS_TIMEOUT) $(call SIM_RUN,$(GLS_LIST),kz_tb,$(call top_field,$*,2),+TEST=$* $(SIM_GATE_LEVEL)) \
-	  > $$log 2>&1; status=$$?; \
-	echo "$$(( $$(date +%s) - start )) s" > $(@D)/time; \
-	[ $$status -ne 124 ] || echo "time-out after $(GLS_TIMEOUT) s" >> $$log; \
-	if [ $$status -eq 0 ] && grep -q "^TEST $* PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null; then \
-	  echo PASS > $@; else echo FAIL > $@; fi
+	@grep -o '^module [A-Za-z_0-9]*' $(GLS_ROUTED_NETLIST) \
+	  | awk '{ print "s/^module " $$2 "\\b/module " $$2 "_routed/"; print "s/^\\( *\\)" $$2 " /\\1" $$2 "_routed /" }' \
+	  > $(@D)/rename.sed
+	@sed -f $(@D)/rename.sed $(GLS_ROUTED_NETLIST) > $(@D)/kz_top_routed.v
+	@sed -e 's/^module kz_top$$/module kz_top_ref/' rtl/kz_top.sv > $(@D)/kz_top_ref.sv
+	@[ $$(grep -c '^module kz_top_routed\b' $(@D)/kz_top_routed.v) -eq 1 ] \
+	  && [ $$(grep -c '^module kz_top_ref$$' $(@D)/kz_top_ref.sv) -eq 1 ] \
+	  || { echo "the netlist or the RTL top could not be renamed"; exit 1; }
+	@{ echo "+incdir+dv/tb"; echo "-f dv/model/model.f"; \
+	   grep -v '^rtl/kz_top.sv$$' $(RTL_LIST); \
+	   printf '%s\n' $(@D)/kz_top_ref.sv dv/tb/kz_tb_if.sv dv/tb/kz_tb_pkg.sv $(GLS_CELL_MODELS) \
+	     dv/gls/kz_gls_sram.sv $(@D)/kz_top_routed.v dv/gls/kz_gls_routed_top.sv dv/gls/kz_gls_watch.sv \
+	     dv/tb/kz_tb_frame_probe.sv dv/tb/kz_tb.sv; } > $@
+
+$(GLS_TESTS:%=$(GLS_ROUTED_DIR)/%/result): $(GLS_ROUTED_DIR)/%/result: $(GLS_ROUTED_LIST)
+	$(call gls_test,$(GLS_ROUTED_LIST),$*)
 
 # ==============================================================================
 # PROTOCOL MODELS

@@ -1191,6 +1191,21 @@ and memory starts unknown, and only the reset port clears them. A watch
 bound to the top fails the test when a control output is unknown after the
 reset, or a bus is unknown while its valid is high.
 
+``make gls-routed`` runs the same eight tests on the routed netlist of
+``make pnr``, or on the one that ``GLS_ROUTED_NETLIST`` names. That netlist
+is flat, with the clock tree and the buffers of the layout, and has no unit
+ports. A stand-in for ``kz_top`` (``dv/gls/kz_gls_routed_top.sv``) drives
+the ports from the netlist and runs a copy of the RTL beside it on the same
+inputs. The frame monitor and the rate counters read the unit ports of that
+copy. After the reset, every control output of the netlist is compared with
+the copy in every cycle, and every bus while the copy marks it valid. A bit
+that the copy leaves unknown is not compared. The watch is bound to the
+stand-in, so an unknown output of the netlist still fails the test, and the
+read-back checks against the reference model read the netlist's slave port
+as before. The frame monitor's checks of the hot tier's write port and the
+tier table's commit port then apply to the RTL copy, not to the netlist. A
+fault inside the routed netlist is found only where it reaches an output.
+
 .. table:: Gate-level tests
 
    ==================  ======================================
@@ -1219,8 +1234,10 @@ reset, or a bus is unknown while its valid is high.
    synthesis
    each unit's own netlist against its    all twelve proved, ``kz_tier`` in 148 s,        ``make eq-units``
    RTL                                    ``kz_cam`` in 56 s, the others within 25 s
-   eight gate-level tests                 all passed, 8 s (``q_deny_open``) to 154 s      ``make gls``
-                                          (``cold_read``) each
+   eight gate-level tests                 all passed, 37 s (``q_deny_open``) to 1,021 s   ``make gls``
+                                          (``cold_read``) each, one at a time
+   eight gate-level tests on the routed   all passed, 56 s (``q_deny_open``) to 1,017 s   ``make gls-routed``
+   netlist beside the RTL                 (``raw_random``) each
    =====================================  ==============================================  ================
 
 The times were taken on a shared machine, with the layout of ``make pnr``
@@ -1249,11 +1266,102 @@ The unit netlists of ``make synth-units`` are built from each unit's files
 alone, so ``eq-units`` does not prove the netlist that is laid out.
 A copy of the gate netlist with one read data bit of the slave driven
 unknown failed ``q_deny_open`` on the watch, so the watch can fail.
+A copy of the routed netlist with the drivers of ``s_axi_rdata_o[0]`` and
+``s_axi_rdata_o[1]`` swapped (a deliberate test bug) failed ``q_deny_open``
+on the port comparison with the RTL copy, so that comparison can fail too.
+The routed runs were made on the layout of the RTL of commit 317992c.
+``raw_random`` and ``lzss_windows`` ran two at a time while the machine's
+load average was near 90, and the others one at a time at 30 to 45, which
+explains most of the spread in their times. The routed netlist holds no
+antenna diodes, fill or tap cells, because the flow leaves them out of its
+Verilog.
 
 Tests that read a net inside a unit cannot run on the netlist:
 ``cam_quarter`` counts the CAM's enabled comparator banks through a probe
 bound into ``kz_cam``, and the unit tests drive units alone. The bound
 checkers of ``rtl/sva`` name internal signals too and are left out.
+
+Layout checks
+-------------
+
+``make drc`` and ``make lvs`` run the PDK's KLayout decks on the GDS of
+``make pnr``, or on the layout that ``LAYOUT_GDS`` names (with
+``LAYOUT_NETLIST`` and ``LAYOUT_DEF`` for LVS). They run once per release,
+outside CI, and each deck is stopped after two hours
+(``LAYOUT_CHECK_TIMEOUT``).
+
+Before DRC, ``syn/gds_check.py`` checks that the merged GDS holds a layout
+for every cell and macro that the top cell places, because a cell that the
+flow knew only from its LEF view arrives empty and gives false opens in LVS.
+The flow writes pin shapes on datatype 2, where the deck reads pins. DRC runs
+the main rule set in deep mode in one process, because a run split by table
+(``--mp``) derives the layers again in every part. ``DRC_DECKS`` adds the
+density rules (``density``) and the extra rule set (``sg13g2_maximal``).
+``syn/layout_check.py`` prints the violations per rule and fails on a
+violation, a missing report or a deck that did not finish. The deck writes
+its report only at the end, so for a deck that was stopped the script can
+name only the rules that the log shows as computed.
+
+LVS compares the layout with a CDL netlist that ``syn/lvs_netlist.py``
+writes from the routed Verilog netlist and the kit's CDL views of the cells
+and SRAM macros. The antenna diodes that the router added are only in the
+DEF, so they are taken from there. Every power pin goes to VDD or VSS, and
+internal nets get plain names. Fill cells hold no devices and are left out.
+
+A probe layout of one inverter and a Metal1 line 0.1 um wide failed
+``make drc`` on rule M1.a alone, so the check can fail.
+
+The layout that was checked is the one of ``make pnr`` on the RTL of commit
+317992c (250,082 cells, 21 SRAM macros, a die of 3,863 um square). Its GDS
+holds the layouts of all 95 cell types and all five SRAM macro types that the
+top cell places. Counted flat, Metal1 holds 122 million shapes and Metal3
+20 million. No deck finished on the whole chip within the time we had, on a
+machine whose load average stayed between 30 and 90. The whole-chip runs of
+the main deck and of LVS were started by hand, with the options and the
+netlist that the targets now use:
+
+- The full main deck in deep mode was stopped after 43 minutes, still in its
+  layer derivations, because its nwell rules NW.b and NW.b1 extract the well
+  connectivity through every metal layer of the chip. On a region of 3% of
+  the die those two rules later took 20 minutes each.
+- Every main table except nwell and nbulay, which skips that connectivity
+  (``make drc-tables``), read the layers and derived them in 58 minutes. It
+  was stopped after 80 minutes, at rule AFil.c1, having computed six rules
+  (PWB.e, PWB.e1, PWB.f, PWB.f1, Act.a and Act.b). The deck writes its
+  report at the end, so their results are lost.
+- LVS in deep mode was stopped after 86 minutes, to keep memory free for the
+  other runs, while it was still in the deck's general derivations. It
+  compared nothing.
+
+The full main deck finished on one region, from (0, 1000) to (700, 1700) um,
+which holds the die's left edge, three SRAM macros and standard cells
+(``syn/gds_clip.py``, then ``make drc`` with ``LAYOUT_GDS``). All 590 rules
+ran, in 74 minutes, and found 473 violations of 16 rules. Of these, 457 lie
+on the clip boundary or in cells that the clip cut, where the cut leaves
+narrow shapes and half contacts (Act.a, Gat.a, pSD.c1, Cnt.c, Cnt.d, Cnt.g2,
+CntB.h1, M1.a, M2.a, M3.a, M5.a, V1.a, V1.c, V2.a and V2.c). The other 16 are
+metal1_pin_Offgrid on pin shapes inside the SRAM macros' own bit line driver
+cell (``RM_IHPSG13_1P_BLDRV``), as the PDK ships it. Nothing was found in
+the routing or in an uncut cell of the region. A run of the extra rule set
+on the same region was stopped after 72 minutes, 64 of them in the extra
+rules, without a result, and the density rules were not run.
+
+.. table:: Layout check results
+
+   ==================================  ============================================  ==========================
+   check                               result                                        measured by
+   ==================================  ============================================  ==========================
+   cell and macro layouts in the GDS   all 95 cell types and 5 macro types present   ``make drc``
+   main DRC deck, whole chip           stopped after 43 min in its derivations,      by hand, with the
+                                       no rule result                                options of ``make drc``
+   main tables without nwell and       stopped after 80 min, six rules computed,     ``make drc-tables``
+   nbulay, whole chip                  no result written
+   main DRC deck, one region of 3%     590 rules in 74 min, 16 violations inside     ``make drc`` on a clip
+                                       the PDK's SRAM macro, 457 at the clip edge
+   extra rule set, the same region     stopped after 72 min, no result               ``make drc`` on a clip
+   LVS, whole chip                     stopped after 86 min in its derivations       by hand, with the
+                                                                                     steps of ``make lvs``
+   ==================================  ============================================  ==========================
 
 Sign-off
 --------
@@ -1282,6 +1390,9 @@ Sign-off
    eq              synthesized netlist equal to the RTL, routed netlist equal to it    outside CI, now
    eq-units        each unit's own netlist equal to its RTL                            outside CI, now
    gls             eight top-level tests on the gate netlist from unknown values       outside CI, now
+   gls-routed      the same tests on the routed netlist, outputs held to the RTL       outside CI, now
+   drc             the PDK's DRC deck on the GDS, no violation                         outside CI, once
+   lvs             the PDK's LVS deck, layout and routed netlist match                 outside CI, once
    pnr             routed, setup slack of at least 0 at the slow corner and hold       outside CI, now
                    slack of at least 0 at the fast corner with extracted parasitics,
                    no router DRC violation
