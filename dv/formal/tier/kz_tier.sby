@@ -3,11 +3,13 @@
 # of kz_tier_lemma.svh, none of them assumed. The burst engine is cut out and stands as the model of its
 # contract in the harness, which is the only assumption. The cover task runs a directed environment
 # (KZ_TIER_COVER), and the deep task adds the covers that need about twice its depth (KZ_TIER_DEEP, not in CI).
-# The bugs task is the bounded run that planted.py uses on copies with planted bugs.
+# The evict task ends in FAIL when its trace reaches an eviction (KZ_TIER_REACH, not in CI). The bugs task
+# is the bounded run that planted.py uses on copies with planted bugs.
 [tasks]
 prove
 cover
 deep
+evict
 bugs
 
 [options]
@@ -17,6 +19,8 @@ cover: mode cover
 cover: depth 26
 deep: mode cover
 deep: depth 56
+evict: mode bmc
+evict: depth 56
 bugs: mode bmc
 bugs: depth 26
 multiclock off
@@ -25,15 +29,18 @@ multiclock off
 prove: smtbmc bitwuzla
 cover: btor btormc
 deep: btor btormc
+evict: abc bmc3
 bugs: abc bmc3
 
 [script]
 prove: read_slang -D FORMAL --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
 bugs: read_slang -D FORMAL --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
 cover: read_slang -D FORMAL -D KZ_TIER_COVER --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
+evict: read_slang -D FORMAL -D KZ_TIER_COVER -D KZ_TIER_REACH --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
 deep: read_slang -D FORMAL -D KZ_TIER_COVER -D KZ_TIER_DEEP --top kz_tier_formal -f rtl/kz_top.f sg13g2_lgcp_1.sv kz_tier_formal.sv
 hierarchy -top kz_tier_formal
 proc
+evict: chformal -remove -assert c:*_a c:*_l
 cutpoint w:u_mig.u_axi.* w:u_mig.u_axi.*_i %d w:u_mig.u_axi.rst_ni %d w:u_mig.frame_ready w:u_mig.start_valid w:u_mig.start_slot w:u_mig.start_last w:u_mig.skip_valid w:u_mig.resp_valid w:u_mig.resp_slot w:u_mig.resp_ok w:u_mig.axi_idle
 prep -top kz_tier_formal
 

@@ -680,4 +680,14 @@ module kz_tier_formal
   cover property (@(posedge clk_i) rst_ni && relink);
 `endif
 
+`ifdef KZ_TIER_REACH
+  // An eviction written as a failing assertion for a bounded run, which
+  // reaches that depth sooner than the cover task. Every answer is OKAY, and
+  // the task removes the other assertions.
+  reach_m :
+  assume property (@(posedge clk_i) !resp || resp_ok);
+  evict_target :
+  assert property (@(posedge clk_i) !(rst_ni && u_mig.evict_done));
+`endif
+
 endmodule
