@@ -997,15 +997,20 @@ a commit that retires a COLD frame at step 24, and ``make
 build/formal/kz_tier_cover/status`` took 74 s and 91 s (38 s and 43 s of
 process time). With the CAM proof, ``time make formal`` took 8 min 27 s
 with the four tasks one after the other (4 min 15 s of user time), and
-``make -j`` runs them side by side. The
-deep task (``deep``, depth 56, outside CI) adds the covers of a second
-swap, a placement that wraps to block 0, an eviction, and a link of a list
-node that was linked and unlinked before. In one run of that task the
-second swap was reached at step 32, and the other three were not reached
-by step 35 after 20 minutes, when the run was stopped. Their shortest
+``make -j`` runs them side by side.
+
+The deep task (``deep``, depth 56, outside CI) adds the covers of a
+second swap, a placement that wraps to block 0, an eviction, and a link of
+a list node that was linked and unlinked before. In one run of these
+covers with ``btor btormc`` the second swap was reached at step 32, and the
+other three were not reached by step 35 after 20 minutes, when the run was
+stopped. Their shortest
 traces take two frames through their swaps and place a third over one of
-them, about 45 to 52 cycles, so their reachability in this configuration
-is not shown.
+them. The ``evict`` task (outside CI) writes the eviction as a failing
+assertion for ``abc bmc3``, with every answer OKAY and the other
+assertions removed, and it ends in FAIL when it reaches one. In its run
+``abc bmc3`` reached an eviction at step 54 after 768 s.
+The wrap and the relink are not shown reachable in this configuration.
 
 The hot tier's link table, the page reads and the master port are outside
 the proof, and so is the cold frames' ownership of their blocks once they
