@@ -1009,7 +1009,8 @@ traces take two frames through their swaps and place a third over one of
 them. The ``evict`` task (outside CI) writes the eviction as a failing
 assertion for ``abc bmc3``, with every answer OKAY and the other
 assertions removed, and it ends in FAIL when it reaches one. In its run
-``abc bmc3`` reached an eviction at step 54 after 768 s.
+``abc bmc3`` reached an eviction at step 54 after 768 s, and SymbiYosys
+was still replaying the trace to write it out 5 minutes later.
 The wrap and the relink are not shown reachable in this configuration.
 
 The hot tier's link table, the page reads and the master port are outside
