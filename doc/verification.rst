@@ -889,7 +889,7 @@ parameters allow, where simulation misses most easily:
   which every table write is a step of the entry states of the
   specification, a COLD entry follows an OKAY answer to every burst of the
   frame, and hot pages are freed only after that swap and are never held by
-  two entries (bounded, see below),
+  two entries (by k-induction, see below),
 - the CAM's longest and nearest choice against a brute-force search of a
   16-byte window.
 
