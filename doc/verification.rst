@@ -663,11 +663,11 @@ A match never runs past a record end in LZSS or a segment end in TS+LZSS,
 so a boundary inside a match is a fault that the comparison with the model
 catches. The boundary bins therefore count matches that end exactly on one.
 
-``make cover-points`` builds the testbench in Verilator with
-``--coverage-user``, runs the cover set of tests (``COVER_TESTS``), each
-with its own data file, merges the files and lists every bin as hit or
-missed with ``util/cover_bins.py``. The listing is kept in
-``build/cover/bins.txt`` and ends with the count of bins hit. The target
+``make cover-points`` runs the cover set of tests (``COVER_TESTS``) in
+Verilator, from the build that ``make coverage`` uses, merges their data
+files and lists every bin as hit or missed with ``util/cover_bins.py``. The
+listing is kept in ``build/verilator/cover-bins.txt`` and ends with the count
+of bins hit. The target
 fails when a test fails that is not a known issue, the data cannot be read,
 a covergroup of ``kz_coverage`` has no data, or a bin is missed without its
 reason in the table below. The cover set of 38 tests hits 164 of the 181
@@ -742,10 +742,11 @@ in Verilator. ``make coverage`` builds the top-level testbench and each unit
 testbench with ``--coverage-line`` and ``--coverage-user``, with the checkers
 bound as in the simulator, and runs every top-level test of the tests list
 and every unit test once on its fixed seed. Top-level tests start from random
-flop and memory values as in ``test-verilator``, and unit tests from zero.
-Each run writes its own data file. ``util/coverage.py`` merges them
-with ``verilator_coverage`` into ``build/coverage/merged.dat``, which the
-cover point report reads too, and writes an lcov file beside it.
+flop and memory values, and unit tests from zero. The same builds serve
+``test-verilator`` and ``cover-points``. Each run writes its own data file
+in ``build/verilator/run``. ``util/coverage.py`` merges them with
+``verilator_coverage`` into ``build/verilator/merged.dat``, which the cover
+point report reads too, and writes an lcov file beside it.
 
 Verilator places a line point on each block of statements in a procedural
 block or a function, and a branch point on each arm of an ``if`` and of a
@@ -1154,7 +1155,7 @@ Sign-off
    elab            no unintended latch, loop, undriven or multiply driven net          CI, now
    test            unit and top-level tests, assertions on, targets measured           CI, now
    test-verilator  twelve top-level tests run in Verilator from a random start         CI, now
-   coverage        90% of lines and branches, required cover point bins hit            outside CI, now
+   coverage        90% of lines and branches, required cover point bins hit            CI, now
    cover-points    covergroup bins of the cover set, each hit or missed with a reason  outside CI, now
    formal          the SymbiYosys proofs above (the CAM choice and tier ownership      CI, now
                    proofs exist)
@@ -1169,10 +1170,63 @@ Sign-off
    ==============  ==================================================================  ================
 
 Every lint waiver and coverage exclusion carries its reason. Every unit
-now runs at the top level, and CI runs ``lint``, ``elab``, ``test``,
-``test-verilator``, ``mutants`` and ``formal``. ``coverage`` stays outside
-CI for now, because a run from scratch at four jobs took 28 minutes on the
-eight-core build machine, while other work held its load average between 30
-and 50. CI aims at half an hour. A release has every feature built and
-no known data corruption or hang. The tools that run each target are
-listed under ``tools/``.
+now runs at the top level. A release has every feature built and no known
+data corruption or hang. The tools that run each target are listed under
+``tools/``.
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make ci`` runs ``lint``, ``elab``, ``crc-tables``, ``ts-bits``,
+``mutants``, ``formal``, ``coverage``, ``test-verilator``,
+``gate-check-ci`` and ``test``, and fails when any of them fails. The
+stages run side by side under one make with ``JOBS`` job slots (the number
+of cores unless set), and the makes below it and the mutation runs take
+their slots from it, so the machine is never asked for more than ``JOBS``
+jobs, apart from the threads of a synthesis or proof tool. No check is
+dropped or shortened to save time. ``cover-points`` is not run, because
+``coverage`` lists the bins of every test.
+
+The longest work starts first. ``formal`` and ``coverage`` are started
+ahead of ``test``, and ``test`` starts the tests named in ``TEST_SLOW``
+first, longest first by CPU time. Each test leaves its wall and CPU seconds
+in the file ``time`` of its folder, from which the list is kept. Inside
+``coverage``, the Verilator build of the top-level testbench comes first and
+``VL_SLOW`` orders its runs. ``test-verilator`` waits for ``coverage`` and
+reports its twelve tests from the runs of that stage, which ran every test
+from the same build.
+
+Each stage writes its output to ``build/ci/<stage>.log``. Once every stage
+has ended, the logs are printed in the order above, then a table of the
+result, wall time and CPU time of each stage, and the test summary last, so
+that its closing line ends the CI log. Every stage can still be run alone.
+
+We timed each stage alone on the shared build machine, with the shell's
+``time`` around its own make target. Other work held the load average
+between 25 and 90, so only the CPU times below mean something.
+
+.. table:: CPU time of the CI stages, each measured by its own make target
+
+   ==============  ===========  =====================================================
+   stage           CPU time     note
+   ==============  ===========  =====================================================
+   lint            23 s
+   elab            1 s
+   crc-tables      28 s
+   ts-bits         65 s
+   mutants         553 s
+   formal          255 s        four proof tasks
+   coverage        3,340 s      the top-level build about 550 s, the 115 runs 822 s,
+                                the unit builds (then optimized) and the report the
+                                rest
+   gate-check-ci   272 s
+   test            2,317 s      116 tests, the longest ``ts_bits_streams`` with 167 s
+                                and ``idle_activity`` with about 250 s
+   ==============  ===========  =====================================================
+
+Together they take about 115 minutes of CPU time, so CI needs at least 15
+minutes on eight cores of its own and about an hour on two. The longest
+chain of jobs is in ``coverage``: 26 s to write the C++ of the top-level
+testbench, its compilation, and then ``ts_bits_streams``, which takes 209 s
+of CPU time in Verilator. That chain is far shorter than the total divided
+by eight, so the sum of the jobs, not their order, sets the time of CI.
