@@ -264,8 +264,11 @@ known_reason = sed -e 's/\#.*//' $(KNOWN_ISSUES) 2>/dev/null | awk -v name=$(1) 
 # Verilator writes the C++ and its make file, and the C++ is compiled by a
 # make below this one, so that the compilers take job slots like the runs.
 # The C++ is joined into a few large files, because each of the 550 files of
-# the top-level testbench reads the same headers again: compiled one by one
-# they took several times the CPU time of eight groups.
+# the top-level testbench reads the same headers again, and compiled one by
+# one they took several times the CPU time of eight groups. The unit
+# testbenches are compiled without optimization, because their runs are short:
+# the builds and runs of all of them took 1,505 s of CPU time so, against
+# about 2,000 s at -Os, with the same coverage figures.
 # Verilator links its DPI library only into a testbench that imports a
 # function, so the C files go only to those that use the model or import one.
 cov_dpi = $(if $(shell grep -l -e 'DPI-C' -e 'dv/model/' dv/unit/$(1)/* 2> /dev/null),$(DPI_SOURCES))
@@ -281,7 +284,7 @@ $(UNIT_TESTS:%=$(VL_DIR)/unit/%/Vtb): $(VL_DIR)/unit/%/Vtb:
 	@mkdir -p $(@D)
 	@{ $(VL_BUILD) --x-initial 0 --x-assign 0 --top-module tb -f dv/unit/$*/tb.f $(call cov_dpi,$*) \
 	     -LDFLAGS -lz --output-groups 2 -Mdir $(@D) \
-	   && $(MAKE) --no-print-directory $(call sub_jobs,$(VL_JOBS)) -C $(@D) -f Vtb.mk; } > $(@D)/build.log 2>&1 \
+	   && $(MAKE) --no-print-directory $(call sub_jobs,$(VL_JOBS)) -C $(@D) -f Vtb.mk OPT_FAST=-O0 OPT_SLOW=-O0; } > $(@D)/build.log 2>&1 \
 	  || { echo "Verilator build of $* failed, see $(@D)/build.log"; exit 1; }
 
 vl_run_args = +verilator+seed+$(2) +verilator+coverage+file+$(VL_RUNS)/$(1).dat
