@@ -1217,15 +1217,17 @@ between 25 and 90, so only the CPU times below mean something.
    mutants         553 s
    formal          255 s        four proof tasks
    coverage        3,340 s      the top-level build about 550 s, the 115 runs 822 s,
-                                the unit builds (then optimized) and the report the
-                                rest
+                                the unit builds at ``-Os`` and the report the rest
    gate-check-ci   272 s
    test            2,317 s      116 tests, the longest ``ts_bits_streams`` with 167 s
                                 and ``idle_activity`` with about 250 s
    ==============  ===========  =====================================================
 
-Together they take about 115 minutes of CPU time, so CI needs at least 15
-minutes on eight cores of its own and about an hour on two. The longest
+The unit testbenches have since been compiled without optimization, and
+their builds and runs then took 1,505 s instead of about 2,000 s, with the
+same coverage report. Together the stages take about 106 minutes of CPU
+time, so CI needs at least 14 minutes on eight cores of its own and about an
+hour on two. The longest
 chain of jobs is in ``coverage``: 26 s to write the C++ of the top-level
 testbench, its compilation, and then ``ts_bits_streams``, which takes 209 s
 of CPU time in Verilator. That chain is far shorter than the total divided
