@@ -208,9 +208,7 @@ one byte per cycle.
 
 The decompressor has four stages joined by short queues. The fetch stage
 reads the header and walks the page chain into a four-word buffer, with the
-SRAM data landing in a register. The three bytes it offers are a register
-too, loaded with the bytes that follow each possible take, so the decoders'
-take only picks one of four. Its read credit releases a word a cycle
+SRAM data landing in a register. Its read credit releases a word a cycle
 after the word leaves the buffer, which keeps the LZSS take out of the
 credit. The LZSS stage parses one token a cycle,
 or two literals of one group, and takes a group's flag byte together with
