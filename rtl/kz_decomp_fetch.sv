@@ -395,6 +395,10 @@ module kz_decomp_fetch
   // PAYLOAD BYTES
   // ==========================================================================
   logic [             POS_W-1:0] left_q;  // payload bytes from the next one on
+  logic [          2*WORD_W-1:0] pair;
+  /* verilator lint_off UNUSEDSIGNAL */  // three bytes are offered
+  logic [          2*WORD_W-1:0] pair_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [BUF_COUNT_W+BYTE_W-1:0] held;
   logic [            BYTE_W-1:0] byte_next;
   logic                          src_step;
@@ -402,6 +406,10 @@ module kz_decomp_fetch
   logic [            TAKE_W-1:0] taken_q;
   logic [             POS_W-1:0] left_now;
   logic [                   1:0] left_few_value;
+
+  assign pair = {buf_q[buf_rd_q+1'b1], buf_q[buf_rd_q]};
+  assign pair_shifted = pair >> {byte_q, 3'b000};
+  assign peek_o = pair_shifted[23:0];
 
   assign held = (buf_count_q == '0) ? '0 : {buf_count_q, 3'b000} - (BUF_COUNT_W + BYTE_W)'(byte_q);
   assign left_o = TAKE_W'(left_few_q);
@@ -414,47 +422,6 @@ module kz_decomp_fetch
     end
   end
 
-  // Offered bytes
-  // The three offered bytes are a register, loaded with the bytes after every
-  // take of 0 to 3, so the buffer read and byte shift sit ahead of the take
-  // and the take only picks one. The head word and the next one are read as
-  // they stand after this cycle's push, and a flush starts again at word 0.
-  logic [  BUF_PTR_W-1:0] head_ptr;
-  logic [     WORD_W-1:0] head_word;
-  logic [     WORD_W-1:0] next_word;
-  logic [   2*WORD_W-1:0] window;
-  logic [     BYTE_W-1:0] window_byte;
-  /* verilator lint_off UNUSEDSIGNAL */  // three bytes from each start are offered
-  logic [   2*WORD_W-1:0] window_after [4];
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [2:0][       7:0] peek_after   [4];
-  logic [2:0][       7:0] peek_q;
-  logic                   peek_en;
-
-  assign head_ptr    = flush_i ? '0 : buf_rd_q;
-  assign head_word   = (buf_push && (buf_wr_q == head_ptr)) ? land_data : buf_q[head_ptr];
-  assign next_word   = (buf_push && (buf_wr_q == head_ptr + 1'b1)) ? land_data : buf_q[head_ptr+1'b1];
-  assign window      = {next_word, head_word};
-  assign window_byte = flush_i ? flush_pos_i[BYTE_W-1:0] : byte_q;
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      window_after[k] = window >> {(BYTE_W + 1)'(window_byte) + (BYTE_W + 1)'(flush_i ? 0 : k), 3'b000};
-      peek_after[k]   = window_after[k][23:0];
-    end
-  end
-
-  // With nothing held and nothing pushed the bytes are not offered, so they
-  // may stand.
-  assign peek_en = flush_i || buf_push || (buf_count_q != '0);
-
-  always_ff @(posedge clk_i) begin
-    if (peek_en) begin
-      peek_q <= peek_after[take_i];
-    end
-  end
-
-  assign peek_o    = peek_q;
   assign byte_next = byte_after[take_i];
   assign buf_pop   = pop_after[take_i];
   assign src_step  = take_i != '0;

@@ -17,11 +17,7 @@ module kz_decomp_fetch_chk
     input logic       [       2:0] credit_q,
     input logic                    buf_push,
     input logic                    flush_i,
-    input logic                    hdr_valid_o,
-    input logic       [       2:0][7:0] peek_o,
-    input logic       [WORD_W-1:0] buf_q      [4],
-    input logic       [       1:0] buf_rd_q,
-    input logic       [       2:0] byte_q
+    input logic                    hdr_valid_o
 );
 
   localparam int unsigned BUF_DEPTH = 4;
@@ -72,21 +68,6 @@ module kz_decomp_fetch_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(flush_i && hdr_valid_o))
   else $error("kz_decomp: header word landed in a flush cycle");
 
-  // The offered bytes are registered ahead of their cycle, so they must match
-  // the buffer as it stands wherever a byte is offered.
-  /* verilator lint_off UNUSEDSIGNAL */  // three bytes are offered
-  logic [2*WORD_W-1:0] held_bytes;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign held_bytes = {buf_q[buf_rd_q+1'b1], buf_q[buf_rd_q]} >> {byte_q, 3'b000};
-
-  a_peek_matches_buffer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((avail_o < 2'd1) || (peek_o[0] == held_bytes[7:0]))
-    && ((avail_o < 2'd2) || (peek_o[1] == held_bytes[15:8]))
-    && ((avail_o < 2'd3) || (peek_o[2] == held_bytes[23:16])))
-  else $error("kz_decomp: offered bytes differ from the word buffer");
-
 endmodule
 
 bind kz_decomp_fetch kz_decomp_fetch_chk u_fetch_chk (
@@ -104,9 +85,5 @@ bind kz_decomp_fetch kz_decomp_fetch_chk u_fetch_chk (
     .credit_q         (credit_q),
     .buf_push         (buf_push),
     .flush_i          (flush_i),
-    .hdr_valid_o      (hdr_valid_o),
-    .peek_o           (peek_o),
-    .buf_q            (buf_q),
-    .buf_rd_q         (buf_rd_q),
-    .byte_q           (byte_q)
+    .hdr_valid_o      (hdr_valid_o)
 );
