@@ -416,7 +416,7 @@ cycle after it, so each unit and its checker see clock edges while the
 reset holds them.
 
 With every unit gated, ``make build/test/idle_activity/result`` counts at
-most 5 of 38,746 flop bits enabled in a cycle (0.013%) in three of its four
+most 5 of 38,875 flop bits enabled in a cycle (0.013%) in three of its four
 idle windows, against the 2% target. They are the two Q-Channel
 synchronizer flops, the two reset synchronizer flops and the reset wake flop
 of ``kz_power``, which synthesis builds without an enable because its only
@@ -500,7 +500,7 @@ netlist of ``make synth``, at the slow corner (1.08 V, 125 °C) for setup and
 the fast corner (1.32 V, -40 °C) for hold.
 
 - The core is sized for 55% utilization with the macros counted, which
-  gives a square die of 14.93 mm². The flow's macro placer puts the 21
+  gives a square die of 15.01 mm² (3,874 µm a side). The flow's macro placer puts the 21
   SRAM macros with a 20 µm halo, most of them along the core edges.
 - The standard cells take the platform's power grid. The macros bring
   ``VDD!``, ``VDDARRAY!`` and ``VSS!`` out as Metal4 rails. Both supplies of
@@ -519,23 +519,20 @@ the fast corner (1.32 V, -40 °C) for hold.
    ==========================================  ==============================
    figure                                      result
    ==========================================  ==============================
-   setup worst slack, slow / fast corner       +1.317 / +3.480 ns (TNS 0)
-   hold worst slack, slow / fast corner        +0.329 / +0.154 ns
-   clock skew                                  1.62 ns
-   die, core                                   14.93 mm², 14.64 mm²
+   setup worst slack, slow / fast corner       +1.950 / +3.762 ns (TNS 0)
+   hold worst slack, slow / fast corner        +0.162 / +0.141 ns
+   clock skew                                  1.56 ns
+   die, core                                   15.01 mm², 14.73 mm²
    utilization with the macros                 56.8%
-   standard cells (without fill), macros       250,082, 21
-   power estimate of the flow                  128 mW
+   standard cells (without fill), macros       254,411, 21
+   power estimate of the flow                  131 mW
    router DRC violations                       0
    ==========================================  ==============================
 
 Slack is measured after detailed routing with extracted parasitics. The
-skew is the flow's figure, between a flop of the CAM history and the clock
-pin of the CAM's clock gate, which sits early in the tree. The power
-estimate takes the flow's default activity, not a simulation. Synthesis
-and layout took 15 minutes on four cores of a shared eight-core machine.
+skew is the flow's figure. The power estimate takes the flow's default
+activity, not a simulation. Synthesis and layout took about 23 minutes on
+four cores of a shared eight-core machine.
 
-The PDK's KLayout DRC deck (main rules, density off) was started once on
-the GDS, outside any make target, and stopped after 63 minutes while it was
-still deriving layers for its first two rule groups, with no rule checked.
-LVS was not run. Both remain open for sign-off.
+The PDK's DRC and LVS decks run by ``make drc`` and ``make lvs``, and the
+verification plan gives what they checked on this layout.

@@ -792,7 +792,7 @@ conditional operator. We count:
   chain, which Verilator marks as a line point, included), both arms of every
   conditional operator and every case item.
 
-Continuous assignments carry no point, so the 1,303 ``assign`` statements
+Continuous assignments carry no point, so the 1,305 ``assign`` statements
 of the design are measured by neither figure. Nor is code that no
 elaborated instance holds, such as a generate branch that no parameter set
 selects. A unit is the set of files
@@ -816,13 +816,14 @@ with its reason in ``dv/coverage_exclusions.list``, by file, line or range,
 kind of point and a piece of the source line. The report fails when that
 piece is not on the line, when there is no such point and when an excluded
 point was hit, so an entry must be rewritten when the RTL moves. The list
-holds three kinds of point:
+holds four kinds of point:
 
 - the handling of unknown controls in the behavioral RAM models, which a
   two-state simulator never enters,
 - the default arm of a case whose states fill the state register,
 - the idle arm of a register behind a clock gate that is enabled by the
-  register's own load condition.
+  register's own load condition,
+- an arm that the arithmetic of its condition rules out.
 
 Figures
 ~~~~~~~
@@ -835,27 +836,28 @@ Figures
    shared       36 of 36        100.0%  50 of 50        100.0%
    regs         119 of 119      100.0%  123 of 123      100.0%
    power        36 of 36        100.0%  26 of 26        100.0%
-   ingest       462 of 462      100.0%  280 of 282      99.3%
+   ingest       462 of 462      100.0%  280 of 281      99.6%
    ts_enc       186 of 186      100.0%  131 of 131      100.0%
    cam          214 of 214      100.0%  159 of 159      100.0%
-   frame_build  166 of 166      100.0%  144 of 144      100.0%
-   hot          42 of 42        100.0%  50 of 50        100.0%
+   frame_build  172 of 172      100.0%  150 of 150      100.0%
+   hot          42 of 42        100.0%  42 of 42        100.0%
    tier         101 of 101      100.0%  46 of 46        100.0%
-   migrate      354 of 354      100.0%  289 of 289      100.0%
+   migrate      355 of 355      100.0%  289 of 289      100.0%
    read_port    112 of 112      100.0%  89 of 89        100.0%
-   decomp       543 of 543      100.0%  425 of 425      100.0%
+   decomp       546 of 546      100.0%  428 of 428      100.0%
    cold_fetch   198 of 198      100.0%  182 of 182      100.0%
-   design       2,569 of 2,569  100.0%  1,994 of 1,996  99.9%
+   design       2,579 of 2,579  100.0%  1,995 of 1,996  99.9%
    ===========  ==============  ======  ==============  ======
 
-The run excluded 14 lines and 12 branches. The figures are from the data of
-one ``make coverage`` run on this release, in which all 115 tests passed.
-The report of that run stopped on two exclusions whose lines had moved, and
-it was run again on the same data once the exclusion file was updated.
+The run excluded 14 lines and 13 branches. The figures are from the
+``make coverage`` stage of the last clean-clone CI run of this release, in
+which all 119 Verilator runs passed.
 
-Two branches stay open. One arm of the nested conditional that forms
-``load_space_ok`` in ``kz_ingest_class`` was not taken and has not been
-analysed. The other stays open on purpose. The arm of the record length check in
+One arm of the nested conditional that forms ``load_space_ok`` in
+``kz_ingest_class`` is excluded: it is taken only when the frame's count
+has a zero low byte and adding the record's low byte still carries, which
+cannot happen. One branch stays
+open on purpose. The arm of the record length check in
 ``kz_ingest_class`` that handles the TS modes returns from its function, and
 Verilator 5.052 does not count an ``if`` arm that ends in a ``return`` (a
 small case counted 0 for an arm taken 8 times). ``mode_size`` can only pass
@@ -1234,26 +1236,27 @@ fault inside the routed netlist is found only where it reaches an output.
    =====================================  ==============================================  ================
    check                                  result                                          measured by
    =====================================  ==============================================  ================
-   the twelve unit modules of the         all proved, ``kz_cam`` in 1,155 s,              ``make eq``
-   netlist, each against its RTL          ``kz_migrate`` in 53 s, the others within 29 s
-   ``kz_top`` of the netlist against its  proved in 1 s                                   ``make eq``
+   the twelve unit modules of the         all proved, ``kz_cam`` in 2,489 s,              ``make eq``
+   netlist, each against its RTL          ``kz_decomp`` in 688 s, the others within 320 s
+   ``kz_top`` of the netlist against its  proved in 24 s                                  ``make eq``
    RTL, units boxed
-   routed netlist against the netlist of  proved in 64 s                                  ``make eq``
+   routed netlist against the netlist of  proved in 431 s                                 ``make eq``
    synthesis
    each unit's own netlist against its    all twelve proved, ``kz_tier`` in 148 s,        ``make eq-units``
    RTL                                    ``kz_cam`` in 56 s, the others within 25 s
    eight gate-level tests                 all passed, 37 s (``q_deny_open``) to 1,021 s   ``make gls``
                                           (``cold_read``) each, one at a time
-   eight gate-level tests on the routed   all passed, 56 s (``q_deny_open``) to 1,017 s   ``make gls-routed``
-   netlist beside the RTL                 (``raw_random``) each
+   eight gate-level tests on the routed   all passed, 15 s (``q_accept``) to 703 s       ``make gls-routed``
+   netlist beside the RTL                 (``cold_read``) each, two at a time
    =====================================  ==============================================  ================
 
-The times were taken on a shared machine, with the layout of ``make pnr``
-running beside the jobs for most of the time. The chain was run on the
-design of this release. Two faults planted by hand in copies of the netlist
+The times were taken on a shared machine, three equivalence jobs at a time
+beside the CI run and the DRC and LVS decks. The chain and the routed tests
+were run on the layout of release 1.0, and ``eq-units`` on an earlier
+state of the release. Two faults planted by hand in copies of the netlist
 (deliberate test bugs: a unit's clock pin moved to another unit's gated
-clock in ``kz_top``, and one gate of ``kz_power`` changed) were both reported
-as differences.
+clock in ``kz_top``, and one gate of ``kz_power`` changed) were both
+reported as differences.
 
 An earlier whole-design job, on the flat netlist that was laid out before,
 gave no answer within 3,600 s, and a run from four cycles of reset reported
@@ -1277,10 +1280,7 @@ unknown failed ``q_deny_open`` on the watch, so the watch can fail.
 A copy of the routed netlist with the drivers of ``s_axi_rdata_o[0]`` and
 ``s_axi_rdata_o[1]`` swapped (a deliberate test bug) failed ``q_deny_open``
 on the port comparison with the RTL copy, so that comparison can fail too.
-The routed runs were made on the layout of the RTL of commit 317992c.
-``raw_random`` and ``lzss_windows`` ran two at a time while the machine's
-load average was near 90, and the others one at a time at 30 to 45, which
-explains most of the spread in their times. The routed netlist holds no
+The routed netlist holds no
 antenna diodes, fill or tap cells, because the flow leaves them out of its
 Verilog.
 

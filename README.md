@@ -9,6 +9,11 @@ frames in a 64 KiB on-chip hot tier, moves older frames to a cold tier over
 an AXI4 master, and returns any frame's bytes, hot or cold, to the host
 over an AXI4 read slave.
 
+This is release 1.0. Every feature of the specification is built, the
+design is laid out at 80 MHz with slack at both corners, and the routed
+netlist is proved equal to the RTL. The targets that are still missed and
+the checks that did not finish are listed under Known issues.
+
 ```
  AXIS records ─► kz_ingest ─► kz_ts_enc ─► kz_cam ─► kz_frame_build ─► kz_hot ◄─► kz_migrate ─► AXI4 master
                  buffer,      TS codes     LZSS      token groups,      pages         │    cold ring
@@ -48,20 +53,20 @@ verification plan `doc/verification.rst`. Software uses `sw/kz_regs.h`.
   prefetched into the other buffer, and a demand miss of another frame goes
   ahead of a running prefetch.
 - Host reads of frames in every state and mode over AXI4 with narrow and
-  unaligned INCR bursts, four outstanding, resume on sequential bursts, and
-  every error response of the specification.
+  unaligned INCR bursts, up to six taken ahead of their last beat, resume on
+  sequential bursts, and every error response of the specification.
 - The register map, with every counter and interrupt driven by its event,
   and the Q-Channel with its three policies (deny, flush, retain). After an
   accept the block holds still until the exit, with the clock stopped or
   running: age timers hold, W beats count as port activity, and CMD writes
   are held and run after the exit. Every unit except the power controller
-  runs on a gated clock that wakes on its own inputs.
+  runs on a gated clock that wakes on its own inputs, and the outputs of
+  every top-level test are the same with the gates held open.
 
 ## Measured results
 
-Each figure was measured on this release by the make target named beside it.
-Where a row says so, the run was made on an earlier state of this release,
-before its last merges of RTL and testbench changes.
+Each figure was measured on release 1.0 by the make target named beside it.
+Where a row says so, the run was made on an earlier state of this release.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -82,53 +87,64 @@ before its last merges of RTL and testbench changes.
 | write bursts in flight on the master port, most reached | 8 | at most 8 | `make test` (migrate_bursts) |
 | a stream's 17th frame opens after its record was taken | 13 cycles | | `make test` (migrate_drain) |
 | first age close after a policy-2 accept, frames opened 250 cycles before the request, TIMEOUT 200, without a stop / with 4,005 stopped cycles | 439 / 4,444 cycles after the first beat | | `make test` (q_stopped_still) |
-| flop bits enabled per cycle with ingest idle and no migration due, worst cycle of each idle window | 0.013% with frames open / 0.054% with frames open and the age timeout on (mean 0.034%) / 0.013% with every frame committed / 0.013% after a migration and cold reads (of 38,746 flops in synthesis) | at most 2% | `make test` (idle_activity) |
+| flop bits enabled per cycle with ingest idle and no migration due, worst cycle of each idle window | 0.013% with frames open / 0.054% with frames open and the age timeout on (mean 0.034%) / 0.013% with every frame committed / 0.013% after a migration and cold reads (of 38,875 flops in its synthesis) | at most 2% | `make test` (idle_activity) |
 | CRC networks, 64 / 8 payload bits, 144 header bits | 505 XORs depth 6 / 70 XORs depth 4 / 518 XORs depth 7 | | `make crc-tables` |
-| whole design, slow corner | 219,445 cells, 38,746 flops, 21 SRAM macros, setup slack +0.779 ns in netlist timing (0 failing endpoints), +0.039 ns in the layout estimate | 80 MHz, 1.5 ns slack on every endpoint | `make synth` |
-| layout, slow / fast corner, after detailed routing with extracted parasitics | setup slack +1.317 / +3.480 ns (TNS 0), hold slack +0.329 / +0.154 ns, clock skew 1.62 ns, 250,082 cells and 21 macros on a core of 14.64 mm² at 56.8% utilization, 0.128 W by the flow's estimate, 0 router DRC violations | setup and hold slack at least 0, no router DRC violation | `make pnr` |
-| netlists of the 12 units against their RTL | all 12 proved equivalent | | `make eq-units` |
-| gate netlist from unknown values, 8 top-level tests (RAW, LZSS windows, TS+LZSS, migration retry, cold read, Q-Channel under each policy) | 8 passed | | `make gls` |
-| line / branch coverage of the RTL, whole design (lowest unit) | 2,569 of 2,569 lines / 1,994 of 1,996 branches (ingest, 99.3% of branches) | 90% per unit | `make coverage` |
-| covergroup bins of the verification plan's cover points | 164 of 181 hit, the 17 others listed with reasons in the plan, over every test | every bin hit or listed | `make coverage` |
-| CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction in about 20 s | | `make formal` |
-| tier-table ownership, 2 entries, 4 hot pages, 4 cold blocks, with the migration unit as client | no counterexample to depth 26 (bounded), 457 s and 277 s for the cover task in the last CI run | | `make formal` |
-| clock gates as designed against always open, outputs compared cycle by cycle | 96 of 99 top-level tests agree in every cycle and 3 differ in `qactive_o` (see known issues); before the two read-clock fixes, 90 of 92 agreed | every cycle equal | `make gate-check` |
-| random top-level tests on new seeds | 400 runs (8 tests, 50 seeds each), partly before the last merges, 399 passed; the failure was a test expectation (`q_deny` seed 3273730), fixed, and the seed passes now | | `make regress SEEDS=50` |
+| whole design, slow corner, with the ports of the 12 units kept | 220,230 cells, 39,326 flops, 21 SRAM macros, setup slack +1.445 ns in netlist timing (0 failing endpoints, 2 of 58,676 under 1.5 ns), +0.201 ns in the layout estimate | 80 MHz, 1.5 ns slack on every endpoint | `make synth` |
+| layout, slow / fast corner, after detailed routing with extracted parasitics | setup slack +1.950 / +3.762 ns (TNS 0), hold slack +0.162 / +0.141 ns, clock skew 1.56 ns, 254,411 cells and 21 macros on a core of 14.73 mm² at 56.8% utilization, 0.131 W by the flow's estimate, 0 router DRC violations, 1,298 s on four cores | setup and hold slack at least 0, no router DRC violation | `make pnr` |
+| routed netlist against the RTL: each of the 12 units of the synthesized netlist against its RTL, the top's own module (reset synchronizer, clock gates, wiring) with the units as black boxes, and the routed netlist against the synthesized one | all 14 jobs proved, 2,489 s for the CAM (the longest) and 431 s for the routed netlist, three jobs at a time on a shared machine | every job proved | `make eq` |
+| routed netlist from unknown values beside an RTL copy, 8 top-level tests (RAW, LZSS windows, TS+LZSS, migration retry, cold read, Q-Channel under each policy) | 8 passed, 15 s to 703 s a test, every output equal to the RTL copy after reset and none unknown | | `make gls-routed` |
+| synthesized netlist with the units' ports kept, from unknown values, the same 8 tests | 8 passed, on the RTL of the previous state of this release (before the timing and wake-term changes) | | `make gls` |
+| line / branch coverage of the RTL, whole design (lowest unit) | 2,579 of 2,579 lines / 1,995 of 1,996 branches (ingest, 99.6% of branches), over 119 tests | 90% per unit | `make coverage` |
+| covergroup bins of the verification plan's cover points | 246 of 253 hit over every test, the 7 others ruled out by the specification and listed in the plan | every bin hit or listed | `make coverage` |
+| CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction, 47 s, and its cover task 99 s, in the last CI run | | `make formal` |
+| tier-table ownership, 2 entries, 4 hot pages, 4 cold blocks, with the migration unit as client | proved by k-induction (depth 2, 17 lemmas, none assumed), 175 s, and its cover task 60 s, in the last CI run | | `make formal` |
+| clock gates as designed against always open, outputs compared cycle by cycle | all 103 top-level tests agree in every cycle | every cycle equal | `make gate-check` |
+| random top-level tests on new seeds | 400 runs (8 tests, 50 seeds each) on an earlier state, 399 passed (the failure was a test expectation, `q_deny` seed 3273730, fixed, and the seed passes now); the four tests added in this release, 10 seeds each, 40 passed | | `make regress SEEDS=50`, `make regress SEEDS=10` |
 | mutants of the table (30 rows) | 26 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint` (Verilator `-Wall`
-and slang on the shipped file list, with and without the checkers),
-`make elab` (the synthesis tool's structural checks on the whole design),
-`make crc-tables` (the generated CRC tables are current), `make ts-bits`
-(the timestamp study), `make mutants` (the mutation table),
-`make formal` (the CAM choice proof and the bounded tier-table ownership
-proof), `make test-verilator` (twelve top-level tests built and run in
-Verilator from a random start), `make gate-check-ci` (six top-level tests
-with the clock gates as designed and held open, outputs compared cycle by
-cycle) and `make test` (every unit test and top-level test on fixed seeds,
-assertions on, and the idle flop-activity measurement, which runs its own
-whole-design synthesis). It took 27 minutes on eight cores that other jobs
-shared. `.ci/run` installs what it needs and runs it.
+The test command is `make ci`. It runs these stages side by side under one
+make, sharing its job slots, and fails when any stage fails:
 
-Outside CI: `make coverage` (line and branch coverage and the covergroup
-bins, every test in Verilator, about 28 minutes on eight shared cores),
-`make cover-points` (the covergroup bins of a smaller test set),
-`make gate-check` (the clock-gate check over every top-level test),
+- `make lint`: Verilator `-Wall` and slang on the shipped file list, with
+  and without the checkers.
+- `make elab`: the synthesis tool's structural checks on the whole design.
+- `make crc-tables` and `make ts-bits`: the generated CRC tables are
+  current, and the timestamp study holds.
+- `make mutants`: the mutation table.
+- `make formal`: the CAM choice proof and the tier-table ownership proof,
+  each with its cover task.
+- `make coverage`: one Verilator build of the top-level testbench and one
+  of each unit testbench, with line, branch and covergroup coverage, every
+  test run in it, and the report per unit. It fails below 90% in a unit,
+  on a stale exclusion, on missing data or on a bin missed without its
+  reason. `make test-verilator` reports twelve of these runs, started from
+  a random state.
+- `make gate-check-ci`: six top-level tests with the clock gates as
+  designed and held open, outputs compared cycle by cycle.
+- `make test`: every unit test and top-level test on fixed seeds,
+  assertions on, and the idle flop-activity measurement, which runs its own
+  whole-design synthesis.
+
+A clean-clone run took 14 minutes 30 seconds on eight cores that other jobs shared, with 95 minutes of CPU time. `.ci/run` installs what it needs and runs `make ci`.
+
+Outside CI: `make cover-points` (the covergroup bins of a smaller test
+set), `make gate-check` (the clock-gate check over every top-level test),
 `make regress SEEDS=N` (the random top-level tests on new seeds),
 `make model` (the Murphi model, Debian package rumur), `make synth`,
-`make pnr` (layout to GDS at the slow and fast corners), `make eq` and
-`make eq-units` (netlists against the RTL) and `make gls` (gate-level
-tests). The tools and the step each one runs are listed in
-`tools/README.rst`.
+`make pnr` (layout to GDS at the slow and fast corners), `make eq` (after
+`make synth` and `make pnr`), `make eq-units`, `make gls` and
+`make gls-routed` (gate-level tests of the synthesized and the routed
+netlist), and `make drc` and `make lvs` (the PDK's decks on the layout).
+The tools and the step each one runs are listed in `tools/README.rst`.
 
 | folder | contents |
 |---|---|
 | rtl/ | the design, `kz_top.f`, and bound checkers in `rtl/sva/` |
 | dv/ | reference model, top-level testbench, unit tests, idle activity measurement, clock-gate check, gate-level models, tests list, known issues, coverage exclusions, mutation table, formal harnesses |
 | doc/ | specification, architecture, design review, verification plan |
-| syn/ | constraints, layout settings and the layout sign-off check |
+| syn/ | constraints, layout settings, the layout sign-off check and the DRC and LVS scripts |
 | sw/ | register header |
 | util/ | CRC table generator, timestamp simulation, mutation script, coverage reports |
 | model/ | Murphi model of the tiering protocol |
@@ -136,60 +152,45 @@ tests). The tools and the step each one runs are listed in
 
 ## Known issues
 
-Checks not run or not in CI:
+Checks that did not finish or are limited:
 
-- `make coverage` is not in CI, because one run took 28 minutes. Verilator
-  puts no point on continuous assignments, so the 1,254 `assign` statements
-  of the design count in neither the line nor the branch figure. Unit tests
-  run there with every unknown as zero, because the RAM scoreboards compare
-  unknowns. The figures come from the data of one run on this release. Its
-  report stopped on two exclusions whose lines had moved, and was run again
-  on the same data once the exclusion file was updated. One arm of the
-  nested conditional that forms `load_space_ok` in the classifier was not
-  taken and is not analysed.
-- The tier-table ownership proof is bounded: no counterexample to depth 26
-  from reset, which takes one frame from commit to free. Eviction, the
-  allocation list, a second swap and the ring's wrap are not reached, the
-  write-burst engine stands as a model of its contract, and the ring has 4
-  blocks, below the register's limit of 20. Induction did not finish.
-- `make eq` does not prove the whole synthesized netlist equal to the RTL.
-  The checker gave no answer within 3,600 s, and a run from 4 cycles of
-  reset reported a difference at `s_axi_rresp_o[0]` after 9 cycles that is
-  not explained yet (1,176 RTL registers were left without a partner). Both
-  runs were made on an earlier state of this release. The
-  12 unit netlists are proved by `make eq-units`, but the reset synchronizer
-  and clock gates of `kz_top` are in no unit. The routed netlist was proved
-  equal to the synthesized one.
-- The gate-level tests run on a netlist synthesized with every unit's ports
-  kept, because the frame monitor reads the hot-tier and tier-table ports,
-  not on the netlist that is laid out. `cam_quarter`, the unit tests and the
-  checkers cannot run on a netlist.
-- The PDK's DRC deck was stopped after 63 minutes, still deriving layers and
-  with no rule checked, and LVS was not run.
+- DRC and LVS with the PDK's KLayout decks did not finish on the whole
+  chip. @@DRCLVS@@
 - The layout's power figure uses the flow's default switching activity.
+- Verilator puts no point on continuous assignments, so the 1,305 `assign`
+  statements of the design count in neither the line nor the branch
+  figure. Unit tests run there with every unknown as zero, because the RAM
+  scoreboards compare unknowns.
+- The tier-table ownership proof runs at 2 entries and frames of at most 2
+  pages, with the write-burst engine standing as a model of its contract,
+  and its lemmas read internal signals of the table and the migration unit
+  by name. A COLD frame's hold on its cold blocks is outside it, so an
+  eviction that passes over those blocks is checked in simulation only. Its
+  covers reach a take, a burst, a swap, a fault, a free and a COLD retire;
+  a bounded run outside CI reached a second swap at step 32 and an eviction
+  at step 54, and the ring's wrap and the allocation list's relink were not
+  shown reachable at this size.
+- `make eq` proves in mode replace, so every power-up of the netlist acts
+  like some power-up of the RTL. Clock gates are compared as library cells
+  with no glitch or crossing check, and the SRAM macros at their pins. The
+  CAM job alone takes about 20 minutes.
+- The routed gate-level runs compare every netlist output with an RTL copy
+  beside it, which also feeds the frame monitor, because the flat netlist
+  has no unit ports. The monitor's checks of the hot-tier and tier-table
+  ports therefore apply to the copy, and a fault inside the netlist is seen
+  only where it reaches an output. `cam_quarter`, the unit tests and the
+  checkers cannot run on a netlist.
 
-Failing checks and missed targets:
+Missed targets:
 
-- `make gate-check` over every top-level test of the landed design: the
-  outputs of 96 of 99 agree in every cycle. `tiering_random_2`,
-  `ts_read_offsets` and `ts_read_cold` differ in `qactive_o` (high with the
-  gates held open, low as designed, first at cycles 131,740, 1,180,169 and
-  576,214). In `tiering_random_2` the decompressor reports itself idle, and
-  two cycles later, with the clock held open and no job, its decoder stage
-  takes bytes from the fetch buffer again, which the gated clock never lets
-  happen. The wake term or the stage condition behind it is not found yet.
-  No data output differed, and the three tests pass functionally.
-  `rate_decode` agreed but failed in both runs on a test-generator fault
-  that is fixed since.
-- Netlist timing misses the margin of 1.5 ns of setup slack on every
-  endpoint: `make synth` gives +0.779 ns worst slack with 0 failing
-  endpoints, and 30 of 57,740 endpoints under 1.5 ns. They are 29 bits of
-  the read port's slots, fed from the migration head pointer through 34
-  levels (+0.779 ns), and `qactive_o` (+1.225 ns after the output delay),
-  fed from the decompressor's read-ahead state. The layout still meets
-  timing with +1.317 ns after routing. Synthesis spends spare time on area
-  and merges sums formed ahead of a late select, so the figure moves by up
-  to 2 ns between runs of near-identical RTL.
+- Netlist timing misses the margin of 1.5 ns of setup slack on 2 of 58,676
+  endpoints: `make synth` gives +1.445 ns at the frame builder's set CRC
+  from the set select (34 levels) and +1.479 ns at the classifier's age
+  epoch count from its `TIMEOUT` copy (42 levels). A registered compare on
+  the epoch path and a packer per context set in the frame builder were
+  tried and made the figure worse, so both stay as they are. Synthesis
+  moves these figures by 1 to 2 ns between runs of near-identical RTL. The
+  layout meets timing with +1.950 ns after routing.
 
 Weaknesses found by tests, probes and reading:
 
@@ -213,18 +214,27 @@ Weaknesses found by tests, probes and reading:
   clocks still run, to count the accept and close the port; the checker
   allows only those two there. The hot tier is left out of quiescence on
   reasoning alone, because it serves only units that count.
-- Four held REQUEUE commands and one more written right after the exit could
-  overflow the migration unit's four-deep requeue queue, which has no ready
-  signal. Fast REQUEUE writes carry the same risk while running.
+- A REQUEUE written while four wait is ignored, as the specification says,
+  and nothing tells software so. Four held REQUEUE commands and one written
+  right after the exit, or fast REQUEUE writes while running, can meet this.
 - In the cold fetch unit test under Verilator, a demand fetch went on
   issuing bursts after it had been answered. The test's check of the
   prefetch limit now leaves demand fetches out, and the early answer was
   not analysed further.
 - A wake term deleted from the cold fetch's idle output is not seen by the
-  clock-gate check in `cold_read` or `tiering_random`.
+  clock-gate check in `cold_read` or `tiering_random`. A step left out of a
+  decoder's own busy flag in the decompressor is caught only by the
+  clock-gate check, and the LZSS busy flag relies, by reasoning only, on a
+  token try never lasting while the fetch is quiet and no job runs.
 - The ownership checker in simulation sees the first and last page of each
   chain only, so a page shared inside two chains of three or more pages is
-  not caught there.
+  not caught there. Its new check that migration frees no page ending a
+  live chain has not been shown to fire on a planted fault.
+- The testbench enforces no limit on the read bursts the slave takes ahead
+  (the specification says six, and six were seen). The model lets a
+  frame's pages go on after a failure past `RETRY_LIMIT`, so the rule that
+  pages not yet sent are skipped is not checked. `q_bursts_count` holds an
+  accept only to after the last write response and before the time-out.
 - Verilator keeps the first of two nonblocking writes to one variable made
   in one time step across an event control, and counts no hit on an `if` arm
   that ends in `return` inside a function (the one missed ingest branch).
