@@ -102,6 +102,26 @@ Where a row says so, the run was made on an earlier state of this release.
 | random top-level tests on new seeds | 400 runs (8 tests, 50 seeds each) on an earlier state, 399 passed (the failure was a test expectation, `q_deny` seed 3273730, fixed, and the seed passes now); the four tests added in this release, 10 seeds each, 40 passed | | `make regress SEEDS=50`, `make regress SEEDS=10` |
 | mutants of the table (30 rows) | 26 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
 
+Line and branch coverage per unit (`make coverage`, in CI, 14 lines and 13
+branches excluded with their reasons in `dv/coverage_exclusions.list`):
+
+| unit | lines | branches |
+|---|---|---|
+| shared (package, RAMs, FIFO, synchronizers, CRC networks, top) | 36 of 36 | 50 of 50 |
+| regs | 119 of 119 | 123 of 123 |
+| power | 36 of 36 | 26 of 26 |
+| ingest | 462 of 462 | 280 of 281 (99.6%) |
+| ts_enc | 186 of 186 | 131 of 131 |
+| cam | 214 of 214 | 159 of 159 |
+| frame_build | 172 of 172 | 150 of 150 |
+| hot | 42 of 42 | 42 of 42 |
+| tier | 101 of 101 | 46 of 46 |
+| migrate | 355 of 355 | 289 of 289 |
+| read_port | 112 of 112 | 89 of 89 |
+| decomp | 546 of 546 | 428 of 428 |
+| cold_fetch | 198 of 198 | 182 of 182 |
+| design | 2,579 of 2,579 | 1,995 of 1,996 (99.9%) |
+
 ## Building and testing
 
 The test command is `make ci`. It runs these stages side by side under one
