@@ -1240,15 +1240,18 @@
       return 0;
     endfunction
 
-    // Outcome of the latest fetch of a frame that started in [from_cycle, until_cycle): -1 when
-    // there was none, 1 when one of its bursts broke it, else 0
+    // Outcome of the latest fetch of a frame that started in [from_cycle, until_cycle) and had
+    // its first block back by then: -1 when there was none, 1 when one of its bursts broke it,
+    // else 0. The fetch of the next burst can start a few cycles before this burst's first beat
+    // leaves the port, and it cannot have answered this burst.
     function int last_fetch_fault(kz_cold_attempt attempt, longint unsigned from_cycle,
                                   longint unsigned until_cycle);
       int start = -1;
       int fault = 0;
       for (int i = read_log.size() - 1; i >= 0; i--)
       if (read_log[i].attempt == attempt && read_log[i].block == attempt.start_block &&
-          read_log[i].ar_cycle >= from_cycle && read_log[i].ar_cycle < until_cycle) begin
+          read_log[i].ar_cycle >= from_cycle && read_log[i].ar_cycle < until_cycle &&
+          read_log[i].last_cycle != 0 && read_log[i].last_cycle < until_cycle) begin
         start = i;
         break;
       end
