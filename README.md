@@ -99,7 +99,7 @@ Where a row says so, the run was made on an earlier state of this release.
 | CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction, 47 s, and its cover task 99 s, in the last CI run | | `make formal` |
 | tier-table ownership, 2 entries, 4 hot pages, 4 cold blocks, with the migration unit as client | proved by k-induction (depth 2, 17 lemmas, none assumed), 175 s, and its cover task 60 s, in the last CI run | | `make formal` |
 | clock gates as designed against always open, outputs compared cycle by cycle | all 103 top-level tests agree in every cycle | every cycle equal | `make gate-check` |
-| random top-level tests on new seeds | 400 runs (8 tests, 50 seeds each) on an earlier state, 399 passed (the failure was a test expectation, `q_deny` seed 3273730, fixed, and the seed passes now); the four tests added in this release, 10 seeds each, 40 passed | | `make regress SEEDS=50`, `make regress SEEDS=10` |
+| random top-level tests on new seeds | on release 1.0, 36 runs (12 tests, 3 seeds each), 35 passed: `tiering_random` seed 243166 failed because the testbench took the next burst's fetch, started two cycles before the burst's first beat, as the one that answered it; the testbench is fixed and the seed passes. On earlier states, 400 runs (8 tests, 50 seeds each), 399 passed (a test expectation, `q_deny` seed 3273730, fixed since), and the four tests added in this release, 10 seeds each, 40 passed | | `make regress SEEDS=3`, `SEEDS=50`, `SEEDS=10` |
 | mutants of the table (30 rows) | 26 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
 
 Line and branch coverage per unit (`make coverage`, in CI, 14 lines and 13
