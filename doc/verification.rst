@@ -149,6 +149,16 @@ and ends with ``N passed, N failed``. ``make regress-report`` sums up the
 runs that have ended while a regression is still going. A failing seed is
 run again alone with ``make build/regress/<test>/<seed>/result``.
 
+On release 1.0, ``make regress SEEDS=3`` ran 36 runs and 35 passed.
+``tiering_random`` seed 243166 failed on a read that the testbench expected
+OKAY and the block answered SLVERR after a fetch that met an injected read
+fault. The testbench had taken the fetch of the next burst, which started
+two cycles before this burst's first beat left the port, as the one that
+answered it. The cold memory model now counts only a fetch whose first
+block was back before the burst's first beat, and the seed passes. Earlier
+states of the release passed 399 of 400 runs of ``make regress SEEDS=50``
+(the failure, ``q_deny`` seed 3273730, was a test expectation, fixed since).
+
 Clock gate check
 ~~~~~~~~~~~~~~~~
 
@@ -1244,16 +1254,16 @@ fault inside the routed netlist is found only where it reaches an output.
    synthesis
    each unit's own netlist against its    all twelve proved, ``kz_tier`` in 148 s,        ``make eq-units``
    RTL                                    ``kz_cam`` in 56 s, the others within 25 s
-   eight gate-level tests                 all passed, 37 s (``q_deny_open``) to 1,021 s   ``make gls``
-                                          (``cold_read``) each, one at a time
+   eight gate-level tests                 all passed, 90 s (``q_accept``) to 668 s       ``make gls``
+                                          (``cold_read``) each, three at a time
    eight gate-level tests on the routed   all passed, 15 s (``q_accept``) to 703 s       ``make gls-routed``
    netlist beside the RTL                 (``cold_read``) each, two at a time
    =====================================  ==============================================  ================
 
 The times were taken on a shared machine, three equivalence jobs at a time
 beside the CI run and the DRC and LVS decks. The chain and the routed tests
-were run on the layout of release 1.0, and ``eq-units`` on an earlier
-state of the release. Two faults planted by hand in copies of the netlist
+and the gate-level tests were run on the netlists of release 1.0, and
+``eq-units`` on an earlier state of the release. Two faults planted by hand in copies of the netlist
 (deliberate test bugs: a unit's clock pin moved to another unit's gated
 clock in ``kz_top``, and one gate of ``kz_power`` changed) were both
 reported as differences.

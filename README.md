@@ -93,7 +93,7 @@ Where a row says so, the run was made on an earlier state of this release.
 | layout, slow / fast corner, after detailed routing with extracted parasitics | setup slack +1.950 / +3.762 ns (TNS 0), hold slack +0.162 / +0.141 ns, clock skew 1.56 ns, 254,411 cells and 21 macros on a core of 14.73 mm² at 56.8% utilization, 0.131 W by the flow's estimate, 0 router DRC violations, 1,298 s on four cores | setup and hold slack at least 0, no router DRC violation | `make pnr` |
 | routed netlist against the RTL: each of the 12 units of the synthesized netlist against its RTL, the top's own module (reset synchronizer, clock gates, wiring) with the units as black boxes, and the routed netlist against the synthesized one | all 14 jobs proved, 2,489 s for the CAM (the longest) and 431 s for the routed netlist, three jobs at a time on a shared machine | every job proved | `make eq` |
 | routed netlist from unknown values beside an RTL copy, 8 top-level tests (RAW, LZSS windows, TS+LZSS, migration retry, cold read, Q-Channel under each policy) | 8 passed, 15 s to 703 s a test, every output equal to the RTL copy after reset and none unknown | | `make gls-routed` |
-| synthesized netlist with the units' ports kept, from unknown values, the same 8 tests | 8 passed, on the RTL of the previous state of this release (before the timing and wake-term changes) | | `make gls` |
+| synthesized netlist with the units' ports kept, from unknown values, the same 8 tests | 8 passed, 90 s to 668 s a test | | `make gls` |
 | line / branch coverage of the RTL, whole design (lowest unit) | 2,579 of 2,579 lines / 1,995 of 1,996 branches (ingest, 99.6% of branches), over 119 tests | 90% per unit | `make coverage` |
 | covergroup bins of the verification plan's cover points | 246 of 253 hit over every test, the 7 others ruled out by the specification and listed in the plan | every bin hit or listed | `make coverage` |
 | CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction, 47 s, and its cover task 99 s, in the last CI run | | `make formal` |
