@@ -1261,12 +1261,12 @@ fault inside the routed netlist is found only where it reaches an output.
    =====================================  ==============================================  ================
 
 The times were taken on a shared machine, three equivalence jobs at a time
-beside the CI run and the DRC and LVS decks. The chain and the routed tests
-and the gate-level tests were run on the netlists of release 1.0, and
-``eq-units`` on an earlier state of the release. Two faults planted by hand in copies of the netlist
-(deliberate test bugs: a unit's clock pin moved to another unit's gated
-clock in ``kz_top``, and one gate of ``kz_power`` changed) were both
-reported as differences.
+beside the CI run and the DRC and LVS decks. The chain and both sets of
+gate-level tests were run on the netlists of release 1.0, and ``eq-units``
+on an earlier state of the release. Two faults planted by hand in copies of
+the netlist (deliberate test bugs: a unit's clock pin moved to another
+unit's gated clock in ``kz_top``, and one gate of ``kz_power`` changed)
+were both reported as differences.
 
 An earlier whole-design job, on the flat netlist that was laid out before,
 gave no answer within 3,600 s, and a run from four cycles of reset reported
