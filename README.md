@@ -147,7 +147,9 @@ make, sharing its job slots, and fails when any stage fails:
   assertions on, and the idle flop-activity measurement, which runs its own
   whole-design synthesis.
 
-A clean-clone run took 14 minutes 30 seconds on eight cores that other jobs shared, with 95 minutes of CPU time. `.ci/run` installs what it needs and runs `make ci`.
+A clean-clone run took 14 minutes 49 seconds on eight cores that other
+jobs shared, with 104 minutes of CPU time. `.ci/run` installs what it needs
+and runs `make ci`.
 
 Outside CI: `make cover-points` (the covergroup bins of a smaller test
 set), `make gate-check` (the clock-gate check over every top-level test),
