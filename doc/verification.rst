@@ -1329,8 +1329,9 @@ internal nets get plain names. Fill cells hold no devices and are left out.
 A probe layout of one inverter and a Metal1 line 0.1 um wide failed
 ``make drc`` on rule M1.a alone, so the check can fail.
 
-The layout that was checked is the one of ``make pnr`` on the RTL of commit
-317992c (250,082 cells, 21 SRAM macros, a die of 3,863 um square). Its GDS
+The first layout that was checked is the one of ``make pnr`` on an earlier
+state of this release (250,082 cells, 21 SRAM macros, a die of 3,863 um
+square). Its GDS
 holds the layouts of all 95 cell types and all five SRAM macro types that the
 top cell places. Counted flat, Metal1 holds 122 million shapes and Metal3
 20 million. No deck finished on the whole chip within the time we had, on a
@@ -1380,6 +1381,15 @@ rules, without a result, and the density rules were not run.
    LVS, whole chip                     stopped after 86 min in its derivations       by hand, with the
                                                                                      steps of ``make lvs``
    ==================================  ============================================  ==========================
+
+On the layout of release 1.0 (254,411 cells, a die of 3,874 um square),
+``make drc`` and ``make lvs`` ran side by side with
+``LAYOUT_CHECK_TIMEOUT=5100``, so that both ended inside the release's
+work, and both were stopped after 85 minutes. DRC was still in its layer
+derivations and LVS in its general derivations, so no rule was checked and
+nothing was compared. The GDS check passed: all 96 cell types and 5 macro
+types that the top cell places have their layouts. No deck has yet run its
+two hours on the whole chip.
 
 Sign-off
 --------

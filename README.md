@@ -177,7 +177,18 @@ The tools and the step each one runs are listed in `tools/README.rst`.
 Checks that did not finish or are limited:
 
 - DRC and LVS with the PDK's KLayout decks did not finish on the whole
-  chip. @@DRCLVS@@
+  chip, and neither ran the two hours that were planned. On the layout of
+  this release both ran side by side for 85 minutes (`make drc` and
+  `make lvs` with `LAYOUT_CHECK_TIMEOUT=5100`, so that they ended inside the
+  release's work) and were stopped in their layer derivations, with no rule
+  checked and nothing compared. On an earlier layout of this release the
+  main deck was stopped after 43 minutes, the main tables without the well
+  rules after 80 minutes (six rules computed, their results lost when the
+  run was stopped) and LVS after 86 minutes. The full main deck finished on
+  one region of 3% of that die in 74 minutes: 590 rules, 16 off-grid pin
+  shapes inside the PDK's own SRAM driver cell and 457 violations on the
+  clip's edge, none in the routing. The density and extra rule sets were
+  not run to the end.
 - The layout's power figure uses the flow's default switching activity.
 - Verilator puts no point on continuous assignments, so the 1,305 `assign`
   statements of the design count in neither the line nor the branch
