@@ -1385,9 +1385,9 @@ rules, without a result, and the density rules were not run.
 On the layout of release 1.0 (254,411 cells, a die of 3,874 um square),
 ``make drc`` and ``make lvs`` ran side by side with
 ``LAYOUT_CHECK_TIMEOUT=5100``, so that both ended inside the release's
-work, and both were stopped after 85 minutes. DRC was still in its layer
-derivations and LVS in its general derivations, so no rule was checked and
-nothing was compared. The GDS check passed: all 96 cell types and 5 macro
+work, and both were stopped after 85 minutes. DRC had finished its layer
+derivations and was setting up connectivity, and LVS was in its general
+derivations, so no rule was checked and nothing was compared. The GDS check passed: all 96 cell types and 5 macro
 types that the top cell places have their layouts. No deck has yet run its
 two hours on the whole chip.
 

@@ -180,8 +180,9 @@ Checks that did not finish or are limited:
   chip, and neither ran the two hours that were planned. On the layout of
   this release both ran side by side for 85 minutes (`make drc` and
   `make lvs` with `LAYOUT_CHECK_TIMEOUT=5100`, so that they ended inside the
-  release's work) and were stopped in their layer derivations, with no rule
-  checked and nothing compared. On an earlier layout of this release the
+  release's work) and were stopped, DRC in its connectivity setup after the
+  layer derivations and LVS in its derivations, with no rule checked and
+  nothing compared. On an earlier layout of this release the
   main deck was stopped after 43 minutes, the main tables without the well
   rules after 80 minutes (six rules computed, their results lost when the
   run was stopped) and LVS after 86 minutes. The full main deck finished on
