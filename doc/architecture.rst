@@ -66,6 +66,23 @@ and sequence. CLOSE carries the raw length, the first timestamp and the
 pages reserved for the frame. Units that do not own a mode pass its beats
 through.
 
+The path moves two bytes a cycle. A DATA beat has two lanes, each a byte
+or an LZSS token with its record marks, and ``lane_valid`` is 2'b01 or
+2'b11, lane 0 first in position. OPEN and CLOSE beats fill no lane. Every
+unit takes a beat in every cycle in which its output is not held back.
+
+- From the ingest unit into the CAM a beat holds bytes of one record, or
+  of one segment after the time-series encoder. A record or segment of n
+  bytes is ceil(n / 2) beats, and only its last beat may hold one byte, so
+  the byte at offset i of a record or segment is always in lane i mod 2.
+  Lane 0 of the first beat has ``rec_first``, and the last filled lane of
+  the last beat has ``rec_last``.
+- From the CAM into the frame builder a beat holds one or two tokens of
+  one frame, or one or two bytes of a RAW or TS frame, in payload order.
+  Two tokens of one beat may belong to two records of the stream, and
+  ``rec_last`` marks a token or byte that ends its record or segment. The
+  frame builder does not use the record marks.
+
 Before a record leaves the ingest buffer, the classifier makes one step of
 the close and open decision, the tier-entry check, the dispatch checks and
 the reservation. After that step the record is dispatched and cannot be

@@ -208,19 +208,33 @@ package kz_pkg;
     logic [FRAME_PAGES_W-1:0] resv_pages;   // pages reserved for the frame in total
   } kz_frame_info_t;
 
-  // One pipeline beat. DATA carries a raw byte, a coded byte or an LZSS token
-  // (is_match with dist_m1 and len_m3). rec_last marks the last byte of a
-  // record, or of a record's segment after the time-series encoder.
+  localparam int unsigned LANES = 2;  // bytes or tokens of one DATA beat
+
+  // One lane of a DATA beat: a raw byte, a coded byte or an LZSS token
+  // (is_match with dist_m1 and len_m3). rec_first and rec_last mark the first
+  // and last byte of a record, or of a record's segment after the time-series
+  // encoder. On a token, rec_last marks a token that ends its record or
+  // segment.
   typedef struct packed {
-    kz_beat_kind_e       kind;
-    logic [STREAM_W-1:0] stream;
-    kz_frame_info_t      info;
-    logic [7:0]          data;
-    logic                is_match;
-    logic [DIST_W-1:0]   dist_m1;
-    logic [LEN_W-1:0]    len_m3;
-    logic                rec_first;
-    logic                rec_last;
+    logic [7:0]        data;
+    logic              is_match;
+    logic [DIST_W-1:0] dist_m1;
+    logic [LEN_W-1:0]  len_m3;
+    logic              rec_first;
+    logic              rec_last;
+  } kz_lane_t;
+
+  // One pipeline beat. A DATA beat fills lane 0, or lanes 0 and 1, in
+  // position order. Into the CAM a beat holds bytes of one record or segment,
+  // and only the beat that ends it may hold one byte. Out of the CAM a beat
+  // holds one or two tokens or bytes of one frame, and two tokens may belong
+  // to two records. OPEN and CLOSE beats fill no lane.
+  typedef struct packed {
+    kz_beat_kind_e         kind;
+    logic [STREAM_W-1:0]   stream;
+    kz_frame_info_t        info;
+    logic [LANES-1:0]      lane_valid;
+    kz_lane_t [LANES-1:0]  lane;
   } kz_beat_t;
 
   // Early announce of the stream whose record dispatches next
