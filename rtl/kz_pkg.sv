@@ -230,11 +230,11 @@ package kz_pkg;
   // holds one or two tokens or bytes of one frame, and two tokens may belong
   // to two records. OPEN and CLOSE beats fill no lane.
   typedef struct packed {
-    kz_beat_kind_e         kind;
-    logic [STREAM_W-1:0]   stream;
-    kz_frame_info_t        info;
-    logic [LANES-1:0]      lane_valid;
-    kz_lane_t [LANES-1:0]  lane;
+    kz_beat_kind_e        kind;
+    logic [STREAM_W-1:0]  stream;
+    kz_frame_info_t       info;
+    logic [LANES-1:0]     lane_valid;
+    kz_lane_t [LANES-1:0] lane;
   } kz_beat_t;
 
   // Early announce of the stream whose record dispatches next
