@@ -230,29 +230,40 @@ module kz_ingest_out
   // ==========================================================================
   // BEAT REGISTER
   // ==========================================================================
+  // A buffer word leaves as one or two beats, bytes 0 and 1, then bytes 2
+  // and 3. Records start at a word boundary, so byte i of a record is in
+  // lane i mod 2.
   kz_beat_t       beat_q;
   kz_beat_t       beat_d;
   logic           beat_valid_q;
   logic           beat_load;
-  logic     [1:0] byte_q;
-  logic     [1:0] byte_d;
-  logic           byte_en;
+  logic           half_q;
+  logic           half_d;
+  logic           half_en;
   logic           token_done;
+  logic           last_here;
 
   assign beat_load  = token_valid && (!beat_valid_q || beat_ready_i);
-  assign token_done = (token.kind != BEAT_DATA) || (byte_q == token.last_byte);
+  assign last_here  = half_q == token.last_byte[1];
+  assign token_done = (token.kind != BEAT_DATA) || last_here;
   assign token_pop  = beat_load && token_done;
-  assign byte_d     = token_done ? 2'd0 : byte_q + 1'b1;
-  assign byte_en    = beat_load;
+  assign half_d     = !token_done;
+  assign half_en    = beat_load;
 
   always_comb begin
     beat_d        = '0;
     beat_d.kind   = token.kind;
     beat_d.stream = token.stream;
     if (token.kind == BEAT_DATA) begin
-      beat_d.data      = token.payload[8*byte_q+:8];
-      beat_d.rec_first = token.rec_first && (byte_q == 2'd0);
-      beat_d.rec_last  = token.rec_last && (byte_q == token.last_byte);
+      beat_d.lane_valid = (last_here && !token.last_byte[0]) ? 2'b01 : 2'b11;
+      // The byte after a record's end was never written, so it is zeroed
+      beat_d.lane[0].data = token.payload[16*half_q+:8];
+      if (beat_d.lane_valid[1]) begin
+        beat_d.lane[1].data = token.payload[16*half_q+8+:8];
+      end
+      beat_d.lane[0].rec_first = token.rec_first && !half_q;
+      beat_d.lane[0].rec_last  = token.rec_last && last_here && !token.last_byte[0];
+      beat_d.lane[1].rec_last  = token.rec_last && last_here && token.last_byte[0];
     end else begin
       beat_d.info = kz_frame_info_t'(token.payload);
     end
@@ -260,9 +271,9 @@ module kz_ingest_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      byte_q <= '0;
-    end else if (byte_en) begin
-      byte_q <= byte_d;
+      half_q <= 1'b0;
+    end else if (half_en) begin
+      half_q <= half_d;
     end
   end
 
@@ -288,7 +299,7 @@ module kz_ingest_out
   // ==========================================================================
   // EVENTS
   // ==========================================================================
-  assign out_class_rec_start_o = beat_load && beat_d.kind == BEAT_DATA && beat_d.rec_first;
+  assign out_class_rec_start_o = beat_load && beat_d.kind == BEAT_DATA && beat_d.lane[0].rec_first;
   assign out_class_close_done_o = beat_valid_q && beat_ready_i && beat_q.kind == BEAT_CLOSE;
   assign out_idle_o = !work_valid && !rec_active_q && !fetch_valid_q && !token_valid
                     && !beat_valid_q;

@@ -421,8 +421,12 @@ module kz_ingest_chk
   logic                in_record_q;
   logic [STREAM_W-1:0] record_stream_q;
   logic                beat_taken;
+  logic                beat_first;
+  logic                beat_last;
 
   assign beat_taken = beat_valid_o && beat_ready_i;
+  assign beat_first = beat_o.lane[0].rec_first;
+  assign beat_last  = beat_o.lane[0].rec_last || beat_o.lane[1].rec_last;
 
   a_open_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -446,19 +450,53 @@ module kz_ingest_chk
 
   a_record_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_taken && in_record_q |-> beat_o.kind == BEAT_DATA && !beat_o.rec_first
+    beat_taken && in_record_q |-> beat_o.kind == BEAT_DATA && !beat_first
                                   && beat_o.stream == record_stream_q)
   else $error("kz_ingest: record of stream %0d interrupted", record_stream_q);
 
   a_record_starts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_taken && !in_record_q && beat_o.kind == BEAT_DATA |-> beat_o.rec_first)
+    beat_taken && !in_record_q && beat_o.kind == BEAT_DATA |-> beat_first)
   else $error("kz_ingest: DATA beat outside a record");
 
   a_beat_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_valid_o |-> beat_o.kind inside {BEAT_DATA, BEAT_OPEN, BEAT_CLOSE} && !beat_o.is_match)
-  else $error("kz_ingest: beat of an unknown kind");
+    beat_valid_o |-> beat_o.kind inside {BEAT_DATA, BEAT_OPEN, BEAT_CLOSE}
+                     && !beat_o.lane[0].is_match && !beat_o.lane[1].is_match)
+  else $error("kz_ingest: beat of an unknown kind or with a token");
+
+  // ==========================================================================
+  // LANES
+  // ==========================================================================
+  a_lanes_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_o |-> (beat_o.kind == BEAT_DATA) ? beat_o.lane_valid inside {2'b01, 2'b11}
+                                                 : beat_o.lane_valid == '0)
+  else $error("kz_ingest: %s beat with lane_valid %02b", beat_o.kind.name(), beat_o.lane_valid);
+
+  // A record starts in lane 0 and every beat before its last holds two
+  // bytes, so a record ending in lane 0 leaves lane 1 empty and no beat
+  // holds bytes of two records.
+  a_first_in_lane0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_o |-> !beat_o.lane[1].rec_first)
+  else $error("kz_ingest: record starts in lane 1");
+
+  a_one_byte_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_o && beat_o.kind == BEAT_DATA |-> (beat_o.lane_valid == 2'b01)
+                                                 == beat_o.lane[0].rec_last)
+  else $error("kz_ingest: one-byte beat inside a record, or a record end in lane 0 of a full beat");
+
+  a_last_on_filled_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_o && beat_o.lane[1].rec_last |-> beat_o.lane_valid == 2'b11)
+  else $error("kz_ingest: rec_last in an empty lane 1");
+
+  a_empty_lane_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_o && !beat_o.lane_valid[1] |-> beat_o.lane[1] == '0)
+  else $error("kz_ingest: empty lane 1 not zero");
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -473,7 +511,7 @@ module kz_ingest_chk
         open_q[beat_o.stream] <= 1'b0;
       end
       if (beat_o.kind == BEAT_DATA) begin
-        in_record_q     <= !beat_o.rec_last;
+        in_record_q     <= !beat_last;
         record_stream_q <= beat_o.stream;
       end
     end

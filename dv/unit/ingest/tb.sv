@@ -12,7 +12,9 @@ module tb;
   localparam time CLK_PERIOD = 10ns;
   localparam int unsigned RETRY_CYCLES = 256;  // periodic re-check of a waiting record
   localparam int unsigned FAULT_DROP_CYCLES = 40;  // event to drop of a record on a FAULTED entry
-  localparam real RATE_TARGET = 0.95;  // LZSS input rate of the requirements
+  localparam real RATE_FLOOR = 0.95;  // input rate of release 1.0
+  localparam real RATE_TARGET = 1.9;  // two-lane input rate
+  localparam int unsigned RATE_TARGET_LEN = 80;  // shortest record length held to RATE_TARGET
   localparam int unsigned STREAM_SLOTS = 16;  // tier entries of each stream
 
   typedef enum int {
@@ -275,6 +277,7 @@ module tb;
   int unsigned meas_first;
   int unsigned meas_last;
   int unsigned meas_data;
+  int unsigned meas_bytes;
   int unsigned meas_other;
   int unsigned meas_records;
   int unsigned meas_lead_short;
@@ -285,6 +288,7 @@ module tb;
   bit open_pending;
   kz_frame_info_t open_info;
   int unsigned rx_stream;
+  bit rx_in_record;
   byte unsigned rx_bytes[$];
 
   function automatic void model_reset();
@@ -343,6 +347,7 @@ module tb;
     hot_due_q.delete();
     hotq_force   = 0;
     open_pending = 0;
+    rx_in_record = 0;
     rx_bytes.delete();
     measure        = 0;
     tready_low_run = 0;
@@ -688,9 +693,52 @@ module tb;
     m_open[s] = 0;
   endfunction
 
+  // Link rules of a beat into the time-series encoder
+  function automatic void check_lanes(input kz_beat_t b);
+    checks++;
+    if (!(b.lane_valid inside {2'b01, 2'b11})) begin
+      fail($sformatf("DATA beat with lane_valid %02b", b.lane_valid));
+      return;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (b.lane[lane].is_match || b.lane[lane].dist_m1 != 0 || b.lane[lane].len_m3 != 0) begin
+        fail($sformatf("token fields set in lane %0d of an ingest beat", lane));
+      end
+      if (!b.lane_valid[lane] && b.lane[lane] != '0) begin
+        fail($sformatf("empty lane %0d not zero", lane));
+      end
+    end
+    if (b.lane[1].rec_first) begin
+      fail("rec_first in lane 1");
+    end
+    if (b.lane[0].rec_first == rx_in_record) begin
+      fail(rx_in_record ? "record starts inside a record" : "DATA beat outside a record");
+    end
+    if (b.lane_valid == 2'b01 && !b.lane[0].rec_last) begin
+      fail("one-byte beat that does not end its record");
+    end
+    if (b.lane_valid == 2'b11 && b.lane[0].rec_last) begin
+      fail("rec_last in lane 0 of a two-byte beat");
+    end
+    if (rx_in_record && 32'(b.stream) != rx_stream) begin
+      fail($sformatf("record of stream %0d continues on stream %0d", rx_stream, b.stream));
+    end
+  endfunction
+
+  function automatic void check_empty(input kz_beat_t b);
+    checks++;
+    if (b.lane_valid != '0 || b.lane != '0) begin
+      fail($sformatf("%s beat with lanes filled", b.kind.name()));
+    end
+    if (rx_in_record) begin
+      fail($sformatf("%s beat inside a record", b.kind.name()));
+    end
+  endfunction
+
   function automatic void model_beat(input kz_beat_t b);
     unique case (b.kind)
       BEAT_OPEN: begin
+        check_empty(b);
         if (open_pending) begin
           fail("two OPEN beats without a record between them");
         end
@@ -698,20 +746,33 @@ module tb;
         open_info    = b.info;
       end
       BEAT_CLOSE: begin
+        check_empty(b);
         model_close(32'(b.stream), b.info);
       end
       default: begin
-        if (b.rec_first) begin
-          rx_bytes.delete();
-          rx_stream = 32'(b.stream);
-          if (open_pending && open_info.stream != b.stream) begin
-            fail("OPEN of another stream before a record");
+        check_lanes(b);
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (b.lane_valid[lane]) begin
+            if (b.lane[lane].rec_first) begin
+              rx_bytes.delete();
+              rx_stream    = 32'(b.stream);
+              rx_in_record = 1;
+              if (open_pending && open_info.stream != b.stream) begin
+                fail("OPEN of another stream before a record");
+              end
+            end
+            checks++;
+            if (rx_bytes.size() % 2 != lane) begin
+              fail($sformatf("byte %0d of a record of stream %0d in lane %0d", rx_bytes.size(),
+                             rx_stream, lane));
+            end
+            rx_bytes.push_back(b.lane[lane].data);
+            if (b.lane[lane].rec_last) begin
+              model_record(rx_stream, rx_bytes, open_pending, open_info);
+              open_pending = 0;
+              rx_in_record = 0;
+            end
           end
-        end
-        rx_bytes.push_back(b.data);
-        if (b.rec_last) begin
-          model_record(rx_stream, rx_bytes, open_pending, open_info);
-          open_pending = 0;
         end
       end
     endcase
@@ -835,8 +896,9 @@ module tb;
               meas_first = cycle;
             end
             meas_data++;
+            meas_bytes += 32'(beat.lane_valid[0]) + 32'(beat.lane_valid[1]);
             meas_last = cycle;
-            if (beat.rec_first) begin
+            if (beat.lane[0].rec_first) begin
               meas_records++;
               if (meas_records > 1 && !(announce_stream == 32'(beat.stream) && announce_run >= 2)) begin
                 meas_lead_short++;
@@ -1687,42 +1749,75 @@ module tb;
     finish_test();
   endtask
 
+  // Bytes per cycle on the beat port with no backpressure. Every run must
+  // stay above the release 1.0 rate and show no idle beat cycle, and runs of
+  // records of 80 bytes or more must reach the two-lane target.
   task automatic measure_rate(input string what, input int unsigned streams,
                               input int unsigned len_min, input int unsigned len_max,
-                              input int unsigned records);
-    real rate;
+                              input int unsigned records, input kz_mode_e mode = MODE_RAW);
+    real         rate;
+    int unsigned span;
     start_test(what);
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_cfg[s].mode = mode;
+    end
     for (int i = 0; i < records; i++) begin
       send(i % streams, $urandom_range(len_min, len_max));
     end
     wait_cycles(200);
     measure         = 1;
     meas_data       = 0;
+    meas_bytes      = 0;
     meas_other      = 0;
     meas_records    = 0;
     meas_lead_short = 0;
     wait_idle();
     measure = 0;
-    rate = real'(meas_data) / real'(meas_last - meas_first + 1);
+    span    = meas_last - meas_first + 1;
+    rate    = real'(meas_bytes) / real'(span);
     $display(
-        "[%0d] %s: %0d data beats in %0d cycles (%0.4f bytes per cycle), %0d OPEN/CLOSE beats, %0d of %0d records announced less than 2 cycles ahead",
-        cycle, what, meas_data, meas_last - meas_first + 1, rate, meas_other, meas_lead_short,
-        meas_records);
+        "[%0d] %s: %0d bytes in %0d data beats, %0d cycles (%0.4f bytes per cycle), %0d OPEN/CLOSE beats, %0d of %0d records announced less than 2 cycles ahead",
+        cycle, what, meas_bytes, meas_data, span, rate, meas_other, meas_lead_short, meas_records);
     checks++;
-    if (rate < RATE_TARGET) begin
-      fail($sformatf("%0.4f bytes per cycle, below %0.2f", rate, RATE_TARGET));
+    if (rate < RATE_FLOOR) begin
+      fail($sformatf("%0.4f bytes per cycle, below %0.2f", rate, RATE_FLOOR));
+    end
+    if (len_min >= RATE_TARGET_LEN) begin
+      checks++;
+      if (rate < RATE_TARGET) begin
+        fail($sformatf("%0.4f bytes per cycle, below %0.2f", rate, RATE_TARGET));
+      end
     end
     checks++;
-    if (meas_data + meas_other != meas_last - meas_first + 1) begin
-      fail($sformatf(
-           "%0d idle cycles on the beat port", meas_last - meas_first + 1 - meas_data - meas_other
-           ));
+    if (meas_data + meas_other != span) begin
+      fail($sformatf("%0d idle cycles on the beat port", span - meas_data - meas_other));
     end
     checks++;
     if (meas_lead_short != 0) begin
       fail($sformatf("%0d records not announced 2 cycles ahead", meas_lead_short));
     end
     finish_test();
+  endtask
+
+  task automatic test_rate();
+    int unsigned lengths[6] = '{4, 8, 16, 32, 80, 256};
+    measure_rate("rate one stream, 4-byte records", 1, 4, 4, 1500);
+    measure_rate("rate one stream, 4 to 256-byte records", 1, 4, 256, 300);
+    measure_rate("rate 8 streams switching, 4-byte records", 8, 4, 4, 1500);
+    measure_rate("rate 8 streams switching, 4 to 64-byte records", 8, 4, 64, 600);
+    foreach (lengths[i]) begin
+      measure_rate($sformatf("rate sweep one stream, %0d-byte records", lengths[i]), 1,
+                   lengths[i], lengths[i], 12000 / lengths[i] + 40);
+      measure_rate($sformatf("rate sweep 16 streams switching, %0d-byte records", lengths[i]), 16,
+                   lengths[i], lengths[i], 12000 / lengths[i] + 40);
+    end
+    measure_rate("rate one stream, 80-byte LZSS records", 1, 80, 80, 200, MODE_LZSS);
+    measure_rate("rate 16 streams switching, 80-byte LZSS records", 16, 80, 80, 200, MODE_LZSS);
+    measure_rate("rate one stream, 8-byte TS records", 1, 8, 8, 1500, MODE_TS);
+    measure_rate("rate 16 streams switching, 8-byte TS+LZSS records", 16, 8, 8, 1500,
+                 MODE_TS_LZSS);
+    measure_rate("rate one stream, 5-byte records", 1, 5, 5, 1500);
+    measure_rate("rate 16 streams switching, 81-byte records", 16, 81, 81, 200);
   endtask
 
   task automatic test_random(input int unsigned round);
@@ -1791,12 +1886,7 @@ module tb;
     if (only == "" || only == "pressure") test_pressure();
     if (only == "" || only == "tier") test_tier();
     if (only == "" || only == "reset") test_reset();
-    if (only == "" || only == "rate") begin
-      measure_rate("rate one stream, 4-byte records", 1, 4, 4, 1500);
-      measure_rate("rate one stream, 4 to 256-byte records", 1, 4, 256, 300);
-      measure_rate("rate 8 streams switching, 4-byte records", 8, 4, 4, 1500);
-      measure_rate("rate 8 streams switching, 4 to 64-byte records", 8, 4, 64, 600);
-    end
+    if (only == "" || only == "rate") test_rate();
     if (only == "" || only == "random") begin
       for (int round = 0; round < 4; round++) begin
         test_random(round);
