@@ -95,6 +95,8 @@ module kz_ingest
 
   logic                                         buf_class_head_valid;
   kz_ingest_desc_t                              buf_class_head;
+  logic                                         buf_class_next_valid;
+  kz_ingest_desc_t                              buf_class_next;
   logic                                         buf_class_overflow;
   logic                                         class_buf_pop;
   logic                                         class_buf_drop;
@@ -219,6 +221,8 @@ module kz_ingest
       .rx_buf_desc_i         (rx_buf_desc),
       .buf_class_head_valid_o(buf_class_head_valid),
       .buf_class_head_o      (buf_class_head),
+      .buf_class_next_valid_o(buf_class_next_valid),
+      .buf_class_next_o      (buf_class_next),
       .class_buf_pop_i       (class_buf_pop),
       .class_buf_drop_i      (class_buf_drop),
       .class_buf_lock_i      (class_buf_lock),
@@ -240,6 +244,8 @@ module kz_ingest
       .power_stopped_i       (port_block_i),
       .buf_class_head_valid_i(buf_class_head_valid),
       .buf_class_head_i      (buf_class_head),
+      .buf_class_next_valid_i(buf_class_next_valid),
+      .buf_class_next_i      (buf_class_next),
       .buf_class_overflow_i  (buf_class_overflow),
       .class_buf_pop_o       (class_buf_pop),
       .class_buf_drop_o      (class_buf_drop),

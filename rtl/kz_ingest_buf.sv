@@ -21,6 +21,8 @@ module kz_ingest_buf
 
     output logic            buf_class_head_valid_o,
     output kz_ingest_desc_t buf_class_head_o,
+    output logic            buf_class_next_valid_o,
+    output kz_ingest_desc_t buf_class_next_o,
     input  logic            class_buf_pop_i,
     input  logic            class_buf_drop_i,
     input  logic            class_buf_lock_i,
@@ -43,7 +45,6 @@ module kz_ingest_buf
   // ==========================================================================
   // DESCRIPTOR QUEUE
   // ==========================================================================
-  logic              desc_in_ready;
   logic              head_pop;
   logic              overflow_drop;
   kz_ingest_splice_t splice_d      [SOURCES];
@@ -59,20 +60,59 @@ module kz_ingest_buf
                        && !class_buf_lock_i && !returning;
   assign head_pop = class_buf_pop_i || class_buf_drop_i || overflow_drop;
 
+  // The oldest record sits in a register in front of the queue, so that the
+  // classifier can start on the record behind it while the oldest one is
+  // dispatched. The queue is empty whenever the register is.
+  logic                                       head_valid_q;
+  kz_ingest_desc_t                            head_q;
+  logic                                       head_load;
+  logic                                       rest_in_valid;
+  logic                                       rest_in_ready;
+  logic                                       rest_valid;
+  logic                                       rest_pop;
+  kz_ingest_desc_t                            rest;
+  logic            [$clog2(DESC_DEPTH+1)-1:0] rest_count;
+
+  assign head_load     = !head_valid_q || head_pop;
+  assign rest_pop      = head_load && rest_valid;
+  assign rest_in_valid = rx_buf_desc_valid_i && !(head_load && !rest_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_load) begin
+      head_valid_q <= rest_valid || rx_buf_desc_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (head_load && (rest_valid || rx_buf_desc_valid_i)) begin
+      head_q <= rest_valid ? rest : rx_buf_desc_i;
+    end
+  end
+
   kz_fifo #(
       .WIDTH($bits(kz_ingest_desc_t)),
-      .DEPTH(DESC_DEPTH)
+      .DEPTH(DESC_DEPTH - 1)
   ) u_desc_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rx_buf_desc_valid_i),
-      .in_ready_o (desc_in_ready),
+      .in_valid_i (rest_in_valid),
+      .in_ready_o (rest_in_ready),
       .in_data_i  (rx_buf_desc_i),
-      .out_valid_o(buf_class_head_valid_o),
-      .out_ready_i(head_pop),
-      .out_data_o (buf_class_head_o),
-      .count_o    (buf_desc_count_o)
+      .out_valid_o(rest_valid),
+      .out_ready_i(rest_pop),
+      .out_data_o (rest),
+      .count_o    (rest_count)
   );
+
+  assign buf_class_head_valid_o = head_valid_q;
+  assign buf_class_head_o       = head_q;
+  assign buf_class_next_valid_o = rest_valid;
+  assign buf_class_next_o       = rest;
+  assign buf_desc_count_o       = rest_count + ($clog2(DESC_DEPTH + 1))'(head_valid_q);
 
   assign buf_class_overflow_o = overflow_drop;
 
@@ -227,6 +267,6 @@ module kz_ingest_buf
   // The queue cannot fill: every record in it holds at least one of the 64
   // chunks. The checker asserts it.
   logic unused_desc_ready;
-  assign unused_desc_ready = desc_in_ready;
+  assign unused_desc_ready = rest_in_ready;
 
 endmodule

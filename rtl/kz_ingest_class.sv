@@ -13,6 +13,8 @@ module kz_ingest_class
 
     input  logic                   buf_class_head_valid_i,
     input  kz_ingest_desc_t        buf_class_head_i,
+    input  logic                   buf_class_next_valid_i,
+    input  kz_ingest_desc_t        buf_class_next_i,
     input  logic                   buf_class_overflow_i,
     output logic                   class_buf_pop_o,
     output logic                   class_buf_drop_o,
@@ -131,10 +133,20 @@ module kz_ingest_class
   logic                           ctx_we;
   logic            [STREAM_W-1:0] ctx_addr;
   kz_ingest_ctx_t                 ctx_wdata;
+  kz_ingest_ctx_t                 ctx_ram_wdata;
   kz_ingest_ctx_t                 ctx_rdata;
+  kz_ingest_ctx_t                 ctx_load;
   kz_ingest_ctx_t                 ctx_q;
   logic                           ctx_en;
   kz_ingest_ctx_t                 close_ctx;
+
+  // Context of an append whose RAM write waits a cycle behind the read of
+  // the next record
+  logic                           follow;
+  logic                           wb_valid_q;
+  logic            [STREAM_W-1:0] wb_stream_q;
+  kz_ingest_ctx_t                 wb_ctx_q;
+  logic                           forward_q;
 
   kz_ram_1p #(
       .DEPTH(STREAMS),
@@ -144,7 +156,7 @@ module kz_ingest_class
       .cs_i   (ctx_cs),
       .we_i   (ctx_we),
       .addr_i (ctx_addr),
-      .wdata_i(ctx_wdata),
+      .wdata_i(ctx_ram_wdata),
       .wmask_i('1),
       .rdata_o(ctx_rdata)
   );
@@ -155,11 +167,37 @@ module kz_ingest_class
   assign ctx_en    = state_q == ST_LOAD;
   assign close_ctx = (state_q == ST_CLOSE) ? ctx_rdata : ctx_q;
 
+  // A record read behind an append of its own stream read the context before
+  // the append's write, so it takes the written context from the register.
+  // The select is a flop, which keeps this to one multiplexer on the read
+  // data.
+  assign ctx_load  = forward_q ? wb_ctx_q : ctx_rdata;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_q <= '0;
     end else if (ctx_en) begin
-      ctx_q <= ctx_rdata;
+      ctx_q <= ctx_load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      forward_q  <= 1'b0;
+    end else if (follow || wb_valid_q) begin
+      wb_valid_q <= follow;
+      forward_q  <= follow && (buf_class_next_i.stream == stream);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_stream_q <= '0;
+      wb_ctx_q    <= '0;
+    end else if (follow) begin
+      wb_stream_q <= stream;
+      wb_ctx_q    <= ctx_wdata;
     end
   end
 
@@ -170,6 +208,8 @@ module kz_ingest_class
   kz_mode_e                       rec_mode_q;
   logic                           rec_en;
   logic            [STREAM_W-1:0] stream;
+  logic            [STREAM_W-1:0] select_stream;
+  kz_mode_e                       select_mode;
   logic            [STREAM_W-1:0] target_q;
   logic            [STREAM_W-1:0] target_d;
   logic                           target_en;
@@ -187,6 +227,9 @@ module kz_ingest_class
   kz_window_e                         plan_window_q;
   logic                               plan_en;
   logic                               ts_read_set;
+
+  logic                     resv_valid_q;
+  logic [FRAME_PAGES_W-1:0] resv_pages_q;
 
   // ==========================================================================
   // EVALUATION
@@ -226,23 +269,23 @@ module kz_ingest_class
   logic           [FRAME_PAGES_W-1:0] open_resv_q;
   logic                               open_mode_bad_q;
 
-  assign load_raw = ctx_rdata.raw_len + RAW_LEN_W'(rec_q.len);
+  assign load_raw = ctx_load.raw_len + RAW_LEN_W'(rec_q.len);
   assign load_worst = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
-  assign load_wc = ctx_rdata.wc + load_worst;
+  assign load_wc = ctx_load.wc + load_worst;
   assign load_cfg = stream_cfg_i[stream];
   assign load_open_wc = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(load_cfg.mode, rec_q.len));
 
   // The late read data meet the frame limit in a compare only, against the
   // limit less the record.
   assign limit_left    = {1'b0, cfg_i.frame_limit} - (RAW_LEN_W + 1)'(rec_q.len);
-  assign load_limit_ok = !limit_left[RAW_LEN_W] && ({1'b0, ctx_rdata.raw_len} <= limit_left);
+  assign load_limit_ok = !limit_left[RAW_LEN_W] && ({1'b0, ctx_load.raw_len} <= limit_left);
 
   // pages_of(load_wc) with the rounding moved to the record's side. The read
   // data's page bits are added to the record's, once with and once without
   // the carry of the byte bits, which only picks.
   assign round_add   = (WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1);
-  assign round_carry = 1'(({1'b0, ctx_rdata.wc[7:0]} + {1'b0, round_add[7:0]}) >> 8);
-  assign resv_low    = FRAME_PAGES_W'(ctx_rdata.wc[WC_W-1:8]) + FRAME_PAGES_W'(round_add[WC_W:8]);
+  assign round_carry = 1'(({1'b0, ctx_load.wc[7:0]} + {1'b0, round_add[7:0]}) >> 8);
+  assign resv_low    = FRAME_PAGES_W'(ctx_load.wc[WC_W-1:8]) + FRAME_PAGES_W'(round_add[WC_W:8]);
   assign resv_high   = resv_low + 1'b1;
   assign load_resv   = round_carry ? resv_high : resv_low;
 
@@ -251,13 +294,16 @@ module kz_ingest_class
   // plus the carry less one if the count has a partial page. The available
   // pages less the record's page bits are formed beside the read, and the
   // read data only pick one of three tests. Only this unit's reservations
-  // lower the available pages, and the last one shows in the count by now,
-  // so the answer still holds in ST_EVAL.
-  logic [PAGE_COUNT_W:0] avail_left;  // signed
-  logic                  partial_page;
+  // lower the available pages. A record loaded right behind an append sees
+  // the count before that append's reservation, which is taken off here, so
+  // the answer still holds in ST_EVAL.
+  logic [PAGE_COUNT_W-1:0] avail_pages;
+  logic [  PAGE_COUNT_W:0] avail_left;  // signed
+  logic                    partial_page;
 
-  assign avail_left = {1'b0, hot_avail_pages_i} - (PAGE_COUNT_W + 1)'(round_add[WC_W:8]);
-  assign partial_page = ctx_rdata.wc[7:0] != '0;
+  assign avail_pages = hot_avail_pages_i - (resv_valid_q ? PAGE_COUNT_W'(resv_pages_q) : '0);
+  assign avail_left = {1'b0, avail_pages} - (PAGE_COUNT_W + 1)'(round_add[WC_W:8]);
+  assign partial_page = ctx_load.wc[7:0] != '0;
   assign load_space_ok = (round_carry == partial_page) ? !avail_left[PAGE_COUNT_W]
                        : round_carry ? (!avail_left[PAGE_COUNT_W] && avail_left != '0)
                                      : (!avail_left[PAGE_COUNT_W] || avail_left == '1);
@@ -279,7 +325,7 @@ module kz_ingest_class
       eval_raw_q      <= load_raw;
       eval_wc_q       <= load_wc;
       eval_resv_q     <= load_resv;
-      eval_need_q     <= round_carry ? resv_high - ctx_rdata.resv : resv_low - ctx_rdata.resv;
+      eval_need_q     <= round_carry ? resv_high - ctx_load.resv : resv_low - ctx_load.resv;
       eval_mode_bad_q <= !length_ok(rec_mode_q, rec_q.len);
       eval_space_ok_q <= load_space_ok;
     end
@@ -335,22 +381,25 @@ module kz_ingest_class
   logic                              retry_en;
 
   assign eval_space_ok = eval_space_ok_q;
-  assign space_ok      = (plan_need_q == '0) || (hot_avail_pages_i >= PAGE_COUNT_W'(plan_need_q));
+  assign space_ok      = (plan_need_q == '0) || (avail_pages >= PAGE_COUNT_W'(plan_need_q));
 
   // A waiting record is dispatched a cycle after the space shows, from a
   // flop, which keeps the hot tier's count out of the frame open. Only this
   // unit's reservations lower the available pages, so the space is still
-  // there.
+  // there. The first test is made with the tier answer, so an open with room
+  // dispatches in its first ST_RESERVE cycle.
   logic space_ok_q;
   logic space_ok_en;
+  logic space_test;
 
-  assign space_ok_en = (state_q == ST_RESERVE) || space_ok_q;
+  assign space_test  = (state_q == ST_RESERVE) || (state_q == ST_CHECK_RSP);
+  assign space_ok_en = space_test || space_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       space_ok_q <= 1'b0;
     end else if (space_ok_en) begin
-      space_ok_q <= (state_q == ST_RESERVE) && (state_d == ST_RESERVE) && space_ok;
+      space_ok_q <= space_test && (state_d == ST_RESERVE) && space_ok;
     end
   end
 
@@ -372,6 +421,7 @@ module kz_ingest_class
   // STATE MACHINE
   // ==========================================================================
   logic select_close;
+  logic eval_room;
   logic select_record;
   logic check_grant;
   logic entry_free;
@@ -382,6 +432,12 @@ module kz_ingest_class
   logic entry_wait;
 
   assign select_close = (state_q == ST_SELECT) && open_pend_any && out_class_ready_i;
+
+  // A dispatch hands the step to the record behind it in the same cycle. The
+  // work queue may fill in the meantime, so ST_EVAL waits for room in it.
+  assign eval_room = (state_q == ST_EVAL) && out_class_ready_i;
+  assign follow = ((eval_room && eval_fits && !eval_mode_bad_q && eval_space_ok) || reserve_commit)
+                && buf_class_next_valid_i && !open_pend_any;
   assign select_record = (state_q == ST_SELECT) && !open_pend_any && out_class_ready_i
                        && buf_class_head_valid_i;
   assign check_grant = tier_check_valid_o && tier_check_ready_i;
@@ -411,7 +467,7 @@ module kz_ingest_class
   logic           close_now;
   logic           eval_close;
 
-  assign eval_close = (state_q == ST_EVAL) && eval_open_q && !eval_limit_ok_q;
+  assign eval_close = eval_room && eval_open_q && !eval_limit_ok_q;
   assign close_now  = eval_close || (state_q == ST_CLOSE);
 
   always_comb begin
@@ -470,32 +526,43 @@ module kz_ingest_class
 
       // Context of the record's stream is in ctx_q
       ST_EVAL: begin
-        plan_en = 1'b1;
+        // A record started behind a dispatch may find the work queue full.
+        // It then starts again from ST_SELECT, which gives the head back to
+        // drop oldest while the beat path is held.
         state_next = ST_SELECT;
-        if (eval_fits) begin
-          if (eval_mode_bad_q) begin
+        if (out_class_ready_i) begin
+          plan_en = 1'b1;
+          if (eval_fits) begin
+            if (eval_mode_bad_q) begin
+              class_buf_drop_o  = 1'b1;
+              class_drop_mode_o = 1'b1;
+            end else if (eval_space_ok) begin
+              commit      = 1'b1;
+              commit_open = 1'b0;
+              commit_raw  = eval_raw_q;
+              commit_wc   = eval_wc_q;
+              commit_resv = eval_resv_q;
+              commit_need = eval_need_q;
+              commit_ts   = ctx_q.first_ts;
+              if (follow) begin
+                rec_en     = 1'b1;
+                target_en  = 1'b1;
+                target_d   = buf_class_next_i.stream;
+                state_next = ST_LOAD;
+              end
+            end else begin
+              state_next = ST_RESERVE;
+            end
+          end else if (!new_enable_q) begin
+            class_buf_drop_o      = 1'b1;
+            class_drop_disabled_o = 1'b1;
+          end else if (open_mode_bad_q) begin
             class_buf_drop_o  = 1'b1;
             class_drop_mode_o = 1'b1;
-          end else if (eval_space_ok) begin
-            commit      = 1'b1;
-            commit_open = 1'b0;
-            commit_raw  = eval_raw_q;
-            commit_wc   = eval_wc_q;
-            commit_resv = eval_resv_q;
-            commit_need = eval_need_q;
-            commit_ts   = ctx_q.first_ts;
           end else begin
-            state_next = ST_RESERVE;
+            ts_read_set = 1'b1;
+            state_next  = ST_CHECK_REQ;
           end
-        end else if (!new_enable_q) begin
-          class_buf_drop_o      = 1'b1;
-          class_drop_disabled_o = 1'b1;
-        end else if (open_mode_bad_q) begin
-          class_buf_drop_o  = 1'b1;
-          class_drop_mode_o = 1'b1;
-        end else begin
-          ts_read_set = 1'b1;
-          state_next  = ST_CHECK_REQ;
         end
       end
 
@@ -540,6 +607,12 @@ module kz_ingest_class
         end else if (space_ok_q && out_class_ready_i) begin
           commit = 1'b1;
           state_next = ST_SELECT;
+          if (follow) begin
+            rec_en     = 1'b1;
+            target_en  = 1'b1;
+            target_d   = buf_class_next_i.stream;
+            state_next = ST_LOAD;
+          end
         end else if (pressure_close) begin
           target_en = 1'b1;
           target_d  = lowest64(pressure_cand);
@@ -554,10 +627,22 @@ module kz_ingest_class
       end
     endcase
 
-    if (commit) begin
+    // The follower's read takes the port, and the append's write goes in
+    // ST_LOAD, where the port is free
+    if (follow) begin
+      ctx_cs   = 1'b1;
+      ctx_addr = buf_class_next_i.stream;
+    end else if (commit) begin
       ctx_cs   = 1'b1;
       ctx_we   = 1'b1;
       ctx_addr = stream;
+    end
+    if (wb_valid_q) begin
+      ctx_cs   = 1'b1;
+      ctx_we   = 1'b1;
+      ctx_addr = wb_stream_q;
+    end
+    if (commit) begin
       if (commit_open) begin
         drain_valid = 1'b1;
         drain_idx   = frame_idx(stream, next_seq + 1'b1);
@@ -578,14 +663,13 @@ module kz_ingest_class
     ctx_wdata.resv     = commit_resv;
   end
 
+  assign ctx_ram_wdata = wb_valid_q ? wb_ctx_q : ctx_wdata;
+
   assign tier_check_idx_o = frame_idx(stream, next_seq);
   assign class_buf_pop_o  = commit;
 
   // Reservations, drains and the urgent flag leave through registers. A
-  // reservation then reaches the hot tier's count one cycle later, which is
-  // still before the next dispatch can read the available pages.
-  logic                              resv_valid_q;
-  logic          [FRAME_PAGES_W-1:0] resv_pages_q;
+  // reservation then reaches the hot tier's count one cycle later.
   logic                              drain_valid_q;
   kz_frame_idx_t                     drain_idx_q;
   logic                              urgent_q;
@@ -660,15 +744,27 @@ module kz_ingest_class
     end
   end
 
-  // The mode of the stream's open frame is taken with the record. No frame
-  // opens between this and the evaluation.
+  // The mode of the stream's open frame is taken with the record, from the
+  // head or, behind an append, from the record after it. No frame opens
+  // between this and the evaluation.
+  // A record behind the open of its own stream takes the new frame's mode,
+  // which the stream table shows only from the next cycle.
+  assign select_stream = follow ? buf_class_next_i.stream : buf_class_head_i.stream;
+
+  always_comb begin
+    select_mode = head_mode;
+    if (open_commit && (buf_class_next_i.stream == stream)) begin
+      select_mode = plan_mode_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_q      <= '0;
       rec_mode_q <= MODE_RAW;
     end else if (rec_en) begin
-      rec_q      <= buf_class_head_i;
-      rec_mode_q <= head_mode;
+      rec_q      <= follow ? buf_class_next_i : buf_class_head_i;
+      rec_mode_q <= select_mode;
     end
   end
 
@@ -785,7 +881,7 @@ module kz_ingest_class
       .class_streams_unblock_i     (block_clear),
       .class_streams_stream_i      (stream),
       .class_streams_close_stream_i(close_stream),
-      .class_streams_head_stream_i (buf_class_head_i.stream),
+      .class_streams_head_stream_i (select_stream),
       .class_streams_mode_i        (plan_mode_q),
       .class_streams_window_i      (plan_window_q),
       .streams_class_open_o        (stream_open),

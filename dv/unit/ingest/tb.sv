@@ -15,6 +15,11 @@ module tb;
   localparam real RATE_FLOOR = 0.95;  // input rate of release 1.0
   localparam real RATE_TARGET = 1.9;  // two-lane input rate
   localparam int unsigned RATE_TARGET_LEN = 80;  // shortest record length held to RATE_TARGET
+  // Records of two beats leave exactly as fast as they are dispatched, so
+  // nothing queues ahead of the beat port to cover the open of a frame after
+  // a close. Their idle beat cycles may fall this soon after a CLOSE beat.
+  localparam int unsigned CLOSE_SHADOW = 6;
+  localparam int unsigned TWO_BEAT_RECORD = 4;
   localparam int unsigned STREAM_SLOTS = 16;  // tier entries of each stream
 
   typedef enum int {
@@ -278,6 +283,11 @@ module tb;
   int unsigned meas_last;
   int unsigned meas_data;
   int unsigned meas_bytes;
+  int unsigned meas_idle;
+  int unsigned meas_idle_run;
+  int unsigned meas_idle_far;  // idle cycles away from a frame close
+  int unsigned meas_idle_far_run;
+  int unsigned meas_close_cycle;
   int unsigned meas_other;
   int unsigned meas_records;
   int unsigned meas_lead_short;
@@ -895,6 +905,10 @@ module tb;
             if (meas_data == 0) begin
               meas_first = cycle;
             end
+            meas_idle += meas_idle_run;
+            meas_idle_far += meas_idle_far_run;
+            meas_idle_run = 0;
+            meas_idle_far_run = 0;
             meas_data++;
             meas_bytes += 32'(beat.lane_valid[0]) + 32'(beat.lane_valid[1]);
             meas_last = cycle;
@@ -907,6 +921,14 @@ module tb;
           end else if (meas_data != 0) begin
             meas_other++;
           end
+          if (beat.kind == BEAT_CLOSE) begin
+            meas_close_cycle = cycle;
+          end
+        end
+      end else if (measure && meas_data != 0) begin
+        meas_idle_run++;
+        if (cycle > meas_close_cycle + CLOSE_SHADOW) begin
+          meas_idle_far_run++;
         end
       end
       if (announce.valid && 32'(announce.stream) == announce_stream) begin
@@ -1412,8 +1434,11 @@ module tb;
       send(round % 3, 8 + round);
       wait_idle();
       wait_cycles($urandom_range(0, 2 * cfg.timeout));
-      open_before = open_count();
+      // The Q-Channel stops the block only when the unit is idle, so a
+      // close that an epoch end has just started leaves first
       @(negedge clk);
+      while (!power_idle) @(negedge clk);
+      open_before = open_count();
       port_block  = 1'b1;
       block_start = cycle;
       repeat ($urandom_range(2, 6) * cfg.timeout) begin
@@ -1765,9 +1790,14 @@ module tb;
       send(i % streams, $urandom_range(len_min, len_max));
     end
     wait_cycles(200);
-    measure         = 1;
-    meas_data       = 0;
-    meas_bytes      = 0;
+    measure           = 1;
+    meas_data         = 0;
+    meas_bytes        = 0;
+    meas_idle         = 0;
+    meas_idle_run     = 0;
+    meas_idle_far     = 0;
+    meas_idle_far_run = 0;
+    meas_close_cycle  = 0;
     meas_other      = 0;
     meas_records    = 0;
     meas_lead_short = 0;
@@ -1789,8 +1819,17 @@ module tb;
       end
     end
     checks++;
-    if (meas_data + meas_other != span) begin
-      fail($sformatf("%0d idle cycles on the beat port", span - meas_data - meas_other));
+    if (meas_data + meas_other + meas_idle != span) begin
+      fail($sformatf("beat port count of %0d cycles does not add up to %0d", meas_data + meas_other
+                     + meas_idle, span));
+    end
+    checks++;
+    if (meas_idle_far != 0 || (meas_idle != 0 && len_max > TWO_BEAT_RECORD)) begin
+      fail($sformatf("%0d idle cycles on the beat port, %0d of them away from a CLOSE", meas_idle,
+                     meas_idle_far));
+    end else if (meas_idle != 0) begin
+      $display("[%0d] %s: %0d idle cycles on the beat port, each within %0d cycles of a CLOSE",
+               cycle, what, meas_idle, CLOSE_SHADOW);
     end
     checks++;
     if (meas_lead_short != 0) begin
