@@ -71,7 +71,7 @@ module kz_ingest_buf
   logic                                       rest_valid;
   logic                                       rest_pop;
   kz_ingest_desc_t                            rest;
-  logic            [$clog2(DESC_DEPTH+1)-1:0] rest_count;
+  logic            [  $clog2(DESC_DEPTH)-1:0] rest_count;
 
   assign head_load     = !head_valid_q || head_pop;
   assign rest_pop      = head_load && rest_valid;
@@ -112,7 +112,8 @@ module kz_ingest_buf
   assign buf_class_head_o       = head_q;
   assign buf_class_next_valid_o = rest_valid;
   assign buf_class_next_o       = rest;
-  assign buf_desc_count_o       = rest_count + ($clog2(DESC_DEPTH + 1))'(head_valid_q);
+  assign buf_desc_count_o       = ($clog2(DESC_DEPTH + 1))'(rest_count)
+                                + ($clog2(DESC_DEPTH + 1))'(head_valid_q);
 
   assign buf_class_overflow_o = overflow_drop;
 

@@ -181,26 +181,6 @@ module kz_ingest_class
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_valid_q <= 1'b0;
-      forward_q  <= 1'b0;
-    end else if (follow || wb_valid_q) begin
-      wb_valid_q <= follow;
-      forward_q  <= follow && (buf_class_next_i.stream == stream);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_stream_q <= '0;
-      wb_ctx_q    <= '0;
-    end else if (follow) begin
-      wb_stream_q <= stream;
-      wb_ctx_q    <= ctx_wdata;
-    end
-  end
-
   // ==========================================================================
   // RECORD IN HAND
   // ==========================================================================
@@ -664,6 +644,26 @@ module kz_ingest_class
   end
 
   assign ctx_ram_wdata = wb_valid_q ? wb_ctx_q : ctx_wdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      forward_q  <= 1'b0;
+    end else if (follow || wb_valid_q) begin
+      wb_valid_q <= follow;
+      forward_q  <= follow && (buf_class_next_i.stream == stream);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_stream_q <= '0;
+      wb_ctx_q    <= '0;
+    end else if (follow) begin
+      wb_stream_q <= stream;
+      wb_ctx_q    <= ctx_wdata;
+    end
+  end
 
   assign tier_check_idx_o = frame_idx(stream, next_seq);
   assign class_buf_pop_o  = commit;

@@ -36,6 +36,17 @@ module kz_ingest_chk
     input logic                              class_stream_open,
     input logic          [         WC_W-1:0] class_ctx_wc,
     input logic          [FRAME_PAGES_W-1:0] class_ctx_resv,
+    input kz_ingest_ctx_t                    class_ctx,
+    input logic                              class_close,
+    input kz_ingest_ctx_t                    class_close_ctx,
+    input logic          [     STREAM_W-1:0] class_close_stream,
+    input kz_ingest_desc_t                   class_record,
+    input logic                              class_commit,
+    input logic          [     STREAM_W-1:0] class_commit_stream,
+    input kz_ingest_ctx_t                    class_commit_ctx,
+    input logic                              class_follow,
+    input logic                              buf_class_next_valid,
+    input kz_ingest_desc_t                   buf_class_next,
 
     input logic                                         rx_buf_alloc_valid,
     input logic                                         buf_rx_alloc_ready,
@@ -87,6 +98,45 @@ module kz_ingest_chk
         class_ctx_resv,
         class_ctx_wc
     );
+
+  // A shadow of each stream's context, written at every dispatch, checks
+  // the context that a record loads, also when it comes from the write
+  // register behind an append, and the context that a close reads.
+  kz_ingest_ctx_t ctx_shadow_q[STREAMS];
+
+  always_ff @(posedge clk_i) begin
+    if (class_commit) begin
+      ctx_shadow_q[class_commit_stream] <= class_commit_ctx;
+    end
+  end
+
+  a_ctx_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_ctx_load && class_stream_open |-> class_ctx == ctx_shadow_q[class_record.stream])
+  else $error("kz_ingest: stream %0d loaded a stale frame context", class_record.stream);
+
+  a_ctx_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_close |-> class_close_ctx == ctx_shadow_q[class_close_stream])
+  else $error("kz_ingest: close of stream %0d read a stale frame context", class_close_stream);
+
+  // The record in the classifier is the head of the queue from its load on.
+  // A record started behind a dispatch is the one after the head.
+  a_record_is_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_ctx_load |-> buf_class_head_valid && class_record == buf_class_head)
+  else $error("kz_ingest: classifier record is not the head record");
+
+  a_follow_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_follow |-> class_commit && buf_class_next_valid && class_buf_pop
+                     ##1 class_record == $past(buf_class_next))
+  else $error("kz_ingest: record started behind a cycle that does not dispatch");
+
+  a_next_behind_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    buf_class_next_valid |-> buf_class_head_valid)
+  else $error("kz_ingest: descriptor queue holds records behind an empty head register");
 
   // ==========================================================================
   // PORT RULES
@@ -558,6 +608,17 @@ bind kz_ingest kz_ingest_chk u_ingest_chk (
     .class_stream_open     (u_class.stream_open),
     .class_ctx_wc          (u_class.ctx_load.wc),
     .class_ctx_resv        (u_class.ctx_load.resv),
+    .class_ctx             (u_class.ctx_load),
+    .class_close           (u_class.close_now),
+    .class_close_ctx       (u_class.close_ctx),
+    .class_close_stream    (u_class.close_stream),
+    .class_record          (u_class.rec_q),
+    .class_commit          (u_class.commit),
+    .class_commit_stream   (u_class.stream),
+    .class_commit_ctx      (u_class.ctx_wdata),
+    .class_follow          (u_class.follow),
+    .buf_class_next_valid  (buf_class_next_valid),
+    .buf_class_next        (buf_class_next),
     .rx_buf_alloc_valid    (rx_buf_alloc_valid),
     .buf_rx_alloc_ready    (buf_rx_alloc_ready),
     .buf_rx_alloc_chunk    (buf_rx_alloc_chunk),
