@@ -63,15 +63,15 @@ module kz_ingest_buf
   // The oldest record sits in a register in front of the queue, so that the
   // classifier can start on the record behind it while the oldest one is
   // dispatched. The queue is empty whenever the register is.
-  logic                                       head_valid_q;
-  kz_ingest_desc_t                            head_q;
-  logic                                       head_load;
-  logic                                       rest_in_valid;
-  logic                                       rest_in_ready;
-  logic                                       rest_valid;
-  logic                                       rest_pop;
-  kz_ingest_desc_t                            rest;
-  logic            [  $clog2(DESC_DEPTH)-1:0] rest_count;
+  logic                                     head_valid_q;
+  kz_ingest_desc_t                          head_q;
+  logic                                     head_load;
+  logic                                     rest_in_valid;
+  logic                                     rest_in_ready;
+  logic                                     rest_valid;
+  logic                                     rest_pop;
+  kz_ingest_desc_t                          rest;
+  logic            [$clog2(DESC_DEPTH)-1:0] rest_count;
 
   assign head_load     = !head_valid_q || head_pop;
   assign rest_pop      = head_load && rest_valid;
@@ -109,11 +109,14 @@ module kz_ingest_buf
   );
 
   assign buf_class_head_valid_o = head_valid_q;
-  assign buf_class_head_o       = head_q;
+  assign buf_class_head_o = head_q;
   assign buf_class_next_valid_o = rest_valid;
-  assign buf_class_next_o       = rest;
-  assign buf_desc_count_o       = ($clog2(DESC_DEPTH + 1))'(rest_count)
-                                + ($clog2(DESC_DEPTH + 1))'(head_valid_q);
+  assign buf_class_next_o = rest;
+  assign buf_desc_count_o = ($clog2(
+      DESC_DEPTH + 1
+  ))'(rest_count) + ($clog2(
+      DESC_DEPTH + 1
+  ))'(head_valid_q);
 
   assign buf_class_overflow_o = overflow_drop;
 

@@ -208,8 +208,8 @@ module kz_ingest_class
   logic                               plan_en;
   logic                               ts_read_set;
 
-  logic                     resv_valid_q;
-  logic [FRAME_PAGES_W-1:0] resv_pages_q;
+  logic                               resv_valid_q;
+  logic           [FRAME_PAGES_W-1:0] resv_pages_q;
 
   // ==========================================================================
   // EVALUATION
@@ -670,10 +670,10 @@ module kz_ingest_class
 
   // Reservations, drains and the urgent flag leave through registers. A
   // reservation then reaches the hot tier's count one cycle later.
-  logic                              drain_valid_q;
-  kz_frame_idx_t                     drain_idx_q;
-  logic                              urgent_q;
-  logic                              urgent_d;
+  logic          drain_valid_q;
+  kz_frame_idx_t drain_idx_q;
+  logic          urgent_q;
+  logic          urgent_d;
 
   assign urgent_d = (state_q == ST_RESERVE) && !space_ok;
 

@@ -233,15 +233,15 @@ module kz_ingest_out
   // A buffer word leaves as one or two beats, bytes 0 and 1, then bytes 2
   // and 3. Records start at a word boundary, so byte i of a record is in
   // lane i mod 2.
-  kz_beat_t       beat_q;
-  kz_beat_t       beat_d;
-  logic           beat_valid_q;
-  logic           beat_load;
-  logic           half_q;
-  logic           half_d;
-  logic           half_en;
-  logic           token_done;
-  logic           last_here;
+  kz_beat_t beat_q;
+  kz_beat_t beat_d;
+  logic     beat_valid_q;
+  logic     beat_load;
+  logic     half_q;
+  logic     half_d;
+  logic     half_en;
+  logic     token_done;
+  logic     last_here;
 
   assign beat_load  = token_valid && (!beat_valid_q || beat_ready_i);
   assign last_here  = half_q == token.last_byte[1];
@@ -255,7 +255,7 @@ module kz_ingest_out
     beat_d.kind   = token.kind;
     beat_d.stream = token.stream;
     if (token.kind == BEAT_DATA) begin
-      beat_d.lane_valid = (last_here && !token.last_byte[0]) ? 2'b01 : 2'b11;
+      beat_d.lane_valid   = (last_here && !token.last_byte[0]) ? 2'b01 : 2'b11;
       // The byte after a record's end was never written, so it is zeroed
       beat_d.lane[0].data = token.payload[16*half_q+:8];
       if (beat_d.lane_valid[1]) begin

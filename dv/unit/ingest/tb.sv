@@ -283,6 +283,10 @@ module tb;
   int unsigned meas_last;
   int unsigned meas_data;
   int unsigned meas_bytes;
+  int unsigned one_byte_beats;
+  int unsigned follows_append;  // records started behind an append
+  int unsigned follows_open;  // records started behind a frame open
+  int unsigned follows_forward;  // of those, records of the same stream
   int unsigned meas_idle;
   int unsigned meas_idle_run;
   int unsigned meas_idle_far;  // idle cycles away from a frame close
@@ -897,9 +901,22 @@ module tb;
         last_urgent_cycle = cycle;
       end
 
+      // dispatch paths reached
+      if (u_dut.u_class.follow) begin
+        if (u_dut.u_class.open_commit) begin
+          follows_open++;
+        end else begin
+          follows_append++;
+        end
+      end
+      follows_forward += 32'(u_dut.u_class.forward_q);
+
       // beat port
       if (beat_valid && beat_ready) begin
         model_beat(beat);
+        if (beat.kind == BEAT_DATA && beat.lane_valid == 2'b01) begin
+          one_byte_beats++;
+        end
         if (measure) begin
           if (beat.kind == BEAT_DATA) begin
             if (meas_data == 0) begin
@@ -1572,6 +1589,33 @@ module tb;
     finish_test();
   endtask
 
+  // Appends back to back with one page left. Each frame's worst case sits on
+  // a page boundary, so every append needs a new page, and a record
+  // evaluated behind another one must count that one's reservation.
+  task automatic test_reservation_pair();
+    start_test("reservation of appends back to back");
+    for (int round = 0; round < 3; round++) begin
+      for (int s = 0; s < 4; s++) begin
+        send(s, PAGE_BYTES - HDR_BYTES - TAIL_BYTES);
+      end
+      wait_idle();
+      hot_free   = hot_reserved + 1;
+      hotq_force = 1;
+      wait_cycles(2);
+      for (int s = 0; s < 4; s++) begin
+        send(s, 4);
+      end
+      wait_cycles(200);
+      expect_equal("records left with one page for four appends", exp_q.size(), 3);
+      hot_free = PAGES;
+      hotq_force = 0;
+      wait_idle();
+      command(CMD_FLUSH_ALL, 0);
+      wait_idle();
+    end
+    finish_test();
+  endtask
+
   task automatic test_pressure();
     int unsigned closes_before;
     start_test("pressure closes");
@@ -1774,6 +1818,89 @@ module tb;
     finish_test();
   endtask
 
+  // Two-byte beats in every mode: odd and even lengths, one-byte last beats,
+  // back-to-back short records of one stream and of streams switching at
+  // every record, limit and age closes in the middle of the traffic, and
+  // records dropped at dispatch between them
+  task automatic test_lanes();
+    int unsigned one_byte_before;
+    start_test("two-byte beats");
+    stream_cfg[1].mode   = MODE_LZSS;
+    stream_cfg[2].mode   = MODE_TS;
+    stream_cfg[3].mode   = MODE_TS_LZSS;
+    stream_cfg[4].window = WINDOW_128;
+    one_byte_before      = one_byte_beats;
+
+    // every length from 4 to 24 and near the maximum, in RAW and LZSS
+    for (int len = 4; len <= 24; len++) begin
+      send(0, len);
+      send(1, len);
+    end
+    for (int len = 249; len <= 256; len++) begin
+      send(4, len);
+    end
+    wait_idle();
+
+    // back-to-back 4-byte and 8-byte records of one stream, then switching
+    for (int i = 0; i < 60; i++) begin
+      send(0, 4);
+    end
+    for (int i = 0; i < 60; i++) begin
+      send(2, 8);
+    end
+    for (int i = 0; i < 120; i++) begin
+      send(i % 4, 8);
+    end
+    for (int i = 0; i < 120; i++) begin
+      send(i % 5 == 2 ? 1 : i % 5, 4 + i % 3);
+    end
+    wait_idle();
+
+    // TS streams with records of the wrong length among the right ones
+    for (int i = 0; i < 40; i++) begin
+      send(2 + i % 2, (i % 7 == 3) ? 9 : (i % 11 == 5) ? 7 : 8);
+      send(0, 5);
+    end
+    wait_idle();
+
+    // a record right behind the open of its own stream's frame takes the new
+    // frame's mode: after RAW frames, TS frames drop the 5-byte records and
+    // after TS frames, RAW frames take them
+    for (int round = 0; round < 4; round++) begin
+      command(CMD_FLUSH_ALL, 0);
+      wait_idle();
+      stream_cfg[5].mode = round % 2 == 0 ? MODE_TS : MODE_RAW;
+      send(5, 8);
+      send(5, 5);
+      send(5, 8);
+      send(5, 5);
+      wait_idle();
+    end
+
+    // limit and age closes under short records, with and without backpressure
+    cfg.frame_limit = 300;
+    cfg.timeout     = 700;
+    for (int round = 0; round < 2; round++) begin
+      ready_percent = round == 0 ? 100 : 60;
+      for (int i = 0; i < 600; i++) begin
+        int unsigned s;
+        s = (i / 40) % 2 == 0 ? 0 : i % 4;
+        send(s, s >= 2 ? 8 : 4 + $urandom_range(0, 5));
+      end
+      wait_idle();
+    end
+    cfg.timeout = 0;
+    checks++;
+    if (closes_limit == 0 || closes_timeout == 0) begin
+      fail($sformatf("%0d limit and %0d age closes, both expected", closes_limit, closes_timeout));
+    end
+    checks++;
+    if (one_byte_beats == one_byte_before) begin
+      fail("no one-byte beat seen");
+    end
+    finish_test();
+  endtask
+
   // Bytes per cycle on the beat port with no backpressure. Every run must
   // stay above the release 1.0 rate and show no idle beat cycle, and runs of
   // records of 80 bytes or more must reach the two-lane target.
@@ -1922,14 +2049,23 @@ module tb;
     if (only == "" || only == "backpressure") test_backpressure();
     if (only == "" || only == "drop_oldest") test_drop_oldest();
     if (only == "" || only == "reservation") test_reservation();
+    if (only == "" || only == "reservation") test_reservation_pair();
     if (only == "" || only == "pressure") test_pressure();
     if (only == "" || only == "tier") test_tier();
     if (only == "" || only == "reset") test_reset();
+    if (only == "" || only == "lanes") test_lanes();
     if (only == "" || only == "rate") test_rate();
     if (only == "" || only == "random") begin
       for (int round = 0; round < 4; round++) begin
         test_random(round);
       end
+    end
+
+    $display("%0d records started behind an append, %0d behind an open, %0d of the same stream",
+             follows_append, follows_open, follows_forward);
+    checks++;
+    if (only == "" && (follows_append == 0 || follows_open == 0 || follows_forward == 0)) begin
+      fail("a dispatch path was never taken");
     end
 
     // Idle stretches between the tests must stop the clock
