@@ -140,8 +140,8 @@ module kz_ingest_class
   logic                           ctx_en;
   kz_ingest_ctx_t                 close_ctx;
 
-  // Context of an append whose RAM write waits a cycle behind the read of
-  // the next record
+  // Context of a dispatch whose RAM write waits a cycle for the read of the
+  // next record
   logic                           follow;
   logic                           wb_valid_q;
   logic            [STREAM_W-1:0] wb_stream_q;
@@ -167,10 +167,10 @@ module kz_ingest_class
   assign ctx_en    = state_q == ST_LOAD;
   assign close_ctx = (state_q == ST_CLOSE) ? ctx_rdata : ctx_q;
 
-  // A record read behind an append of its own stream read the context before
-  // the append's write, so it takes the written context from the register.
-  // The select is a flop, which keeps this to one multiplexer on the read
-  // data.
+  // A record of the same stream read behind a dispatch got the context from
+  // before the dispatch's write, so it takes the written context from the
+  // register. The select is a flop, which keeps this to one multiplexer on
+  // the read data.
   assign ctx_load  = forward_q ? wb_ctx_q : ctx_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -413,8 +413,10 @@ module kz_ingest_class
 
   assign select_close = (state_q == ST_SELECT) && open_pend_any && out_class_ready_i;
 
-  // A dispatch hands the step to the record behind it in the same cycle. The
-  // work queue may fill in the meantime, so ST_EVAL waits for room in it.
+  // A dispatch in ST_EVAL or ST_RESERVE reads the context of the record
+  // behind it in the same cycle, so records of one frame pass every two
+  // cycles. ST_SELECT checked the work queue for the head record only, so
+  // ST_EVAL checks it again.
   assign eval_room = (state_q == ST_EVAL) && out_class_ready_i;
   assign follow = ((eval_room && eval_fits && !eval_mode_bad_q && eval_space_ok) || reserve_commit)
                 && buf_class_next_valid_i && !open_pend_any;
@@ -607,8 +609,8 @@ module kz_ingest_class
       end
     endcase
 
-    // The follower's read takes the port, and the append's write goes in
-    // ST_LOAD, where the port is free
+    // The read for the next record takes the port, and the dispatch's write
+    // goes in ST_LOAD, where the port is free
     if (follow) begin
       ctx_cs   = 1'b1;
       ctx_addr = buf_class_next_i.stream;
@@ -744,11 +746,10 @@ module kz_ingest_class
     end
   end
 
-  // The mode of the stream's open frame is taken with the record, from the
-  // head or, behind an append, from the record after it. No frame opens
-  // between this and the evaluation.
-  // A record behind the open of its own stream takes the new frame's mode,
-  // which the stream table shows only from the next cycle.
+  // The mode of the stream's open frame is taken with the record. No frame
+  // opens between this and the evaluation. A record started behind the open
+  // of its own stream takes the new frame's mode, which the stream table
+  // shows only from the next cycle.
   assign select_stream = follow ? buf_class_next_i.stream : buf_class_head_i.stream;
 
   always_comb begin
