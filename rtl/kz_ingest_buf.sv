@@ -62,10 +62,15 @@ module kz_ingest_buf
 
   // The oldest record sits in a register in front of the queue, so that the
   // classifier can start on the record behind it while the oldest one is
-  // dispatched. The queue is empty whenever the register is.
+  // dispatched. A new record goes straight into the register only when both
+  // are empty at the start of the cycle, because a push that waited for the
+  // classifier's pop would put its late decision into the queue's write
+  // enables.
   logic                                     head_valid_q;
   kz_ingest_desc_t                          head_q;
   logic                                     head_load;
+  logic                                     bypass;
+  logic                                     head_fill;
   logic                                     rest_in_valid;
   logic                                     rest_in_ready;
   logic                                     rest_valid;
@@ -73,22 +78,24 @@ module kz_ingest_buf
   kz_ingest_desc_t                          rest;
   logic            [$clog2(DESC_DEPTH)-1:0] rest_count;
 
+  assign bypass        = !head_valid_q && !rest_valid;
   assign head_load     = !head_valid_q || head_pop;
+  assign head_fill     = rest_valid || (bypass && rx_buf_desc_valid_i);
   assign rest_pop      = head_load && rest_valid;
-  assign rest_in_valid = rx_buf_desc_valid_i && !(head_load && !rest_valid);
+  assign rest_in_valid = rx_buf_desc_valid_i && !bypass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
-    end else if (head_load) begin
-      head_valid_q <= rest_valid || rx_buf_desc_valid_i;
+    end else if (head_load && (head_valid_q || head_fill)) begin
+      head_valid_q <= head_fill;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
-    end else if (head_load && (rest_valid || rx_buf_desc_valid_i)) begin
+    end else if (head_load && head_fill) begin
       head_q <= rest_valid ? rest : rx_buf_desc_i;
     end
   end

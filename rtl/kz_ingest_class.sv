@@ -169,8 +169,7 @@ module kz_ingest_class
 
   // A record of the same stream read behind a dispatch got the context from
   // before the dispatch's write, so it takes the written context from the
-  // register. The select is a flop, which keeps this to one multiplexer on
-  // the read data.
+  // register
   assign ctx_load  = forward_q ? wb_ctx_q : ctx_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,17 +218,9 @@ module kz_ingest_class
   // decides from flops, because its decision fans out to the buffer, the
   // work queue and the context RAM. The frame settings and the limit are
   // therefore sampled a cycle before the decision.
-  logic           [    RAW_LEN_W-1:0] load_raw;
   logic           [         WC_W-1:0] load_worst;
-  logic           [         WC_W-1:0] load_wc;
   logic           [      RAW_LEN_W:0] limit_left;
-  logic                               load_limit_ok;
   logic           [           WC_W:0] round_add;
-  logic                               round_carry;
-  logic           [FRAME_PAGES_W-1:0] resv_low;
-  logic           [FRAME_PAGES_W-1:0] resv_high;
-  logic           [FRAME_PAGES_W-1:0] load_resv;
-  logic                               load_space_ok;
   kz_stream_cfg_t                     load_cfg;
   logic           [         WC_W-1:0] load_open_wc;
 
@@ -249,44 +240,71 @@ module kz_ingest_class
   logic           [FRAME_PAGES_W-1:0] open_resv_q;
   logic                               open_mode_bad_q;
 
-  assign load_raw = ctx_load.raw_len + RAW_LEN_W'(rec_q.len);
   assign load_worst = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
-  assign load_wc = ctx_load.wc + load_worst;
   assign load_cfg = stream_cfg_i[stream];
   assign load_open_wc = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(load_cfg.mode, rec_q.len));
 
-  // The late read data meet the frame limit in a compare only, against the
-  // limit less the record.
-  assign limit_left    = {1'b0, cfg_i.frame_limit} - (RAW_LEN_W + 1)'(rec_q.len);
-  assign load_limit_ok = !limit_left[RAW_LEN_W] && ({1'b0, ctx_load.raw_len} <= limit_left);
-
-  // pages_of(load_wc) with the rounding moved to the record's side. The read
-  // data's page bits are added to the record's, once with and once without
-  // the carry of the byte bits, which only picks.
-  assign round_add   = (WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1);
-  assign round_carry = 1'(({1'b0, ctx_load.wc[7:0]} + {1'b0, round_add[7:0]}) >> 8);
-  assign resv_low    = FRAME_PAGES_W'(ctx_load.wc[WC_W-1:8]) + FRAME_PAGES_W'(round_add[WC_W:8]);
-  assign resv_high   = resv_low + 1'b1;
-  assign load_resv   = round_carry ? resv_high : resv_low;
+  // The limit less the record, and the record's worst case rounded up to
+  // pages, are formed beside the read.
+  assign limit_left = {1'b0, cfg_i.frame_limit} - (RAW_LEN_W + 1)'(rec_q.len);
+  assign round_add = (WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1);
 
   // Room for the new reservation. An open frame always holds the whole pages
   // of its worst-case count, so the new pages come to the record's page bits
   // plus the carry less one if the count has a partial page. The available
   // pages less the record's page bits are formed beside the read, and the
   // read data only pick one of three tests. Only this unit's reservations
-  // lower the available pages. A record loaded right behind an append sees
-  // the count before that append's reservation, which is taken off here, so
-  // the answer still holds in ST_EVAL.
+  // lower the available pages. A record loaded right behind a dispatch sees
+  // the count before that dispatch's reservation, which is taken off here,
+  // so the answer still holds in ST_EVAL.
   logic [PAGE_COUNT_W-1:0] avail_pages;
   logic [  PAGE_COUNT_W:0] avail_left;  // signed
-  logic                    partial_page;
 
   assign avail_pages = hot_avail_pages_i - (resv_valid_q ? PAGE_COUNT_W'(resv_pages_q) : '0);
-  assign avail_left = {1'b0, avail_pages} - (PAGE_COUNT_W + 1)'(round_add[WC_W:8]);
-  assign partial_page = ctx_load.wc[7:0] != '0;
-  assign load_space_ok = (round_carry == partial_page) ? !avail_left[PAGE_COUNT_W]
-                       : round_carry ? (!avail_left[PAGE_COUNT_W] && avail_left != '0)
-                                     : (!avail_left[PAGE_COUNT_W] || avail_left == '1);
+  assign avail_left  = {1'b0, avail_pages} - (PAGE_COUNT_W + 1)'(round_add[WC_W:8]);
+
+  // The sums that take the context are formed twice, from the read data and
+  // from the write register, and the forward select picks a result. This
+  // keeps the multiplexer off the read data's way into the adders.
+  localparam int unsigned CTX_SOURCES = 2;  // read data, write register
+
+  kz_ingest_ctx_t                     source_ctx     [CTX_SOURCES];
+  logic           [    RAW_LEN_W-1:0] source_raw     [CTX_SOURCES];
+  logic           [         WC_W-1:0] source_wc      [CTX_SOURCES];
+  logic                               source_limit_ok[CTX_SOURCES];
+  logic           [FRAME_PAGES_W-1:0] source_resv    [CTX_SOURCES];
+  logic           [FRAME_PAGES_W-1:0] source_need    [CTX_SOURCES];
+  logic                               source_space_ok[CTX_SOURCES];
+
+  assign source_ctx[0] = ctx_rdata;
+  assign source_ctx[1] = wb_ctx_q;
+
+  for (genvar source = 0; source < CTX_SOURCES; source++) begin : g_source
+    logic                     round_carry;
+    logic [FRAME_PAGES_W-1:0] resv_low;
+    logic [FRAME_PAGES_W-1:0] resv_high;
+    logic                     partial_page;
+
+    assign source_raw[source] = source_ctx[source].raw_len + RAW_LEN_W'(rec_q.len);
+    assign source_wc[source] = source_ctx[source].wc + load_worst;
+    assign source_limit_ok[source] = !limit_left[RAW_LEN_W]
+                                   && ({1'b0, source_ctx[source].raw_len} <= limit_left);
+
+    // pages_of(wc) with the rounding moved to the record's side. The
+    // context's page bits are added to the record's, once with and once
+    // without the carry of the byte bits, which only picks.
+    assign round_carry = 1'(({1'b0, source_ctx[source].wc[7:0]} + {1'b0, round_add[7:0]}) >> 8);
+    assign resv_low = FRAME_PAGES_W'(source_ctx[source].wc[WC_W-1:8])
+                    + FRAME_PAGES_W'(round_add[WC_W:8]);
+    assign resv_high = resv_low + 1'b1;
+    assign source_resv[source] = round_carry ? resv_high : resv_low;
+    assign source_need[source] = source_resv[source] - source_ctx[source].resv;
+
+    assign partial_page = source_ctx[source].wc[7:0] != '0;
+    assign source_space_ok[source] = (round_carry == partial_page) ? !avail_left[PAGE_COUNT_W]
+                                   : round_carry ? (!avail_left[PAGE_COUNT_W] && avail_left != '0)
+                                                 : (!avail_left[PAGE_COUNT_W] || avail_left == '1);
+  end
 
   // Record appended to its stream's open frame
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -301,13 +319,13 @@ module kz_ingest_class
       eval_space_ok_q <= 1'b0;
     end else if (ctx_en) begin
       eval_open_q     <= stream_open;
-      eval_limit_ok_q <= load_limit_ok;
-      eval_raw_q      <= load_raw;
-      eval_wc_q       <= load_wc;
-      eval_resv_q     <= load_resv;
-      eval_need_q     <= round_carry ? resv_high - ctx_load.resv : resv_low - ctx_load.resv;
+      eval_limit_ok_q <= source_limit_ok[forward_q];
+      eval_raw_q      <= source_raw[forward_q];
+      eval_wc_q       <= source_wc[forward_q];
+      eval_resv_q     <= source_resv[forward_q];
+      eval_need_q     <= source_need[forward_q];
       eval_mode_bad_q <= !length_ok(rec_mode_q, rec_q.len);
-      eval_space_ok_q <= load_space_ok;
+      eval_space_ok_q <= source_space_ok[forward_q];
     end
   end
 
@@ -490,8 +508,6 @@ module kz_ingest_class
           state_next   = ST_CLOSE;
         end else if (select_record) begin
           rec_en = 1'b1;
-          target_en = 1'b1;
-          target_d = buf_class_head_i.stream;
           ctx_cs = 1'b1;
           ctx_addr = buf_class_head_i.stream;
           state_next = ST_LOAD;
@@ -503,6 +519,8 @@ module kz_ingest_class
       end
 
       ST_LOAD: begin
+        target_en  = 1'b1;
+        target_d   = stream;
         state_next = ST_EVAL;
       end
 
@@ -528,8 +546,6 @@ module kz_ingest_class
               commit_ts   = ctx_q.first_ts;
               if (follow) begin
                 rec_en     = 1'b1;
-                target_en  = 1'b1;
-                target_d   = buf_class_next_i.stream;
                 state_next = ST_LOAD;
               end
             end else begin
@@ -591,8 +607,6 @@ module kz_ingest_class
           state_next = ST_SELECT;
           if (follow) begin
             rec_en     = 1'b1;
-            target_en  = 1'b1;
-            target_d   = buf_class_next_i.stream;
             state_next = ST_LOAD;
           end
         end else if (pressure_close) begin
@@ -864,9 +878,9 @@ module kz_ingest_class
   logic                streams_busy;
   logic                streams_wake;
 
-  // The target also takes the stream of every record, so that a limit close
-  // finds it there too and the sequence lookup for the work queue starts
-  // from a register and not from the state.
+  // The target takes the stream of every record as it is loaded, so that a
+  // limit close finds it there too and the sequence lookup for the work
+  // queue starts from a register and not from the state.
   assign close_stream = target_q;
 
   kz_ingest_streams u_streams (

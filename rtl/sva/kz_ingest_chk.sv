@@ -135,10 +135,10 @@ module kz_ingest_chk
   ))
   else $error("kz_ingest: record started behind a cycle that does not dispatch");
 
-  a_next_behind_head :
+  a_head_refilled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    buf_class_next_valid |-> buf_class_head_valid)
-  else $error("kz_ingest: descriptor queue holds records behind an empty head register");
+    buf_class_next_valid && !buf_class_head_valid |=> buf_class_head_valid)
+  else $error("kz_ingest: head register left empty with records in the descriptor queue");
 
   // ==========================================================================
   // PORT RULES
