@@ -1967,6 +1967,7 @@ module tb;
 
   task automatic test_rate();
     int unsigned lengths[6] = '{4, 8, 16, 32, 80, 256};
+    int unsigned odd_lengths[5] = '{5, 7, 17, 19, 21};
     measure_rate("rate one stream, 4-byte records", 1, 4, 4, 1500);
     measure_rate("rate one stream, 4 to 256-byte records", 1, 4, 256, 300);
     measure_rate("rate 8 streams switching, 4-byte records", 8, 4, 4, 1500);
@@ -1982,7 +1983,13 @@ module tb;
     measure_rate("rate one stream, 8-byte TS records", 1, 8, 8, 1500, MODE_TS);
     measure_rate("rate 16 streams switching, 8-byte TS+LZSS records", 16, 8, 8, 1500,
                  MODE_TS_LZSS);
-    measure_rate("rate one stream, 5-byte records", 1, 5, 5, 1500);
+    // Odd lengths leave a one-byte beat per record, so n bytes take
+    // (n + 1) / 2 cycles at best
+    foreach (odd_lengths[i]) begin
+      measure_rate($sformatf("rate one stream, %0d-byte records", odd_lengths[i]), 1, odd_lengths[i],
+                   odd_lengths[i], 6000 / odd_lengths[i] + 40);
+    end
+    measure_rate("rate 16 streams switching, 19-byte records", 16, 19, 19, 400);
     measure_rate("rate 16 streams switching, 81-byte records", 16, 81, 81, 200);
   endtask
 
