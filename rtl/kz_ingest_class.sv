@@ -89,22 +89,6 @@ module kz_ingest_class
   } kz_class_state_e;
 
   // ==========================================================================
-  // HELPERS
-  // ==========================================================================
-  function automatic logic length_ok(input kz_mode_e mode, input logic [RECORD_LEN_W-1:0] len);
-    if (mode == MODE_TS || mode == MODE_TS_LZSS) begin
-      return len == RECORD_LEN_W'(RECORD_TS);
-    end
-    return (len >= RECORD_LEN_W'(RECORD_MIN)) && (len <= RECORD_LEN_W'(RECORD_MAX));
-  endfunction
-
-  function automatic logic [FRAME_PAGES_W-1:0] pages_of(input logic [WC_W-1:0] wc);
-    logic [WC_W:0] rounded;
-    rounded = {1'b0, wc} + (WC_W + 1)'(PAGE_BYTES - 1);
-    return FRAME_PAGES_W'(rounded >> $clog2(PAGE_BYTES));
-  endfunction
-
-  // ==========================================================================
   // PER-STREAM STATE
   // ==========================================================================
   logic            [ STREAMS-1:0] open_map;
@@ -196,160 +180,54 @@ module kz_ingest_class
   assign stream = rec_q.stream;
 
   // Plan of the pending dispatch, kept while the record waits for space
-  logic                               plan_open_q;
-  logic           [             31:0] plan_ts_q;
-  logic           [    RAW_LEN_W-1:0] plan_raw_q;
-  logic           [         WC_W-1:0] plan_wc_q;
-  logic           [FRAME_PAGES_W-1:0] plan_resv_q;
-  logic           [FRAME_PAGES_W-1:0] plan_need_q;
-  kz_mode_e                           plan_mode_q;
-  kz_window_e                         plan_window_q;
-  logic                               plan_en;
-  logic                               ts_read_set;
+  logic                                plan_open_q;
+  logic            [             31:0] plan_ts_q;
+  logic            [    RAW_LEN_W-1:0] plan_raw_q;
+  logic            [         WC_W-1:0] plan_wc_q;
+  logic            [FRAME_PAGES_W-1:0] plan_resv_q;
+  logic            [FRAME_PAGES_W-1:0] plan_need_q;
+  kz_mode_e                            plan_mode_q;
+  kz_window_e                          plan_window_q;
+  logic                                plan_en;
+  logic                                ts_read_set;
 
-  logic                               resv_valid_q;
-  logic           [FRAME_PAGES_W-1:0] resv_pages_q;
+  logic                                resv_valid_q;
+  logic            [FRAME_PAGES_W-1:0] resv_pages_q;
 
   // ==========================================================================
   // EVALUATION
   // ==========================================================================
-  // Every sum and check of the record is worked out in ST_LOAD, from the
-  // context read data and the stream's settings, and registered. ST_EVAL then
-  // decides from flops, because its decision fans out to the buffer, the
-  // work queue and the context RAM. The frame settings and the limit are
-  // therefore sampled a cycle before the decision.
-  logic           [         WC_W-1:0] load_worst;
-  logic           [      RAW_LEN_W:0] limit_left;
-  logic           [           WC_W:0] round_add;
-  kz_stream_cfg_t                     load_cfg;
-  logic           [         WC_W-1:0] load_open_wc;
+  // Every sum and check of the record is worked out in ST_LOAD and
+  // registered. ST_EVAL then decides from flops, because its decision fans
+  // out to the buffer, the work queue and the context RAM. The frame
+  // settings and the limit are therefore sampled a cycle before the decision.
+  kz_ingest_eval_t                     eval_q;
+  logic                                eval_fits;
 
-  logic                               eval_fits;
-  logic                               eval_open_q;
-  logic                               eval_limit_ok_q;
-  logic           [    RAW_LEN_W-1:0] eval_raw_q;
-  logic           [         WC_W-1:0] eval_wc_q;
-  logic           [FRAME_PAGES_W-1:0] eval_resv_q;
-  logic           [FRAME_PAGES_W-1:0] eval_need_q;
-  logic                               eval_mode_bad_q;
-  logic                               eval_space_ok_q;
-  logic                               new_enable_q;
-  kz_mode_e                           new_mode_q;
-  kz_window_e                         new_window_q;
-  logic           [         WC_W-1:0] open_wc_q;
-  logic           [FRAME_PAGES_W-1:0] open_resv_q;
-  logic                               open_mode_bad_q;
-
-  assign load_worst = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
-  assign load_cfg = stream_cfg_i[stream];
-  assign load_open_wc = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(load_cfg.mode, rec_q.len));
-
-  // The limit less the record, and the record's worst case rounded up to
-  // pages, are formed beside the read.
-  assign limit_left = {1'b0, cfg_i.frame_limit} - (RAW_LEN_W + 1)'(rec_q.len);
-  assign round_add = (WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1);
-
-  // Room for the new reservation. An open frame always holds the whole pages
-  // of its worst-case count, so the new pages come to the record's page bits
-  // plus the carry less one if the count has a partial page. The available
-  // pages less the record's page bits are formed beside the read, and the
-  // read data only pick one of three tests. Only this unit's reservations
-  // lower the available pages. A record loaded right behind a dispatch sees
-  // the count before that dispatch's reservation, which is taken off here,
-  // so the answer still holds in ST_EVAL.
-  logic [PAGE_COUNT_W-1:0] avail_pages;
-  logic [  PAGE_COUNT_W:0] avail_left;  // signed
+  // A record loaded right behind a dispatch sees the hot tier's count before
+  // that dispatch's reservation, which is taken off here.
+  logic            [ PAGE_COUNT_W-1:0] avail_pages;
 
   assign avail_pages = hot_avail_pages_i - (resv_valid_q ? PAGE_COUNT_W'(resv_pages_q) : '0);
-  assign avail_left  = {1'b0, avail_pages} - (PAGE_COUNT_W + 1)'(round_add[WC_W:8]);
 
-  // The sums that take the context are formed twice, from the read data and
-  // from the write register, and the forward select picks a result. This
-  // keeps the multiplexer off the read data's way into the adders.
-  localparam int unsigned CTX_SOURCES = 2;  // read data, write register
-
-  kz_ingest_ctx_t                     source_ctx     [CTX_SOURCES];
-  logic           [    RAW_LEN_W-1:0] source_raw     [CTX_SOURCES];
-  logic           [         WC_W-1:0] source_wc      [CTX_SOURCES];
-  logic                               source_limit_ok[CTX_SOURCES];
-  logic           [FRAME_PAGES_W-1:0] source_resv    [CTX_SOURCES];
-  logic           [FRAME_PAGES_W-1:0] source_need    [CTX_SOURCES];
-  logic                               source_space_ok[CTX_SOURCES];
-
-  assign source_ctx[0] = ctx_rdata;
-  assign source_ctx[1] = wb_ctx_q;
-
-  for (genvar source = 0; source < CTX_SOURCES; source++) begin : g_source
-    logic                     round_carry;
-    logic [FRAME_PAGES_W-1:0] resv_low;
-    logic [FRAME_PAGES_W-1:0] resv_high;
-    logic                     partial_page;
-
-    assign source_raw[source] = source_ctx[source].raw_len + RAW_LEN_W'(rec_q.len);
-    assign source_wc[source] = source_ctx[source].wc + load_worst;
-    assign source_limit_ok[source] = !limit_left[RAW_LEN_W]
-                                   && ({1'b0, source_ctx[source].raw_len} <= limit_left);
-
-    // pages_of(wc) with the rounding moved to the record's side. The
-    // context's page bits are added to the record's, once with and once
-    // without the carry of the byte bits, which only picks.
-    assign round_carry = 1'(({1'b0, source_ctx[source].wc[7:0]} + {1'b0, round_add[7:0]}) >> 8);
-    assign resv_low = FRAME_PAGES_W'(source_ctx[source].wc[WC_W-1:8])
-                    + FRAME_PAGES_W'(round_add[WC_W:8]);
-    assign resv_high = resv_low + 1'b1;
-    assign source_resv[source] = round_carry ? resv_high : resv_low;
-    assign source_need[source] = source_resv[source] - source_ctx[source].resv;
-
-    assign partial_page = source_ctx[source].wc[7:0] != '0;
-    assign source_space_ok[source] = (round_carry == partial_page) ? !avail_left[PAGE_COUNT_W]
-                                   : round_carry ? (!avail_left[PAGE_COUNT_W] && avail_left != '0)
-                                                 : (!avail_left[PAGE_COUNT_W] || avail_left == '1);
-  end
-
-  // Record appended to its stream's open frame
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eval_open_q     <= 1'b0;
-      eval_limit_ok_q <= 1'b0;
-      eval_raw_q      <= '0;
-      eval_wc_q       <= '0;
-      eval_resv_q     <= '0;
-      eval_need_q     <= '0;
-      eval_mode_bad_q <= 1'b0;
-      eval_space_ok_q <= 1'b0;
-    end else if (ctx_en) begin
-      eval_open_q     <= stream_open;
-      eval_limit_ok_q <= source_limit_ok[forward_q];
-      eval_raw_q      <= source_raw[forward_q];
-      eval_wc_q       <= source_wc[forward_q];
-      eval_resv_q     <= source_resv[forward_q];
-      eval_need_q     <= source_need[forward_q];
-      eval_mode_bad_q <= !length_ok(rec_mode_q, rec_q.len);
-      eval_space_ok_q <= source_space_ok[forward_q];
-    end
-  end
-
-  // Record opening a new frame with the stream's settings
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      new_enable_q    <= 1'b0;
-      new_mode_q      <= MODE_RAW;
-      new_window_q    <= WINDOW_128;
-      open_wc_q       <= '0;
-      open_resv_q     <= '0;
-      open_mode_bad_q <= 1'b0;
-    end else if (ctx_en) begin
-      new_enable_q    <= load_cfg.enable;
-      new_mode_q      <= load_cfg.mode;
-      new_window_q    <= load_cfg.window;
-      open_wc_q       <= load_open_wc;
-      open_resv_q     <= pages_of(load_open_wc);
-      open_mode_bad_q <= !length_ok(load_cfg.mode, rec_q.len);
-    end
-  end
+  kz_ingest_eval u_eval (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .cfg_frame_limit_i       (cfg_i.frame_limit),
+      .class_eval_load_i       (ctx_en),
+      .class_eval_ctx_i        (ctx_rdata),
+      .class_eval_wb_ctx_i     (wb_ctx_q),
+      .class_eval_forward_i    (forward_q),
+      .class_eval_len_i        (rec_q.len),
+      .class_eval_mode_i       (rec_mode_q),
+      .class_eval_open_i       (stream_open),
+      .class_eval_cfg_i        (stream_cfg_i[stream]),
+      .class_eval_avail_pages_i(avail_pages),
+      .eval_class_o            (eval_q)
+  );
 
   // The stream's frame cannot open or close between ST_LOAD and ST_EVAL
-  assign eval_fits = eval_open_q && eval_limit_ok_q;
+  assign eval_fits = eval_q.open && eval_q.limit_ok;
 
   // ==========================================================================
   // SPACE AND PRESSURE
@@ -378,7 +256,7 @@ module kz_ingest_class
   logic          [       WAIT_W-1:0] retry_d;
   logic                              retry_en;
 
-  assign eval_space_ok = eval_space_ok_q;
+  assign eval_space_ok = eval_q.space_ok;
   assign space_ok      = (plan_need_q == '0) || (avail_pages >= PAGE_COUNT_W'(plan_need_q));
 
   // A waiting record is dispatched a cycle after the space shows, from a
@@ -436,7 +314,7 @@ module kz_ingest_class
   // cycles. ST_SELECT checked the work queue for the head record only, so
   // ST_EVAL checks it again.
   assign eval_room = (state_q == ST_EVAL) && out_class_ready_i;
-  assign follow = ((eval_room && eval_fits && !eval_mode_bad_q && eval_space_ok) || reserve_commit)
+  assign follow = ((eval_room && eval_fits && !eval_q.mode_bad && eval_space_ok) || reserve_commit)
                 && buf_class_next_valid_i && !open_pend_any;
   assign select_record = (state_q == ST_SELECT) && !open_pend_any && out_class_ready_i
                        && buf_class_head_valid_i;
@@ -467,7 +345,7 @@ module kz_ingest_class
   logic           close_now;
   logic           eval_close;
 
-  assign eval_close = eval_room && eval_open_q && !eval_limit_ok_q;
+  assign eval_close = eval_room && eval_q.open && !eval_q.limit_ok;
   assign close_now  = eval_close || (state_q == ST_CLOSE);
 
   always_comb begin
@@ -533,16 +411,16 @@ module kz_ingest_class
         if (out_class_ready_i) begin
           plan_en = 1'b1;
           if (eval_fits) begin
-            if (eval_mode_bad_q) begin
+            if (eval_q.mode_bad) begin
               class_buf_drop_o  = 1'b1;
               class_drop_mode_o = 1'b1;
             end else if (eval_space_ok) begin
               commit      = 1'b1;
               commit_open = 1'b0;
-              commit_raw  = eval_raw_q;
-              commit_wc   = eval_wc_q;
-              commit_resv = eval_resv_q;
-              commit_need = eval_need_q;
+              commit_raw  = eval_q.raw;
+              commit_wc   = eval_q.wc;
+              commit_resv = eval_q.resv;
+              commit_need = eval_q.need;
               commit_ts   = ctx_q.first_ts;
               if (follow) begin
                 rec_en     = 1'b1;
@@ -551,10 +429,10 @@ module kz_ingest_class
             end else begin
               state_next = ST_RESERVE;
             end
-          end else if (!new_enable_q) begin
+          end else if (!eval_q.new_enable) begin
             class_buf_drop_o      = 1'b1;
             class_drop_disabled_o = 1'b1;
-          end else if (open_mode_bad_q) begin
+          end else if (eval_q.new_mode_bad) begin
             class_buf_drop_o  = 1'b1;
             class_drop_mode_o = 1'b1;
           end else begin
@@ -856,17 +734,17 @@ module kz_ingest_class
     end else if (plan_en) begin
       plan_open_q <= !eval_fits;
       if (eval_fits) begin
-        plan_raw_q  <= eval_raw_q;
-        plan_wc_q   <= eval_wc_q;
-        plan_resv_q <= eval_resv_q;
-        plan_need_q <= eval_need_q;
+        plan_raw_q  <= eval_q.raw;
+        plan_wc_q   <= eval_q.wc;
+        plan_resv_q <= eval_q.resv;
+        plan_need_q <= eval_q.need;
       end else begin
         plan_raw_q    <= RAW_LEN_W'(rec_q.len);
-        plan_wc_q     <= open_wc_q;
-        plan_resv_q   <= open_resv_q;
-        plan_need_q   <= open_resv_q;
-        plan_mode_q   <= new_mode_q;
-        plan_window_q <= new_window_q;
+        plan_wc_q     <= eval_q.new_wc;
+        plan_resv_q   <= eval_q.new_resv;
+        plan_need_q   <= eval_q.new_resv;
+        plan_mode_q   <= eval_q.new_mode;
+        plan_window_q <= eval_q.new_window;
       end
     end
   end

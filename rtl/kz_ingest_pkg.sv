@@ -67,6 +67,26 @@ package kz_ingest_pkg;
     logic                rec_last;
   } kz_ingest_token_t;
 
+  // A record's sums and checks, registered for the dispatch decision: the
+  // append to the stream's open frame, and the open of a new frame with the
+  // stream's settings
+  typedef struct packed {
+    logic                     open;          // the stream's frame is open
+    logic                     limit_ok;
+    logic [RAW_LEN_W-1:0]     raw;
+    logic [WC_W-1:0]          wc;
+    logic [FRAME_PAGES_W-1:0] resv;
+    logic [FRAME_PAGES_W-1:0] need;
+    logic                     mode_bad;
+    logic                     space_ok;
+    logic                     new_enable;
+    kz_mode_e                 new_mode;
+    kz_window_e               new_window;
+    logic [WC_W-1:0]          new_wc;
+    logic [FRAME_PAGES_W-1:0] new_resv;
+    logic                     new_mode_bad;
+  } kz_ingest_eval_t;
+
   // Open frame context, one RAM word per stream
   typedef struct packed {
     logic                     spare;

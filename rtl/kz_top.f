@@ -15,6 +15,7 @@ rtl/kz_power.sv
 rtl/kz_ingest_pkg.sv
 rtl/kz_ingest.sv
 rtl/kz_ingest_buf.sv
+rtl/kz_ingest_eval.sv
 rtl/kz_ingest_class.sv
 rtl/kz_ingest_out.sv
 rtl/kz_ingest_rx.sv

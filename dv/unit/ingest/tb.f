@@ -7,6 +7,7 @@ rtl/kz_ram_2p.sv
 rtl/kz_ingest_rx.sv
 rtl/kz_ingest_buf.sv
 rtl/kz_ingest_streams.sv
+rtl/kz_ingest_eval.sv
 rtl/kz_ingest_class.sv
 rtl/kz_ingest_out.sv
 rtl/kz_ingest.sv

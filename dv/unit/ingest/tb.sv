@@ -901,16 +901,6 @@ module tb;
         last_urgent_cycle = cycle;
       end
 
-      // dispatch paths reached
-      if (u_dut.u_class.follow) begin
-        if (u_dut.u_class.open_commit) begin
-          follows_open++;
-        end else begin
-          follows_append++;
-        end
-      end
-      follows_forward += 32'(u_dut.u_class.forward_q);
-
       // beat port
       if (beat_valid && beat_ready) begin
         model_beat(beat);
@@ -983,6 +973,19 @@ module tb;
       check_rsp.state <= tier_state[rsp_idx];
       check_ready     <= $urandom_range(99) < check_ready_percent;
       beat_ready      <= $urandom_range(99) < ready_percent;
+    end
+  end
+
+  // Dispatch paths reached, sampled in the middle of the cycle, where the
+  // classifier's decisions have settled
+  always @(negedge clk) begin
+    if (rst_n && u_dut.u_class.follow) begin
+      if (u_dut.u_class.open_commit) begin
+        follows_open++;
+      end else begin
+        follows_append++;
+      end
+      follows_forward += 32'(u_dut.u_class.buf_class_next_i.stream == u_dut.u_class.stream);
     end
   end
 
