@@ -98,6 +98,7 @@ module kz_ingest_class
   logic                           stream_open;
   logic            [   SEQ_W-1:0] next_seq;
   kz_mode_e                       head_mode;
+  kz_mode_e                       next_mode;
   logic            [   SEQ_W-1:0] close_seq;
   kz_mode_e                       close_mode;
   kz_window_e                     close_window;
@@ -171,7 +172,6 @@ module kz_ingest_class
   kz_mode_e                       rec_mode_q;
   logic                           rec_en;
   logic            [STREAM_W-1:0] stream;
-  logic            [STREAM_W-1:0] select_stream;
   kz_mode_e                       select_mode;
   logic            [STREAM_W-1:0] target_q;
   logic            [STREAM_W-1:0] target_d;
@@ -639,15 +639,15 @@ module kz_ingest_class
   end
 
   // The mode of the stream's open frame is taken with the record. No frame
-  // opens between this and the evaluation. A record started behind the open
-  // of its own stream takes the new frame's mode, which the stream table
-  // shows only from the next cycle.
-  assign select_stream = follow ? buf_class_next_i.stream : buf_class_head_i.stream;
-
+  // opens between this and the evaluation. The modes of the head and of the
+  // record behind it are both looked up, so that the late start of the
+  // second record only picks one. A record started behind the open of its
+  // own stream takes the new frame's mode, which the stream table shows only
+  // from the next cycle.
   always_comb begin
     select_mode = head_mode;
-    if (open_commit && (buf_class_next_i.stream == stream)) begin
-      select_mode = plan_mode_q;
+    if (follow) begin
+      select_mode = (open_commit && (buf_class_next_i.stream == stream)) ? plan_mode_q : next_mode;
     end
   end
 
@@ -774,12 +774,14 @@ module kz_ingest_class
       .class_streams_unblock_i     (block_clear),
       .class_streams_stream_i      (stream),
       .class_streams_close_stream_i(close_stream),
-      .class_streams_head_stream_i (select_stream),
+      .class_streams_head_stream_i (buf_class_head_i.stream),
+      .class_streams_next_stream_i (buf_class_next_i.stream),
       .class_streams_mode_i        (plan_mode_q),
       .class_streams_window_i      (plan_window_q),
       .streams_class_open_o        (stream_open),
       .streams_class_next_seq_o    (next_seq),
       .streams_class_head_mode_o   (head_mode),
+      .streams_class_next_mode_o   (next_mode),
       .streams_class_close_seq_o   (close_seq),
       .streams_class_close_mode_o  (close_mode),
       .streams_class_close_window_o(close_window),

@@ -17,12 +17,14 @@ module kz_ingest_streams
     input logic       [STREAM_W-1:0] class_streams_stream_i,
     input logic       [STREAM_W-1:0] class_streams_close_stream_i,
     input logic       [STREAM_W-1:0] class_streams_head_stream_i,
+    input logic       [STREAM_W-1:0] class_streams_next_stream_i,
     input kz_mode_e                  class_streams_mode_i,
     input kz_window_e                class_streams_window_i,
 
     output logic                   streams_class_open_o,
     output logic       [SEQ_W-1:0] streams_class_next_seq_o,
     output kz_mode_e               streams_class_head_mode_o,
+    output kz_mode_e               streams_class_next_mode_o,
     output logic       [SEQ_W-1:0] streams_class_close_seq_o,
     output kz_mode_e               streams_class_close_mode_o,
     output kz_window_e             streams_class_close_window_o,
@@ -258,6 +260,7 @@ module kz_ingest_streams
   assign streams_class_open_o         = open_q[class_streams_stream_i];
   assign streams_class_next_seq_o     = next_seq_q[class_streams_stream_i];
   assign streams_class_head_mode_o    = mode_q[class_streams_head_stream_i];
+  assign streams_class_next_mode_o    = mode_q[class_streams_next_stream_i];
   assign streams_class_close_seq_o    = next_seq_q[class_streams_close_stream_i] - 1'b1;
   assign streams_class_close_mode_o   = mode_q[class_streams_close_stream_i];
   assign streams_class_close_window_o = window_q[class_streams_close_stream_i];
