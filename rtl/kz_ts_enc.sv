@@ -17,21 +17,27 @@ module kz_ts_enc
 
   localparam int unsigned JOB_DEPTH = 4;  // behind the head register
   localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned REC_HELD_W = 8 * (RECORD_TS - 1);
+  localparam int unsigned REC_BEATS = RECORD_TS / LANES;
+  localparam int unsigned REC_BEAT_W = $clog2(REC_BEATS);
+  localparam int unsigned BEAT_BYTES_W = 8 * LANES;
+  localparam int unsigned REC_HELD_W = BEAT_BYTES_W * (REC_BEATS - 1);
 
   // ==========================================================================
   // INPUT STAGE
   // ==========================================================================
-  // TS DATA bytes gather into a record. Every other beat is a job of its own.
+  // A time-series record arrives as four full beats and is one job once its
+  // last beat is in. Every other beat is a job of its own.
   logic       [   STREAMS-1:0] ts_open_q;
   logic       [   STREAMS-1:0] pass_open_q;  // frame open in RAW or LZSS mode
-  logic       [           2:0] rec_pos_q;
+  logic       [REC_BEAT_W-1:0] rec_beat_q;
   logic       [REC_HELD_W-1:0] rec_bytes_q;
   logic       [  STREAM_W-1:0] rec_stream_q;
   logic                        beat_take;
   logic                        beat_ts;
-  logic                        beat_rec_byte;
-  logic       [           2:0] rec_pos;
+  logic                        beat_rec;
+  logic                        beat_rec_end;
+  logic       [REC_BEAT_W-1:0] rec_beat;
+  logic       [BEAT_BYTES_W-1:0] beat_bytes;
   logic                        job_push;
   logic                        job_ready;
   kz_ts_job_t                  job_in;
@@ -43,17 +49,19 @@ module kz_ts_enc
     endcase
   end
 
-  assign beat_ready_o  = job_ready;
-  assign beat_take     = beat_valid_i && beat_ready_o;
-  assign beat_rec_byte = beat_ts && beat_i.kind == BEAT_DATA;
-  assign rec_pos       = beat_i.rec_first ? '0 : rec_pos_q;
-  assign job_push      = beat_take && !(beat_rec_byte && !beat_i.rec_last);
+  assign beat_ready_o = job_ready;
+  assign beat_take    = beat_valid_i && beat_ready_o;
+  assign beat_rec     = beat_ts && beat_i.kind == BEAT_DATA;
+  assign beat_rec_end = beat_i.lane[LANES-1].rec_last;
+  assign rec_beat     = beat_i.lane[0].rec_first ? '0 : rec_beat_q;
+  assign beat_bytes   = {beat_i.lane[1].data, beat_i.lane[0].data};
+  assign job_push     = beat_take && !(beat_rec && !beat_rec_end);
 
   always_comb begin
     job_in      = '0;
     job_in.beat = beat_i;
     job_in.t    = rec_bytes_q[31:0];
-    job_in.v    = {beat_i.data, rec_bytes_q[REC_HELD_W-1:32]};
+    job_in.v    = {beat_bytes, rec_bytes_q[REC_HELD_W-1:32]};
     if (!beat_ts) begin
       job_in.kind = JOB_PASS;
     end else begin
@@ -83,16 +91,16 @@ module kz_ts_enc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_pos_q <= '0;
-    end else if (beat_take && beat_rec_byte) begin
-      rec_pos_q <= beat_i.rec_last ? '0 : rec_pos + 1'b1;
+      rec_beat_q <= '0;
+    end else if (beat_take && beat_rec) begin
+      rec_beat_q <= beat_rec_end ? '0 : rec_beat + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_stream_q <= '0;
-    end else if (beat_take && beat_rec_byte) begin
+    end else if (beat_take && beat_rec) begin
       rec_stream_q <= beat_i.stream;
     end
   end
@@ -100,10 +108,10 @@ module kz_ts_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_bytes_q <= '0;
-    end else if (beat_take && beat_rec_byte && !beat_i.rec_last) begin
-      for (int unsigned i = 0; i < RECORD_TS - 1; i++) begin
-        if (rec_pos == 3'(i)) begin
-          rec_bytes_q[8*i+:8] <= beat_i.data;
+    end else if (beat_take && beat_rec && !beat_rec_end) begin
+      for (int unsigned i = 0; i < REC_BEATS - 1; i++) begin
+        if (rec_beat == REC_BEAT_W'(i)) begin
+          rec_bytes_q[BEAT_BYTES_W*i+:BEAT_BYTES_W] <= beat_bytes;
         end
       end
     end
@@ -233,7 +241,7 @@ module kz_ts_enc
       next_working    = ctx_stream_q == queue_head.beat.stream;
       next_prefetched = pf_stream == queue_head.beat.stream;
     end else begin
-      next_valid      = rec_pos_q != '0;
+      next_valid      = rec_beat_q != '0;
       next_stream     = rec_stream_q;
       next_working    = ctx_stream_q == rec_stream_q;
       next_prefetched = pf_stream == rec_stream_q;
@@ -293,9 +301,13 @@ module kz_ts_enc
   // a cycle ahead, from the queue head as it moves into the head register,
   // and the issue cycle adds only the high halves, so no 32-bit carry chain
   // runs in one cycle. The residual t - ref - delta takes a carry-save step
-  // first. When the context changes under a waiting record, its halves are
-  // added again from the head register, in the cycle that a record waits
-  // after a swap or after the record before it anyway.
+  // first. When the state moves under a waiting record, its halves are added
+  // again from the head register, in the cycle that a record waits after the
+  // record before it anyway.
+  //
+  // In a swap cycle the halves are taken from the incoming context, so a
+  // record of the new stream issues in the next cycle and a stream switch
+  // costs no cycle over a record of the same stream.
   typedef struct packed {
     logic [16:0] r;
     logic [16:0] d;
@@ -306,6 +318,10 @@ module kz_ts_enc
   logic        low_from_head;  // halves of the waiting record are stale
   logic [15:0] low_t_in;
   logic [15:0] low_v_in;
+  logic [15:0] low_ref;
+  logic [15:0] low_delta;
+  logic [15:0] low_prev_t;
+  logic [15:0] low_prev_v;
   logic [15:0] r_sum;  // carry-save terms of t - ref - delta
   logic [15:0] r_carry;
   low_t        low_d;
@@ -313,29 +329,36 @@ module kz_ts_enc
   logic        low_en;
   logic        low_ok_q;
   logic        low_ok_d;
-  logic        ctx_moved;
+  logic        state_moved;
 
-  assign low_from_head = head_valid_q && head_q.kind == JOB_REC && !low_ok_q;
+  assign low_from_head = head_valid_q && head_q.kind == JOB_REC && (!low_ok_q || swap);
   assign low_t_in = low_from_head ? head_q.t[15:0] : queue_head.t[15:0];
   assign low_v_in = low_from_head ? head_q.v[15:0] : queue_head.v[15:0];
 
-  assign r_sum = low_t_in ^ ~ctx_q.ref_t[15:0] ^ ~ctx_q.delta[15:0];
+  assign low_ref = swap ? pf_ctx.ref_t[15:0] : ctx_q.ref_t[15:0];
+  assign low_delta = swap ? pf_ctx.delta[15:0] : ctx_q.delta[15:0];
+  assign low_prev_t = swap ? pf_ctx.prev_t[15:0] : ctx_q.prev_t[15:0];
+  assign low_prev_v = swap ? pf_ctx.prev_v[15:0] : ctx_q.prev_v[15:0];
+
+  assign r_sum = low_t_in ^ ~low_ref ^ ~low_delta;
   assign r_carry = {
-    (low_t_in[14:0] & ~ctx_q.ref_t[14:0]) | (low_t_in[14:0] & ~ctx_q.delta[14:0])
-                  | (~ctx_q.ref_t[14:0] & ~ctx_q.delta[14:0]),
+    (low_t_in[14:0] & ~low_ref[14:0]) | (low_t_in[14:0] & ~low_delta[14:0])
+                  | (~low_ref[14:0] & ~low_delta[14:0]),
     1'b1
   };
 
   assign low_d.r = {1'b0, r_sum} + {1'b0, r_carry} + 17'd1;
-  assign low_d.d = {1'b0, low_v_in} + {1'b0, ~ctx_q.prev_v[15:0]} + 17'd1;
-  assign low_d.gap = {1'b0, low_t_in} + {1'b0, ~ctx_q.prev_t[15:0]} + 17'd1;
-  assign low_d.grid = {1'b0, ctx_q.ref_t[15:0]} + {1'b0, ctx_q.delta[15:0]};
+  assign low_d.d = {1'b0, low_v_in} + {1'b0, ~low_prev_v} + 17'd1;
+  assign low_d.gap = {1'b0, low_t_in} + {1'b0, ~low_prev_t} + 17'd1;
+  assign low_d.grid = {1'b0, low_ref} + {1'b0, low_delta};
 
-  // A record at the head cannot issue while its halves are stale, so no pop
-  // meets a pass from the head register.
-  assign ctx_moved = swap || (x_fire && x_q.kind == JOB_REC);
+  // A record at the head cannot issue while its halves are stale or in a
+  // swap cycle, so no pop meets a pass from the head register. A swap never
+  // meets a state update, because it waits for the code stage to drain.
+  assign state_moved = x_fire && x_q.kind == JOB_REC;
   assign low_en = low_from_head || queue_pop;
-  assign low_ok_d = !ctx_moved && (low_en || (low_ok_q && head_valid_q && !issue));
+  assign low_ok_d = !state_moved
+                 && (low_en || (!swap && low_ok_q && head_valid_q && !issue));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -624,6 +647,6 @@ module kz_ts_enc
   // POWER
   // ==========================================================================
   assign power_idle_o = job_count == '0 && !head_valid_q && !x_valid_q && !c_valid_q && out_idle
-                     && rec_pos_q == '0 && !pf_busy;
+                     && rec_beat_q == '0 && !pf_busy;
 
 endmodule

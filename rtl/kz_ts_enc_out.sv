@@ -1,4 +1,4 @@
-// Output queue of the time-series encoder: sends each entry's coded bytes one a cycle, then its beat.
+// Output queue of the time-series encoder: sends each entry's coded bytes two a beat, then its beat.
 module kz_ts_enc_out
   import kz_pkg::*;
   import kz_ts_enc_pkg::*;
@@ -42,41 +42,63 @@ module kz_ts_enc_out
   // ==========================================================================
   // SERIALIZER
   // ==========================================================================
-  logic     [SEG_COUNT_W-1:0] index_q;
+  // Coded bytes leave two a beat, lane 0 first, so only a segment's last beat
+  // can hold one byte.
+  localparam int unsigned SEG_BEATS = (SEG_BYTES + LANES - 1) / LANES;
+  localparam int unsigned SEG_BEAT_W = $clog2(SEG_BEATS);
+
+  logic     [ SEG_BEAT_W-1:0] beat_q;
+  logic     [SEG_COUNT_W-1:0] lane0_index;
+  logic     [SEG_COUNT_W-1:0] lane1_index;
   logic                       send_byte;
-  logic                       byte_last;
+  logic                       send_pair;
+  logic                       seg_last;
   logic                       take;
-  logic     [            7:0] byte_data;
+  logic     [            7:0] lane0_data;
+  logic     [            7:0] lane1_data;
+  logic     [LANES*SEG_BEATS-1:0][7:0] seg_bytes;  // one spare byte above the segment
   kz_beat_t                   byte_beat;
 
-  assign send_byte = index_q < head.count;
-  assign byte_last = index_q == head.count - 1'b1;
-  assign head_done = take && (send_byte ? byte_last && !head.has_beat : 1'b1);
+  assign lane0_index = {beat_q, 1'b0};
+  assign lane1_index = {beat_q, 1'b1};
+  assign send_byte = lane0_index < head.count;
+  assign send_pair = lane1_index < head.count;
+  assign seg_last = lane1_index + 1'b1 >= head.count;
+  assign head_done = take && (send_byte ? seg_last && !head.has_beat : 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      index_q <= '0;
+      beat_q <= '0;
     end else if (take) begin
-      index_q <= head_done ? '0 : index_q + 1'b1;
+      beat_q <= head_done ? '0 : beat_q + 1'b1;
     end
   end
 
+  assign seg_bytes = (8 * LANES * SEG_BEATS)'(head.bytes);
+
   always_comb begin
-    byte_data = '0;
-    for (int unsigned i = 0; i < SEG_BYTES; i++) begin
-      if (index_q == SEG_COUNT_W'(i)) begin
-        byte_data = head.bytes[i];
+    lane0_data = '0;
+    lane1_data = '0;
+    for (int unsigned i = 0; i < SEG_BEATS; i++) begin
+      if (beat_q == SEG_BEAT_W'(i)) begin
+        lane0_data = seg_bytes[LANES*i];
+        lane1_data = seg_bytes[LANES*i+1];
       end
     end
   end
 
   always_comb begin
-    byte_beat           = '0;
-    byte_beat.kind      = BEAT_DATA;
-    byte_beat.stream    = head.beat.stream;
-    byte_beat.data      = byte_data;
-    byte_beat.rec_first = index_q == '0;
-    byte_beat.rec_last  = byte_last;
+    byte_beat                   = '0;
+    byte_beat.kind              = BEAT_DATA;
+    byte_beat.stream            = head.beat.stream;
+    byte_beat.lane_valid        = {send_pair, 1'b1};
+    byte_beat.lane[0].data      = lane0_data;
+    byte_beat.lane[0].rec_first = beat_q == '0;
+    byte_beat.lane[0].rec_last  = !send_pair;
+    if (send_pair) begin
+      byte_beat.lane[1].data     = lane1_data;
+      byte_beat.lane[1].rec_last = seg_last;
+    end
   end
 
   // ==========================================================================

@@ -16,7 +16,7 @@ module kz_ts_enc_chk
     input logic                        beat_ready_i,
     input logic                        power_idle_o,
     input logic         [ STREAMS-1:0] ts_open_q,
-    input logic         [         2:0] rec_pos_q,
+    input logic         [         1:0] rec_beat_q,
     input logic                        ctx_valid_q,
     input logic         [STREAM_W-1:0] ctx_stream_q,
     input logic         [         2:0] ctx_pend_count,
@@ -164,15 +164,98 @@ module kz_ts_enc_chk
   assert property (power_idle_o |-> !beat_valid_o)
   else $error("kz_ts_enc: idle while a beat is offered");
 
-  a_record_length :
+  a_record_beats :
   assert property (in_fire && beat_i.kind == BEAT_DATA && ts_open_q[beat_i.stream]
-                   |-> beat_i.rec_last == ((beat_i.rec_first ? 3'd0 : rec_pos_q) == 3'd7))
-  else $error("kz_ts_enc: time-series record of stream %0d is not 8 bytes", beat_i.stream);
+                   |-> beat_i.lane_valid == 2'b11 && beat_i.lane[1].rec_last
+                   == ((beat_i.lane[0].rec_first ? 2'd0 : rec_beat_q) == 2'd3))
+  else $error("kz_ts_enc: time-series record of stream %0d is not four full beats", beat_i.stream);
 
   a_coded_marks :
   assert property (out_fire && beat_o.kind == BEAT_DATA && out_ts_q[beat_o.stream]
-                   |-> beat_o.info == '0 && !beat_o.is_match)
+                   |-> beat_o.info == '0 && !beat_o.lane[0].is_match && !beat_o.lane[1].is_match
+                   && beat_o.lane[0].dist_m1 == '0 && beat_o.lane[1].dist_m1 == '0
+                   && beat_o.lane[0].len_m3 == '0 && beat_o.lane[1].len_m3 == '0
+                   && (beat_o.lane_valid[1] || beat_o.lane[1] == '0))
   else $error("kz_ts_enc: coded byte with frame or token fields");
+
+  // ==========================================================================
+  // TWO-LANE LINK RULES
+  // ==========================================================================
+  // A record or segment is a run of DATA beats of one stream with nothing
+  // between them. Only its last beat may fill lane 0 alone.
+  logic                in_inside_q;
+  logic                out_inside_q;
+  logic [STREAM_W-1:0] in_stream_q;
+  logic [STREAM_W-1:0] out_stream_q;
+  logic [         3:0] out_seg_bytes_q;  // coded bytes of the segment so far
+  logic                in_ends;
+  logic                out_ends;
+  logic [         3:0] out_seg_bytes;
+
+  assign in_ends = beat_i.lane_valid[1] ? beat_i.lane[1].rec_last : beat_i.lane[0].rec_last;
+  assign out_ends = beat_o.lane_valid[1] ? beat_o.lane[1].rec_last : beat_o.lane[0].rec_last;
+  assign out_seg_bytes = (beat_o.lane[0].rec_first ? 4'd0 : out_seg_bytes_q)
+                       + (beat_o.lane_valid[1] ? 4'd2 : 4'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_inside_q     <= 1'b0;
+      out_inside_q    <= 1'b0;
+      in_stream_q     <= '0;
+      out_stream_q    <= '0;
+      out_seg_bytes_q <= '0;
+    end else begin
+      if (in_fire && beat_i.kind == BEAT_DATA) begin
+        in_inside_q <= !in_ends;
+        in_stream_q <= beat_i.stream;
+      end
+      if (out_fire && beat_o.kind == BEAT_DATA) begin
+        out_inside_q    <= !out_ends;
+        out_stream_q    <= beat_o.stream;
+        out_seg_bytes_q <= out_seg_bytes;
+      end
+    end
+  end
+
+  a_in_lanes :
+  assert property (in_fire |-> (beat_i.kind == BEAT_DATA) ? beat_i.lane_valid inside {2'b01, 2'b11}
+                   : beat_i.lane_valid == 2'b00)
+  else $error("kz_ts_enc: input lane_valid %b on a %s beat", beat_i.lane_valid, beat_i.kind.name());
+
+  a_in_marks :
+  assert property (in_fire && beat_i.kind == BEAT_DATA
+                   |-> beat_i.lane[0].rec_first == !in_inside_q
+                   && (beat_i.lane_valid[1] ? !beat_i.lane[1].rec_first && !beat_i.lane[0].rec_last
+                       : beat_i.lane[0].rec_last))
+  else $error("kz_ts_enc: input beat of stream %0d breaks the record marks", beat_i.stream);
+
+  a_in_record_whole :
+  assert property (in_fire && in_inside_q |-> beat_i.kind == BEAT_DATA
+                   && beat_i.stream == in_stream_q)
+  else $error("kz_ts_enc: input record of stream %0d interrupted", in_stream_q);
+
+  a_out_lanes :
+  assert property (out_fire |-> (beat_o.kind == BEAT_DATA) ? beat_o.lane_valid inside {2'b01, 2'b11}
+                   : beat_o.lane_valid == 2'b00)
+  else $error("kz_ts_enc: output lane_valid %b on a %s beat", beat_o.lane_valid, beat_o.kind.name());
+
+  a_out_marks :
+  assert property (out_fire && beat_o.kind == BEAT_DATA
+                   |-> beat_o.lane[0].rec_first == !out_inside_q
+                   && (beat_o.lane_valid[1] ? !beat_o.lane[1].rec_first && !beat_o.lane[0].rec_last
+                       : beat_o.lane[0].rec_last))
+  else $error("kz_ts_enc: output beat of stream %0d breaks the record or segment marks", beat_o.stream);
+
+  a_out_record_whole :
+  assert property (out_fire && out_inside_q |-> beat_o.kind == BEAT_DATA
+                   && beat_o.stream == out_stream_q)
+  else $error("kz_ts_enc: output record or segment of stream %0d interrupted", out_stream_q);
+
+  a_segment_length :
+  assert property (out_fire && beat_o.kind == BEAT_DATA && out_ts_q[beat_o.stream]
+                   |-> out_seg_bytes <= 4'(TS_RECORD_BYTES_MAX))
+  else $error("kz_ts_enc: segment of stream %0d longer than %0d bytes", beat_o.stream,
+              TS_RECORD_BYTES_MAX);
 
   // ==========================================================================
   // WORKING CONTEXT AND FORWARDING
@@ -257,7 +340,7 @@ module kz_ts_enc_chk
 
   a_reset_empty :
   assert property (!started_q |-> !ctx_valid_q && !pf_full && !pf_read_q && !x_valid_q
-                   && !c_valid_q && rec_pos_q == '0 && ts_open_q == '0 && written_q == '0
+                   && !c_valid_q && rec_beat_q == '0 && ts_open_q == '0 && written_q == '0
                    && ctx_pend_count == '0 && !low_ok_q && power_idle_o)
   else $error("kz_ts_enc: state held across reset");
 
@@ -302,7 +385,7 @@ bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
     .beat_ready_i    (beat_ready_i),
     .power_idle_o    (power_idle_o),
     .ts_open_q       (ts_open_q),
-    .rec_pos_q       (rec_pos_q),
+    .rec_beat_q      (rec_beat_q),
     .ctx_valid_q     (ctx_valid_q),
     .ctx_stream_q    (ctx_stream_q),
     .ctx_pend_count  (ctx_q.pend_count),
