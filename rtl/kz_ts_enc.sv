@@ -27,20 +27,20 @@ module kz_ts_enc
   // ==========================================================================
   // A time-series record arrives as four full beats and is one job once its
   // last beat is in. Every other beat is a job of its own.
-  logic       [   STREAMS-1:0] ts_open_q;
-  logic       [   STREAMS-1:0] pass_open_q;  // frame open in RAW or LZSS mode
-  logic       [REC_BEAT_W-1:0] rec_beat_q;
-  logic       [REC_HELD_W-1:0] rec_bytes_q;
-  logic       [  STREAM_W-1:0] rec_stream_q;
-  logic                        beat_take;
-  logic                        beat_ts;
-  logic                        beat_rec;
-  logic                        beat_rec_end;
-  logic       [REC_BEAT_W-1:0] rec_beat;
+  logic       [     STREAMS-1:0] ts_open_q;
+  logic       [     STREAMS-1:0] pass_open_q;  // frame open in RAW or LZSS mode
+  logic       [  REC_BEAT_W-1:0] rec_beat_q;
+  logic       [  REC_HELD_W-1:0] rec_bytes_q;
+  logic       [    STREAM_W-1:0] rec_stream_q;
+  logic                          beat_take;
+  logic                          beat_ts;
+  logic                          beat_rec;
+  logic                          beat_rec_end;
+  logic       [  REC_BEAT_W-1:0] rec_beat;
   logic       [BEAT_BYTES_W-1:0] beat_bytes;
-  logic                        job_push;
-  logic                        job_ready;
-  kz_ts_job_t                  job_in;
+  logic                          job_push;
+  logic                          job_ready;
+  kz_ts_job_t                    job_in;
 
   always_comb begin
     unique case (beat_i.kind)
@@ -252,18 +252,44 @@ module kz_ts_enc
   assign swap      = swap_want && pf_full && next_prefetched && !x_ts && !c_ts;
   assign demand    = swap_want && !(pf_full && next_prefetched);
 
-  // A stream whose open frame is RAW or LZSS needs no context, so its
-  // announce is not followed and the prefetch register stays free for the
-  // next time-series stream.
-  kz_announce_t announce_ts;
+  // The prefetch follows the nearest job that is not of the working stream
+  // and is not already next in line: the queue's head behind the head
+  // register, the record being gathered, a record, OPEN or CLOSE at the
+  // input, and last the announce. At four beats a record the announce
+  // already names a record two or more behind the working one, and following
+  // it alone would fill the prefetch register too early. A stream whose open
+  // frame is RAW or LZSS needs no context, so its announce is not followed.
+  logic         queue_other;
+  logic         gather_other;
+  logic         arrive_other;
+  kz_announce_t prefetch_next;
 
-  assign announce_ts.valid  = announce_i.valid && !pass_open_q[announce_i.stream];
-  assign announce_ts.stream = announce_i.stream;
+  assign queue_other = head_valid_q && queue_valid && queue_head.kind != JOB_PASS
+                    && !(ctx_valid_q && ctx_stream_q == queue_head.beat.stream);
+  assign gather_other = rec_beat_q != '0 && !(ctx_valid_q && ctx_stream_q == rec_stream_q);
+  assign arrive_other = beat_valid_i && beat_ts && (beat_i.kind != BEAT_DATA || beat_i.lane[0].rec_first)
+                     && !(ctx_valid_q && ctx_stream_q == beat_i.stream);
+
+  always_comb begin
+    if (queue_other) begin
+      prefetch_next.valid  = 1'b1;
+      prefetch_next.stream = queue_head.beat.stream;
+    end else if (gather_other) begin
+      prefetch_next.valid  = 1'b1;
+      prefetch_next.stream = rec_stream_q;
+    end else if (arrive_other) begin
+      prefetch_next.valid  = 1'b1;
+      prefetch_next.stream = beat_i.stream;
+    end else begin
+      prefetch_next.valid  = announce_i.valid && !pass_open_q[announce_i.stream];
+      prefetch_next.stream = announce_i.stream;
+    end
+  end
 
   kz_ts_enc_ctx u_ctx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .announce_i     (announce_ts),
+      .announce_i     (prefetch_next),
       .work_valid_i   (ctx_valid_q),
       .work_stream_i  (ctx_stream_q),
       .work_ctx_i     (ctx_q),
@@ -357,8 +383,7 @@ module kz_ts_enc
   // meets a state update, because it waits for the code stage to drain.
   assign state_moved = x_fire && x_q.kind == JOB_REC;
   assign low_en = low_from_head || queue_pop;
-  assign low_ok_d = !state_moved
-                 && (low_en || (!swap && low_ok_q && head_valid_q && !issue));
+  assign low_ok_d = !state_moved && (low_en || (!swap && low_ok_q && head_valid_q && !issue));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -47,17 +47,17 @@ module kz_ts_enc_out
   localparam int unsigned SEG_BEATS = (SEG_BYTES + LANES - 1) / LANES;
   localparam int unsigned SEG_BEAT_W = $clog2(SEG_BEATS);
 
-  logic     [ SEG_BEAT_W-1:0] beat_q;
-  logic     [SEG_COUNT_W-1:0] lane0_index;
-  logic     [SEG_COUNT_W-1:0] lane1_index;
-  logic                       send_byte;
-  logic                       send_pair;
-  logic                       seg_last;
-  logic                       take;
-  logic     [            7:0] lane0_data;
-  logic     [            7:0] lane1_data;
+  logic     [     SEG_BEAT_W-1:0]      beat_q;
+  logic     [    SEG_COUNT_W-1:0]      lane0_index;
+  logic     [    SEG_COUNT_W-1:0]      lane1_index;
+  logic                                send_byte;
+  logic                                send_pair;
+  logic                                seg_last;
+  logic                                take;
+  logic     [                7:0]      lane0_data;
+  logic     [                7:0]      lane1_data;
   logic     [LANES*SEG_BEATS-1:0][7:0] seg_bytes;  // one spare byte above the segment
-  kz_beat_t                   byte_beat;
+  kz_beat_t                            byte_beat;
 
   assign lane0_index = {beat_q, 1'b0};
   assign lane1_index = {beat_q, 1'b1};

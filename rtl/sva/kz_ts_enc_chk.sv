@@ -17,6 +17,10 @@ module kz_ts_enc_chk
     input logic                        power_idle_o,
     input logic         [ STREAMS-1:0] ts_open_q,
     input logic         [         1:0] rec_beat_q,
+    input logic         [STREAM_W-1:0] rec_stream_q,
+    input logic                        queue_valid,
+    input kz_ts_job_e                  queue_kind,
+    input logic         [STREAM_W-1:0] queue_stream,
     input logic                        ctx_valid_q,
     input logic         [STREAM_W-1:0] ctx_stream_q,
     input logic         [         2:0] ctx_pend_count,
@@ -237,14 +241,18 @@ module kz_ts_enc_chk
   a_out_lanes :
   assert property (out_fire |-> (beat_o.kind == BEAT_DATA) ? beat_o.lane_valid inside {2'b01, 2'b11}
                    : beat_o.lane_valid == 2'b00)
-  else $error("kz_ts_enc: output lane_valid %b on a %s beat", beat_o.lane_valid, beat_o.kind.name());
+  else
+    $error("kz_ts_enc: output lane_valid %b on a %s beat", beat_o.lane_valid, beat_o.kind.name());
 
   a_out_marks :
   assert property (out_fire && beat_o.kind == BEAT_DATA
                    |-> beat_o.lane[0].rec_first == !out_inside_q
                    && (beat_o.lane_valid[1] ? !beat_o.lane[1].rec_first && !beat_o.lane[0].rec_last
                        : beat_o.lane[0].rec_last))
-  else $error("kz_ts_enc: output beat of stream %0d breaks the record or segment marks", beat_o.stream);
+  else
+    $error(
+        "kz_ts_enc: output beat of stream %0d breaks the record or segment marks", beat_o.stream
+    );
 
   a_out_record_whole :
   assert property (out_fire && out_inside_q |-> beat_o.kind == BEAT_DATA
@@ -254,8 +262,10 @@ module kz_ts_enc_chk
   a_segment_length :
   assert property (out_fire && beat_o.kind == BEAT_DATA && out_ts_q[beat_o.stream]
                    |-> out_seg_bytes <= 4'(TS_RECORD_BYTES_MAX))
-  else $error("kz_ts_enc: segment of stream %0d longer than %0d bytes", beat_o.stream,
-              TS_RECORD_BYTES_MAX);
+  else
+    $error(
+        "kz_ts_enc: segment of stream %0d longer than %0d bytes", beat_o.stream, TS_RECORD_BYTES_MAX
+    );
 
   // ==========================================================================
   // WORKING CONTEXT AND FORWARDING
@@ -355,12 +365,24 @@ module kz_ts_enc_chk
   assert property (ram_read |-> !(ctx_valid_q && ram_read_stream == ctx_stream_q))
   else $error("kz_ts_enc: stale RAM copy of the working stream read");
 
+  // A prefetch reads the job at the queue's head, the record being gathered,
+  // a record, OPEN or CLOSE at the input, or an announced stream that has no
+  // pass-through frame open.
+  logic prefetch_known;
+
+  assign prefetch_known = queue_valid && queue_kind != JOB_PASS && ram_read_stream == queue_stream
+                       || rec_beat_q != '0 && ram_read_stream == rec_stream_q
+                       || beat_valid_i && ram_read_stream == beat_i.stream
+                          && (beat_i.kind == BEAT_DATA ? beat_i.lane[0].rec_first && ts_open_q[beat_i.stream]
+                              : beat_i.kind == BEAT_OPEN || ts_open_q[beat_i.stream])
+                       || announce_i.valid && ram_read_stream == announce_i.stream
+                          && !pass_open_q[ram_read_stream];
+
   a_prefetch_announced :
-  assert property (ram_read && !ram_demand |-> announce_i.valid && !pass_open_q[ram_read_stream]
-                   && ram_read_stream == announce_i.stream)
+  assert property (ram_read && !ram_demand |-> prefetch_known)
   else
     $error(
-        "kz_ts_enc: prefetch of stream %0d that was not announced or has a pass-through frame",
+        "kz_ts_enc: prefetch of stream %0d that is neither queued, arriving nor announced",
         ram_read_stream
     );
 
@@ -386,6 +408,10 @@ bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
     .power_idle_o    (power_idle_o),
     .ts_open_q       (ts_open_q),
     .rec_beat_q      (rec_beat_q),
+    .rec_stream_q    (rec_stream_q),
+    .queue_valid     (queue_valid),
+    .queue_kind      (queue_head.kind),
+    .queue_stream    (queue_head.beat.stream),
     .ctx_valid_q     (ctx_valid_q),
     .ctx_stream_q    (ctx_stream_q),
     .ctx_pend_count  (ctx_q.pend_count),

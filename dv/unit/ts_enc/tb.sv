@@ -54,7 +54,8 @@ module tb;
   typedef enum int {
     MEASURE_NONE,
     MEASURE_NO_STALL,  // the input is never held
-    MEASURE_OUTPUT_BOUND  // the output is never idle
+    MEASURE_OUTPUT_BOUND,  // the output is never idle
+    MEASURE_RATE  // printed only
   } measure_e;
 
   typedef enum int {
@@ -96,6 +97,7 @@ module tb;
     bit             worst_codes;    // every record takes 70 bits
     measure_e       measure;
     bit             output_limits;  // the output may limit at times, so only own stalls fail
+    int unsigned    pass_max;       // longest RAW or LZSS record
   } phase_t;
 
   phase_t          phase;
@@ -122,12 +124,16 @@ module tb;
 
   function automatic string show(input kz_beat_t value);
     return $sformatf(
-        "%s stream %0d data %02h first %0d last %0d mode %0d seq %0d first_ts %08h delta %08h raw %0d",
+        "%s stream %0d lanes %b data %02h %02h first %0d%0d last %0d%0d mode %0d seq %0d first_ts %08h delta %08h raw %0d",
         value.kind.name(),
         value.stream,
-        value.data,
-        value.rec_first,
-        value.rec_last,
+        value.lane_valid,
+        value.lane[0].data,
+        value.lane[1].data,
+        value.lane[0].rec_first,
+        value.lane[1].rec_first,
+        value.lane[0].rec_last,
+        value.lane[1].rec_last,
         value.info.mode,
         value.info.seq,
         value.info.first_ts,
@@ -392,15 +398,37 @@ module tb;
     record_start = 0;
   endfunction
 
-  function automatic kz_beat_t data_beat(input int unsigned stream, input byte unsigned data,
-                                         input bit first, input bit last);
-    kz_beat_t value = '0;
-    value.kind      = BEAT_DATA;
-    value.stream    = STREAM_W'(stream);
-    value.data      = data;
-    value.rec_first = first;
-    value.rec_last  = last;
-    return value;
+  // Beats of one record or segment, two bytes each, lane 0 first, so that
+  // only the last beat can hold one byte
+  function automatic void split_beats(input int unsigned stream, input kz_bytes_t bytes,
+                                      output kz_beat_t beats[$]);
+    beats.delete();
+    for (int unsigned i = 0; i < bytes.size(); i += LANES) begin
+      kz_beat_t value = '0;
+      value.kind              = BEAT_DATA;
+      value.stream            = STREAM_W'(stream);
+      value.lane_valid        = (i + 1 < bytes.size()) ? 2'b11 : 2'b01;
+      value.lane[0].data      = bytes[i];
+      value.lane[0].rec_first = i == 0;
+      value.lane[0].rec_last  = i + 1 == bytes.size();
+      if (i + 1 < bytes.size()) begin
+        value.lane[1].data     = bytes[i+1];
+        value.lane[1].rec_last = i + 2 == bytes.size();
+      end
+      beats.push_back(value);
+    end
+  endfunction
+
+  // Expected beats of a coded segment, counted by length
+  int unsigned segment_hits[TS_RECORD_BYTES_MAX + 1];
+  int unsigned pad_segments;  // pad byte ahead of a CLOSE
+  int unsigned pass_records[2];  // RAW and LZSS records of even and odd length
+
+  function automatic void expect_segment(input int unsigned stream, input kz_bytes_t bytes);
+    kz_beat_t beats[$];
+    segment_hits[bytes.size()]++;
+    split_beats(stream, bytes, beats);
+    foreach (beats[i]) expected.push_back(beats[i]);
   endfunction
 
   function automatic void emit_open(input int unsigned stream, inout bit record_start);
@@ -442,7 +470,8 @@ module tb;
     if (kz_frame::is_ts(gen.mode)) begin
       if (gen.ends.size() > gen.records.size()) begin
         int unsigned from = gen.ends[gen.records.size()-1];
-        expected.push_back(data_beat(stream, gen.coded[from], 1, 1));
+        expect_segment(stream, '{gen.coded[from]});
+        pad_segments++;
       end
       value.info.start_delta = gen.start_delta;
     end
@@ -463,20 +492,26 @@ module tb;
       kz_record    record = gen.records[gen.sent];
       int unsigned from = (gen.sent == 0) ? 0 : gen.ends[gen.sent-1];
       int unsigned to = gen.ends[gen.sent];
-      for (int unsigned i = 0; i < RECORD_TS; i++) begin
-        push_item(data_beat(stream, record.data[i], i == 0, i == RECORD_TS - 1), record_start);
-      end
-      for (int unsigned i = from; i < to; i++) begin
-        expected.push_back(data_beat(stream, gen.coded[i], i == from, i == to - 1));
-      end
+      kz_bytes_t   bytes;
+      kz_beat_t    beats[$];
+      for (int unsigned i = 0; i < RECORD_TS; i++) bytes.push_back(record.data[i]);
+      split_beats(stream, bytes, beats);
+      foreach (beats[i]) push_item(beats[i], record_start);
+      bytes.delete();
+      for (int unsigned i = from; i < to; i++) bytes.push_back(gen.coded[i]);
+      expect_segment(stream, bytes);
       gen.raw_len += RECORD_TS;
     end else begin
-      int unsigned length = $urandom_range(40, RECORD_MIN);
-      for (int unsigned i = 0; i < length; i++) begin
-        kz_beat_t value = data_beat(stream, byte'($urandom), i == 0, i == length - 1);
-        push_item(value, record_start);
-        expected.push_back(value);
+      int unsigned length = $urandom_range(phase.pass_max, RECORD_MIN);
+      kz_bytes_t   bytes;
+      kz_beat_t    beats[$];
+      for (int unsigned i = 0; i < length; i++) bytes.push_back(byte'($urandom));
+      split_beats(stream, bytes, beats);
+      foreach (beats[i]) begin
+        push_item(beats[i], record_start);
+        expected.push_back(beats[i]);
       end
+      pass_records[length%2]++;
       gen.raw_len += length;
     end
     gen.sent++;
@@ -596,12 +631,14 @@ module tb;
   // always ready, counted from the first beat after the warm-up to the last
   // beat before the closing tail of the phase. With short codes the output
   // never limits, so every cycle in which the input is held is a stall of the
-  // encoder itself, and the record bytes per cycle must reach 1 minus the
-  // share of OPEN and CLOSE beats. With 70-bit records the output limits by
-  // construction (up to 9 bytes out for 8 in), so the input may wait, but only
-  // in cycles in which the output sends a beat.
+  // encoder itself, and the input must take a beat in every cycle. Record
+  // bytes then arrive at two a cycle less the share of OPEN and CLOSE beats.
+  // With 70-bit records the output limits by construction (up to five beats
+  // out for four in), so the input may wait, but only in cycles in which the
+  // output sends a beat.
   int unsigned     in_beats;
   int unsigned     in_data;
+  int unsigned     in_bytes;
   int unsigned     in_frame_beats;
   int unsigned     in_stalls;
   int unsigned     own_stalls;  // input held while the output sends nothing
@@ -619,8 +656,12 @@ module tb;
         if (in_beats > WARM_BEATS) begin
           window_cycles++;
           if (beat_ready) begin
-            if (beat.kind == BEAT_DATA) in_data++;
-            else in_frame_beats++;
+            if (beat.kind == BEAT_DATA) begin
+              in_data++;
+              in_bytes += $countones(beat.lane_valid);
+            end else begin
+              in_frame_beats++;
+            end
           end else begin
             in_stalls++;
             if (!(out_valid && out_ready)) own_stalls++;
@@ -639,8 +680,10 @@ module tb;
   int unsigned beats_checked;
   int unsigned frames_decoded;
   int unsigned records_decoded;
-  bit          out_ts          [STREAMS];
-  kz_bytes_t   out_payload     [STREAMS];
+  int unsigned single_coded;  // one-byte beats that end a segment
+  int unsigned single_passed;  // one-byte beats that end a RAW or LZSS record
+  bit          out_ts                                                         [STREAMS];
+  kz_bytes_t   out_payload                                                    [STREAMS];
 
   task automatic round_trip(input kz_beat_t close_beat);
     int unsigned stream = close_beat.stream;
@@ -695,6 +738,10 @@ module tb;
                "beat %0d\n  got      %s\n  expected %s", beats_checked, show(out), show(want)));
         end
       end
+      if (out.kind == BEAT_DATA && out.lane_valid == 2'b01) begin
+        if (out_ts[out.stream]) single_coded++;
+        else single_passed++;
+      end
       unique case (out.kind)
         BEAT_OPEN: begin
           out_ts[out.stream] = out.info.mode == MODE_TS || out.info.mode == MODE_TS_LZSS;
@@ -705,7 +752,10 @@ module tb;
           out_ts[out.stream] = 0;
         end
         default: begin
-          if (out_ts[out.stream]) out_payload[out.stream].push_back(out.data);
+          if (out_ts[out.stream]) begin
+            out_payload[out.stream].push_back(out.lane[0].data);
+            if (out.lane_valid[1]) out_payload[out.stream].push_back(out.lane[1].data);
+          end
         end
       endcase
     end
@@ -764,6 +814,7 @@ module tb;
     stream_offset = $urandom_range(STREAMS - 1);
     in_beats = 0;
     in_data = 0;
+    in_bytes = 0;
     in_frame_beats = 0;
     in_stalls = 0;
     own_stalls = 0;
@@ -774,16 +825,19 @@ module tb;
     for (int stream = 0; stream < STREAMS; stream++) streams[stream].pick_patterns();
     run_generator();
     wait_drained();
+    if (setup.measure inside {MEASURE_NO_STALL, MEASURE_RATE}) begin : print_rate
+      real accepted = real'(in_data + in_frame_beats) / real'(window_cycles);
+      real byte_rate = real'(in_bytes) / real'(window_cycles);
+      real bound = real'(in_bytes) / real'(in_data + in_frame_beats);
+      $display(
+          "ts_enc %s: %0d input beats in %0d cycles, %0.4f beats per cycle; %0.4f input bytes per cycle against %0.4f with no stall; %0d input stall cycles, %0d of them without an output beat",
+          setup.name, in_data + in_frame_beats, window_cycles, accepted, byte_rate, bound,
+          in_stalls, own_stalls);
+      check(window_cycles > 1000, {setup.name, ": measured window too short"});
+      $display("ts_enc %s: %0d context reads on demand", setup.name, demand_reads);
+    end
     unique case (setup.measure)
       MEASURE_NO_STALL: begin
-        real accepted = real'(in_data + in_frame_beats) / real'(window_cycles);
-        real data_rate = real'(in_data) / real'(window_cycles);
-        real bound = 1.0 - real'(in_frame_beats) / real'(in_data + in_frame_beats);
-        $display(
-            "ts_enc %s: %0d input beats in %0d cycles, %0.4f beats per cycle; %0.4f record bytes per cycle against 1 - OPEN/CLOSE share = %0.4f; %0d input stall cycles, %0d of them without an output beat",
-            setup.name, in_data + in_frame_beats, window_cycles, accepted, data_rate, bound,
-            in_stalls, own_stalls);
-        check(window_cycles > 1000, {setup.name, ": measured window too short"});
         check(own_stalls == 0, $sformatf(
               "%s: input held in %0d cycles without an output beat", setup.name, own_stalls));
         if (!setup.output_limits) begin
@@ -791,7 +845,6 @@ module tb;
         end
         // With an exact announce and only time-series frames, every context
         // comes from the prefetch.
-        $display("ts_enc %s: %0d context reads on demand", setup.name, demand_reads);
         if (setup.ts_percent == 100) begin
           check(demand_reads == 0, $sformatf(
                 "%s: %0d context reads on demand although every stream was announced",
@@ -809,6 +862,8 @@ module tb;
         check(out_idle_cycles == 0, $sformatf(
               "%s: output idle in %0d cycles although the input waits", setup.name, out_idle_cycles
               ));
+      end
+      MEASURE_RATE: begin
       end
       default: begin
         $display("ts_enc %s: %0d beats checked so far, %0d frames decoded", setup.name,
@@ -836,7 +891,8 @@ module tb;
       small_codes: 1,
       worst_codes: 0,
       measure: MEASURE_NO_STALL,
-      output_limits: 0
+      output_limits: 0,
+      pass_max: 40
   };
   phase_t switching_mixed = '{
       name: "TS and RAW/LZSS frames, 16 streams switching every record",
@@ -854,7 +910,8 @@ module tb;
       small_codes: 1,
       worst_codes: 0,
       measure: MEASURE_NO_STALL,
-      output_limits: 1
+      output_limits: 1,
+      pass_max: 40
   };
   phase_t one_stream = '{
       name: "TS, one stream",
@@ -872,7 +929,8 @@ module tb;
       small_codes: 1,
       worst_codes: 0,
       measure: MEASURE_NO_STALL,
-      output_limits: 0
+      output_limits: 0,
+      pass_max: 40
   };
   phase_t worst = '{
       name: "TS, 70-bit records, 8 streams switching every record",
@@ -890,7 +948,8 @@ module tb;
       small_codes: 0,
       worst_codes: 1,
       measure: MEASURE_OUTPUT_BOUND,
-      output_limits: 0
+      output_limits: 0,
+      pass_max: 40
   };
   phase_t random_on = '{
       name: "random",
@@ -908,7 +967,8 @@ module tb;
       small_codes: 0,
       worst_codes: 0,
       measure: MEASURE_NONE,
-      output_limits: 0
+      output_limits: 0,
+      pass_max: 40
   };
   phase_t random_long = '{
       name: "random, long runs of few streams",
@@ -926,7 +986,8 @@ module tb;
       small_codes: 0,
       worst_codes: 0,
       measure: MEASURE_NONE,
-      output_limits: 0
+      output_limits: 0,
+      pass_max: 40
   };
   phase_t random_off = '{
       name: "random without announce",
@@ -944,7 +1005,8 @@ module tb;
       small_codes: 0,
       worst_codes: 0,
       measure: MEASURE_NONE,
-      output_limits: 0
+      output_limits: 0,
+      pass_max: 40
   };
   phase_t random_noise = '{
       name: "random with a false announce",
@@ -962,7 +1024,66 @@ module tb;
       small_codes: 0,
       worst_codes: 0,
       measure: MEASURE_NONE,
-      output_limits: 0
+      output_limits: 0,
+      pass_max: 40
+  };
+
+  phase_t switching_silent = '{
+      name: "TS, 16 streams switching every record, no announce",
+      records: 3000,
+      streams: 16,
+      switch_every: 1,
+      run_max: 0,
+      ts_percent: 100,
+      frame_min: 1,
+      frame_max: 24,
+      gap_percent: 0,
+      ready_percent: 100,
+      close_percent: 0,
+      announce_mode: ANNOUNCE_OFF,
+      small_codes: 1,
+      worst_codes: 0,
+      measure: MEASURE_RATE,
+      output_limits: 0,
+      pass_max: 40
+  };
+  phase_t pass_through = '{
+      name: "RAW and LZSS records of 4 to 256 bytes, 8 streams",
+      records: 1500,
+      streams: 8,
+      switch_every: 0,
+      run_max: 3,
+      ts_percent: 0,
+      frame_min: 1,
+      frame_max: 12,
+      gap_percent: 0,
+      ready_percent: 100,
+      close_percent: 0,
+      announce_mode: ANNOUNCE_ON,
+      small_codes: 0,
+      worst_codes: 0,
+      measure: MEASURE_NO_STALL,
+      output_limits: 0,
+      pass_max: RECORD_MAX
+  };
+  phase_t pass_held = '{
+      name: "RAW, LZSS and TS records with the output held at random",
+      records: 4000,
+      streams: 8,
+      switch_every: 0,
+      run_max: 4,
+      ts_percent: 50,
+      frame_min: 1,
+      frame_max: 30,
+      gap_percent: 5,
+      ready_percent: 30,
+      close_percent: 5,
+      announce_mode: ANNOUNCE_ON,
+      small_codes: 0,
+      worst_codes: 0,
+      measure: MEASURE_NONE,
+      output_limits: 0,
+      pass_max: RECORD_MAX
   };
 
   // ==========================================================================
@@ -989,6 +1110,9 @@ module tb;
     run_phase(random_long);
     run_phase(random_off);
     run_phase(random_noise);
+    run_phase(switching_silent);
+    run_phase(pass_through);
+    run_phase(pass_held);
 
     // reset in mid-traffic, then a fresh run from zero state
     for (int unsigned round = 0; round < 3; round++) begin
@@ -1027,6 +1151,14 @@ module tb;
     check(wrap_records != 0 && wrap_crossings != 0 && zero_anchor != 0,
           "no timestamp going back, none across the wrap or no re-anchor at zero delta");
     check(ramp_anchor != 0, "no re-anchor on a ramp of residuals");
+    $display(
+        "ts_enc: segments of 0 to %0d bytes: %p, %0d pad bytes, %0d/%0d even/odd RAW and LZSS records, %0d/%0d one-byte beats coded/passed",
+        TS_RECORD_BYTES_MAX, segment_hits, pad_segments, pass_records[0], pass_records[1],
+        single_coded, single_passed);
+    foreach (segment_hits[i]) check(segment_hits[i] != 0, $sformatf("no segment of %0d bytes", i));
+    check(pad_segments != 0 && pass_records[0] != 0 && pass_records[1] != 0,
+          "no pad byte, or no RAW or LZSS record of even or odd length");
+    check(single_coded != 0 && single_passed != 0, "no one-byte beat at the output");
     if (errors == 0 && frames_decoded > 1000) begin
       $display("PASS ts_enc: %0d checks", checks);
     end else begin
