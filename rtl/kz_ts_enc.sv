@@ -23,6 +23,38 @@ module kz_ts_enc
   localparam int unsigned REC_HELD_W = BEAT_BYTES_W * (REC_BEATS - 1);
 
   // ==========================================================================
+  // INPUT REGISTER
+  // ==========================================================================
+  // The beat is registered before the stream lookup, because the lookup
+  // decides the job queue's write enable, whose fan-out left too little
+  // slack behind the port's input delay.
+  logic     in_valid_q;
+  kz_beat_t in_beat_q;
+  logic     in_load;
+  logic     beat_take;
+  logic     job_ready;
+
+  assign beat_ready_o = !in_valid_q || job_ready;
+  assign in_load      = beat_valid_i && beat_ready_o;
+  assign beat_take    = in_valid_q && job_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else if (in_load || beat_take) begin
+      in_valid_q <= in_load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_beat_q <= '0;
+    end else if (in_load) begin
+      in_beat_q <= beat_i;
+    end
+  end
+
+  // ==========================================================================
   // INPUT STAGE
   // ==========================================================================
   // A time-series record arrives as four full beats and is one job once its
@@ -32,40 +64,36 @@ module kz_ts_enc
   logic       [  REC_BEAT_W-1:0] rec_beat_q;
   logic       [  REC_HELD_W-1:0] rec_bytes_q;
   logic       [    STREAM_W-1:0] rec_stream_q;
-  logic                          beat_take;
   logic                          beat_ts;
   logic                          beat_rec;
   logic                          beat_rec_end;
   logic       [  REC_BEAT_W-1:0] rec_beat;
   logic       [BEAT_BYTES_W-1:0] beat_bytes;
   logic                          job_push;
-  logic                          job_ready;
   kz_ts_job_t                    job_in;
 
   always_comb begin
-    unique case (beat_i.kind)
-      BEAT_OPEN: beat_ts = beat_i.info.mode == MODE_TS || beat_i.info.mode == MODE_TS_LZSS;
-      default:   beat_ts = ts_open_q[beat_i.stream];
+    unique case (in_beat_q.kind)
+      BEAT_OPEN: beat_ts = in_beat_q.info.mode == MODE_TS || in_beat_q.info.mode == MODE_TS_LZSS;
+      default:   beat_ts = ts_open_q[in_beat_q.stream];
     endcase
   end
 
-  assign beat_ready_o = job_ready;
-  assign beat_take    = beat_valid_i && beat_ready_o;
-  assign beat_rec     = beat_ts && beat_i.kind == BEAT_DATA;
-  assign beat_rec_end = beat_i.lane[LANES-1].rec_last;
-  assign rec_beat     = beat_i.lane[0].rec_first ? '0 : rec_beat_q;
-  assign beat_bytes   = {beat_i.lane[1].data, beat_i.lane[0].data};
+  assign beat_rec     = beat_ts && in_beat_q.kind == BEAT_DATA;
+  assign beat_rec_end = in_beat_q.lane[LANES-1].rec_last;
+  assign rec_beat     = in_beat_q.lane[0].rec_first ? '0 : rec_beat_q;
+  assign beat_bytes   = {in_beat_q.lane[1].data, in_beat_q.lane[0].data};
   assign job_push     = beat_take && !(beat_rec && !beat_rec_end);
 
   always_comb begin
     job_in      = '0;
-    job_in.beat = beat_i;
+    job_in.beat = in_beat_q;
     job_in.t    = rec_bytes_q[31:0];
     job_in.v    = {beat_bytes, rec_bytes_q[REC_HELD_W-1:32]};
     if (!beat_ts) begin
       job_in.kind = JOB_PASS;
     end else begin
-      unique case (beat_i.kind)
+      unique case (in_beat_q.kind)
         BEAT_OPEN:  job_in.kind = JOB_OPEN;
         BEAT_CLOSE: job_in.kind = JOB_CLOSE;
         default:    job_in.kind = JOB_REC;
@@ -76,16 +104,16 @@ module kz_ts_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ts_open_q <= '0;
-    end else if (beat_take && beat_i.kind != BEAT_DATA) begin
-      ts_open_q[beat_i.stream] <= beat_i.kind == BEAT_OPEN && beat_ts;
+    end else if (beat_take && in_beat_q.kind != BEAT_DATA) begin
+      ts_open_q[in_beat_q.stream] <= in_beat_q.kind == BEAT_OPEN && beat_ts;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_open_q <= '0;
-    end else if (beat_take && beat_i.kind != BEAT_DATA) begin
-      pass_open_q[beat_i.stream] <= beat_i.kind == BEAT_OPEN && !beat_ts;
+    end else if (beat_take && in_beat_q.kind != BEAT_DATA) begin
+      pass_open_q[in_beat_q.stream] <= in_beat_q.kind == BEAT_OPEN && !beat_ts;
     end
   end
 
@@ -101,7 +129,7 @@ module kz_ts_enc
     if (!rst_ni) begin
       rec_stream_q <= '0;
     end else if (beat_take && beat_rec) begin
-      rec_stream_q <= beat_i.stream;
+      rec_stream_q <= in_beat_q.stream;
     end
   end
 
@@ -254,21 +282,34 @@ module kz_ts_enc
 
   // The prefetch follows the nearest job that is not of the working stream
   // and is not already next in line: the queue's head behind the head
-  // register, the record being gathered, a record, OPEN or CLOSE at the
-  // input, and last the announce. At four beats a record the announce
+  // register, the record being gathered, a record, OPEN or CLOSE in the input
+  // register, then one at the port, and last the announce. At four beats a record the announce
   // already names a record two or more behind the working one, and following
   // it alone would fill the prefetch register too early. A stream whose open
   // frame is RAW or LZSS needs no context, so its announce is not followed.
   logic         queue_other;
   logic         gather_other;
   logic         arrive_other;
+  logic         port_ts;
+  logic         port_other;
   kz_announce_t prefetch_next;
 
   assign queue_other = head_valid_q && queue_valid && queue_head.kind != JOB_PASS
                     && !(ctx_valid_q && ctx_stream_q == queue_head.beat.stream);
   assign gather_other = rec_beat_q != '0 && !(ctx_valid_q && ctx_stream_q == rec_stream_q);
-  assign arrive_other = beat_valid_i && beat_ts && (beat_i.kind != BEAT_DATA || beat_i.lane[0].rec_first)
-                     && !(ctx_valid_q && ctx_stream_q == beat_i.stream);
+  assign arrive_other = in_valid_q && beat_ts
+                     && (in_beat_q.kind != BEAT_DATA || in_beat_q.lane[0].rec_first)
+                     && !(ctx_valid_q && ctx_stream_q == in_beat_q.stream);
+
+  always_comb begin
+    unique case (beat_i.kind)
+      BEAT_OPEN: port_ts = beat_i.info.mode == MODE_TS || beat_i.info.mode == MODE_TS_LZSS;
+      BEAT_DATA: port_ts = beat_i.lane[0].rec_first && ts_open_q[beat_i.stream];
+      default:   port_ts = ts_open_q[beat_i.stream];
+    endcase
+  end
+
+  assign port_other = beat_valid_i && port_ts && !(ctx_valid_q && ctx_stream_q == beat_i.stream);
 
   always_comb begin
     if (queue_other) begin
@@ -278,6 +319,9 @@ module kz_ts_enc
       prefetch_next.valid  = 1'b1;
       prefetch_next.stream = rec_stream_q;
     end else if (arrive_other) begin
+      prefetch_next.valid  = 1'b1;
+      prefetch_next.stream = in_beat_q.stream;
+    end else if (port_other) begin
       prefetch_next.valid  = 1'b1;
       prefetch_next.stream = beat_i.stream;
     end else begin
@@ -326,64 +370,72 @@ module kz_ts_enc
   // The four sums of a record are split at bit 16. The low halves are added
   // a cycle ahead, from the queue head as it moves into the head register,
   // and the issue cycle adds only the high halves, so no 32-bit carry chain
-  // runs in one cycle. The residual t - ref - delta takes a carry-save step
-  // first. When the state moves under a waiting record, its halves are added
-  // again from the head register, in the cycle that a record waits after the
-  // record before it anyway.
+  // runs in one cycle. When the state moves under a waiting record, its
+  // halves are added again from the head register, in the cycle that a
+  // record waits after the record before it anyway.
   //
-  // In a swap cycle the halves are taken from the incoming context, so a
-  // record of the new stream issues in the next cycle and a stream switch
-  // costs no cycle over a record of the same stream.
-  typedef struct packed {
-    logic [16:0] r;
-    logic [16:0] d;
-    logic [16:0] gap;
-    logic [16:0] grid;
-  } low_t;
+  // A record at the head that waits for its prefetched context has its
+  // halves added from that context, and they count once the swap is made,
+  // so the record issues in the cycle after its swap and a stream switch
+  // costs no cycle over a record of the same stream. The choice of context is
+  // made from registers only and the late swap decides only whether the
+  // halves are good.
+  logic              low_src_head;  // head register, else the queue's head
+  logic              low_src_pf;  // prefetched context, for the head's record
+  logic              low_from_head;  // halves of the waiting record are stale
+  logic       [15:0] low_t_in;
+  logic       [15:0] low_v_in;
+  kz_ts_low_t        low_work;
+  kz_ts_low_t        low_swap;
+  kz_ts_low_t        low_d;
+  kz_ts_low_t        low_q;
+  logic              low_en;
+  logic              low_ok_q;
+  logic              low_ok_d;
+  logic              state_moved;
 
-  logic        low_from_head;  // halves of the waiting record are stale
-  logic [15:0] low_t_in;
-  logic [15:0] low_v_in;
-  logic [15:0] low_ref;
-  logic [15:0] low_delta;
-  logic [15:0] low_prev_t;
-  logic [15:0] low_prev_v;
-  logic [15:0] r_sum;  // carry-save terms of t - ref - delta
-  logic [15:0] r_carry;
-  low_t        low_d;
-  low_t        low_q;
-  logic        low_en;
-  logic        low_ok_q;
-  logic        low_ok_d;
-  logic        state_moved;
-
+  // A record at the head with good halves is replaced only by a pop, and one
+  // that waits for a swap takes the prefetched sums, so the source is chosen
+  // from registers alone.
+  assign low_src_head = head_valid_q && head_q.kind == JOB_REC && !low_ok_q;
+  assign low_src_pf = head_valid_q && head_q.kind == JOB_REC && !head_hit && pf_full
+                   && pf_stream == head_q.beat.stream;
   assign low_from_head = head_valid_q && head_q.kind == JOB_REC && (!low_ok_q || swap);
-  assign low_t_in = low_from_head ? head_q.t[15:0] : queue_head.t[15:0];
-  assign low_v_in = low_from_head ? head_q.v[15:0] : queue_head.v[15:0];
+  assign low_t_in = low_src_head ? head_q.t[15:0] : queue_head.t[15:0];
+  assign low_v_in = low_src_head ? head_q.v[15:0] : queue_head.v[15:0];
 
-  assign low_ref = swap ? pf_ctx.ref_t[15:0] : ctx_q.ref_t[15:0];
-  assign low_delta = swap ? pf_ctx.delta[15:0] : ctx_q.delta[15:0];
-  assign low_prev_t = swap ? pf_ctx.prev_t[15:0] : ctx_q.prev_t[15:0];
-  assign low_prev_v = swap ? pf_ctx.prev_v[15:0] : ctx_q.prev_v[15:0];
-
-  assign r_sum = low_t_in ^ ~low_ref ^ ~low_delta;
-  assign r_carry = {
-    (low_t_in[14:0] & ~low_ref[14:0]) | (low_t_in[14:0] & ~low_delta[14:0])
-                  | (~low_ref[14:0] & ~low_delta[14:0]),
-    1'b1
-  };
-
-  assign low_d.r = {1'b0, r_sum} + {1'b0, r_carry} + 17'd1;
-  assign low_d.d = {1'b0, low_v_in} + {1'b0, ~low_prev_v} + 17'd1;
-  assign low_d.gap = {1'b0, low_t_in} + {1'b0, ~low_prev_t} + 17'd1;
-  assign low_d.grid = {1'b0, low_ref} + {1'b0, low_delta};
+  assign low_work = low_halves(
+      low_t_in,
+      low_v_in,
+      ctx_q.ref_t[15:0],
+      ctx_q.delta[15:0],
+      ctx_q.prev_t[15:0],
+      ctx_q.prev_v[15:0]
+  );
+  assign low_swap = low_halves(
+      head_q.t[15:0],
+      head_q.v[15:0],
+      pf_ctx.ref_t[15:0],
+      pf_ctx.delta[15:0],
+      pf_ctx.prev_t[15:0],
+      pf_ctx.prev_v[15:0]
+  );
+  assign low_d = low_src_pf ? low_swap : low_work;
 
   // A record at the head cannot issue while its halves are stale or in a
   // swap cycle, so no pop meets a pass from the head register. A swap never
-  // meets a state update, because it waits for the code stage to drain.
+  // meets a state update, because it waits for the code stage to drain. A
+  // swap with the head's record always has the prefetched context chosen.
   assign state_moved = x_fire && x_q.kind == JOB_REC;
   assign low_en = low_from_head || queue_pop;
-  assign low_ok_d = !state_moved && (low_en || (!swap && low_ok_q && head_valid_q && !issue));
+
+  always_comb begin
+    if (low_src_pf) begin
+      low_ok_d = swap;
+    end else begin
+      low_ok_d = !state_moved && !swap && (low_en || (low_ok_q && head_valid_q && !issue));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -671,7 +723,7 @@ module kz_ts_enc
   // ==========================================================================
   // POWER
   // ==========================================================================
-  assign power_idle_o = job_count == '0 && !head_valid_q && !x_valid_q && !c_valid_q && out_idle
+  assign power_idle_o = !in_valid_q && job_count == '0 && !head_valid_q && !x_valid_q && !c_valid_q && out_idle
                      && rec_beat_q == '0 && !pf_busy;
 
 endmodule

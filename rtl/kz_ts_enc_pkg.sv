@@ -66,6 +66,35 @@ package kz_ts_enc_pkg;
   } kz_ts_out_t;
 
   // ==========================================================================
+  // LOW HALVES
+  // ==========================================================================
+  // Low 16 bits of t - ref - delta, v - prev_v, t - prev_t and ref + delta,
+  // each with its carry out. The residual takes a carry-save step first.
+  typedef struct packed {
+    logic [16:0] r;
+    logic [16:0] d;
+    logic [16:0] gap;
+    logic [16:0] grid;
+  } kz_ts_low_t;
+
+  function automatic kz_ts_low_t low_halves(input logic [15:0] t, input logic [15:0] v,
+                                            input logic [15:0] ref_t, input logic [15:0] delta,
+                                            input logic [15:0] prev_t, input logic [15:0] prev_v);
+    kz_ts_low_t sums;
+    logic [15:0] r_sum;
+    logic [15:0] r_carry;
+    r_sum = t ^ ~ref_t ^ ~delta;
+    r_carry = {
+      (t[14:0] & ~ref_t[14:0]) | (t[14:0] & ~delta[14:0]) | (~ref_t[14:0] & ~delta[14:0]), 1'b1
+    };
+    sums.r = {1'b0, r_sum} + {1'b0, r_carry} + 17'd1;
+    sums.d = {1'b0, v} + {1'b0, ~prev_v} + 17'd1;
+    sums.gap = {1'b0, t} + {1'b0, ~prev_t} + 17'd1;
+    sums.grid = {1'b0, ref_t} + {1'b0, delta};
+    return sums;
+  endfunction
+
+  // ==========================================================================
   // CODES
   // ==========================================================================
   typedef enum logic [2:0] {

@@ -15,6 +15,9 @@ module kz_ts_enc_chk
     input logic                        beat_valid_o,
     input logic                        beat_ready_i,
     input logic                        power_idle_o,
+    input logic                        in_valid_q,
+    input kz_beat_t                    in_beat_q,
+    input logic                        beat_take,
     input logic         [ STREAMS-1:0] ts_open_q,
     input logic         [         1:0] rec_beat_q,
     input logic         [STREAM_W-1:0] rec_stream_q,
@@ -120,7 +123,7 @@ module kz_ts_enc_chk
   logic                      out_pass_data;
   logic                      out_ts_open;
 
-  assign in_pass_data  = in_fire && beat_i.kind == BEAT_DATA && !ts_open_q[beat_i.stream];
+  assign in_pass_data  = beat_take && in_beat_q.kind == BEAT_DATA && !ts_open_q[in_beat_q.stream];
   assign out_pass_data = out_fire && beat_o.kind == BEAT_DATA && !out_ts_q[beat_o.stream];
   assign out_ts_open   = beat_o.info.mode == MODE_TS || beat_o.info.mode == MODE_TS_LZSS;
 
@@ -169,10 +172,11 @@ module kz_ts_enc_chk
   else $error("kz_ts_enc: idle while a beat is offered");
 
   a_record_beats :
-  assert property (in_fire && beat_i.kind == BEAT_DATA && ts_open_q[beat_i.stream]
-                   |-> beat_i.lane_valid == 2'b11 && beat_i.lane[1].rec_last
-                   == ((beat_i.lane[0].rec_first ? 2'd0 : rec_beat_q) == 2'd3))
-  else $error("kz_ts_enc: time-series record of stream %0d is not four full beats", beat_i.stream);
+  assert property (beat_take && in_beat_q.kind == BEAT_DATA && ts_open_q[in_beat_q.stream]
+                   |-> in_beat_q.lane_valid == 2'b11 && in_beat_q.lane[1].rec_last
+                   == ((in_beat_q.lane[0].rec_first ? 2'd0 : rec_beat_q) == 2'd3))
+  else
+    $error("kz_ts_enc: time-series record of stream %0d is not four full beats", in_beat_q.stream);
 
   a_coded_marks :
   assert property (out_fire && beat_o.kind == BEAT_DATA && out_ts_q[beat_o.stream]
@@ -349,7 +353,7 @@ module kz_ts_enc_chk
   end
 
   a_reset_empty :
-  assert property (!started_q |-> !ctx_valid_q && !pf_full && !pf_read_q && !x_valid_q
+  assert property (!started_q |-> !in_valid_q && !ctx_valid_q && !pf_full && !pf_read_q && !x_valid_q
                    && !c_valid_q && rec_beat_q == '0 && ts_open_q == '0 && written_q == '0
                    && ctx_pend_count == '0 && !low_ok_q && power_idle_o)
   else $error("kz_ts_enc: state held across reset");
@@ -366,15 +370,22 @@ module kz_ts_enc_chk
   else $error("kz_ts_enc: stale RAM copy of the working stream read");
 
   // A prefetch reads the job at the queue's head, the record being gathered,
-  // a record, OPEN or CLOSE at the input, or an announced stream that has no
-  // pass-through frame open.
+  // a time-series record, OPEN or CLOSE in the input register or at the port,
+  // or an announced stream that has no pass-through frame open.
   logic prefetch_known;
 
   assign prefetch_known = queue_valid && queue_kind != JOB_PASS && ram_read_stream == queue_stream
                        || rec_beat_q != '0 && ram_read_stream == rec_stream_q
+                       || in_valid_q && ram_read_stream == in_beat_q.stream
+                          && (in_beat_q.kind == BEAT_DATA ? in_beat_q.lane[0].rec_first
+                              && ts_open_q[in_beat_q.stream] : in_beat_q.kind == BEAT_OPEN
+                              && in_beat_q.info.mode inside {MODE_TS, MODE_TS_LZSS}
+                              || in_beat_q.kind == BEAT_CLOSE && ts_open_q[in_beat_q.stream])
                        || beat_valid_i && ram_read_stream == beat_i.stream
-                          && (beat_i.kind == BEAT_DATA ? beat_i.lane[0].rec_first && ts_open_q[beat_i.stream]
-                              : beat_i.kind == BEAT_OPEN || ts_open_q[beat_i.stream])
+                          && (beat_i.kind == BEAT_DATA ? beat_i.lane[0].rec_first
+                              && ts_open_q[beat_i.stream] : beat_i.kind == BEAT_OPEN
+                              && beat_i.info.mode inside {MODE_TS, MODE_TS_LZSS}
+                              || beat_i.kind == BEAT_CLOSE && ts_open_q[beat_i.stream])
                        || announce_i.valid && ram_read_stream == announce_i.stream
                           && !pass_open_q[ram_read_stream];
 
@@ -406,6 +417,9 @@ bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
     .beat_valid_o    (beat_valid_o),
     .beat_ready_i    (beat_ready_i),
     .power_idle_o    (power_idle_o),
+    .in_valid_q      (in_valid_q),
+    .in_beat_q       (in_beat_q),
+    .beat_take       (beat_take),
     .ts_open_q       (ts_open_q),
     .rec_beat_q      (rec_beat_q),
     .rec_stream_q    (rec_stream_q),
