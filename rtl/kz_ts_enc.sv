@@ -374,21 +374,30 @@ module kz_ts_enc
   // halves are added again from the head register, in the cycle that a
   // record waits after the record before it anyway.
   //
-  // A record at the head that waits for its prefetched context has its
-  // halves added from that context, and they count once the swap is made,
-  // so the record issues in the cycle after its swap and a stream switch
-  // costs no cycle over a record of the same stream. The choice of context is
+  // A record that waits for its prefetched context, at the head or, with the
+  // head empty, at the queue's head, has its halves added from that context,
+  // and they count once the swap is made, so the record issues in the cycle
+  // after its swap and a stream switch costs no cycle over a record of the
+  // same stream. The choice of context is
   // made from registers only and the late swap decides only whether the
-  // halves are good.
+  // halves are good. Both sets of sums are registered and a flag picks one
+  // in the issue stage, because a select in front of the registers was
+  // merged into the adders' inputs by synthesis.
   logic              low_src_head;  // head register, else the queue's head
-  logic              low_src_pf;  // prefetched context, for the head's record
+  logic              low_src_pf;  // prefetched context, for the next record
+  logic              low_pf_head;
+  logic              low_pf_queue;
+  logic       [15:0] swap_t_in;
+  logic       [15:0] swap_v_in;
   logic              low_from_head;  // halves of the waiting record are stale
   logic       [15:0] low_t_in;
   logic       [15:0] low_v_in;
   kz_ts_low_t        low_work;
   kz_ts_low_t        low_swap;
-  kz_ts_low_t        low_d;
   kz_ts_low_t        low_q;
+  kz_ts_low_t        low_pf_q;
+  logic              low_use_pf_q;
+  kz_ts_low_t        low_chosen;
   logic              low_en;
   logic              low_ok_q;
   logic              low_ok_d;
@@ -398,8 +407,11 @@ module kz_ts_enc
   // that waits for a swap takes the prefetched sums, so the source is chosen
   // from registers alone.
   assign low_src_head = head_valid_q && head_q.kind == JOB_REC && !low_ok_q;
-  assign low_src_pf = head_valid_q && head_q.kind == JOB_REC && !head_hit && pf_full
-                   && pf_stream == head_q.beat.stream;
+  assign low_pf_head = head_q.kind == JOB_REC && !head_hit && pf_stream == head_q.beat.stream;
+  assign low_pf_queue = queue_valid && queue_head.kind == JOB_REC
+                     && !(ctx_valid_q && ctx_stream_q == queue_head.beat.stream)
+                     && pf_stream == queue_head.beat.stream;
+  assign low_src_pf = pf_full && (head_valid_q ? low_pf_head : low_pf_queue);
   assign low_from_head = head_valid_q && head_q.kind == JOB_REC && (!low_ok_q || swap);
   assign low_t_in = low_src_head ? head_q.t[15:0] : queue_head.t[15:0];
   assign low_v_in = low_src_head ? head_q.v[15:0] : queue_head.v[15:0];
@@ -412,20 +424,21 @@ module kz_ts_enc
       ctx_q.prev_t[15:0],
       ctx_q.prev_v[15:0]
   );
+  assign swap_t_in = head_valid_q ? head_q.t[15:0] : queue_head.t[15:0];
+  assign swap_v_in = head_valid_q ? head_q.v[15:0] : queue_head.v[15:0];
   assign low_swap = low_halves(
-      head_q.t[15:0],
-      head_q.v[15:0],
+      swap_t_in,
+      swap_v_in,
       pf_ctx.ref_t[15:0],
       pf_ctx.delta[15:0],
       pf_ctx.prev_t[15:0],
       pf_ctx.prev_v[15:0]
   );
-  assign low_d = low_src_pf ? low_swap : low_work;
 
   // A record at the head cannot issue while its halves are stale or in a
   // swap cycle, so no pop meets a pass from the head register. A swap never
   // meets a state update, because it waits for the code stage to drain. A
-  // swap with the head's record always has the prefetched context chosen.
+  // swap for a record always has the prefetched context chosen.
   assign state_moved = x_fire && x_q.kind == JOB_REC;
   assign low_en = low_from_head || queue_pop;
 
@@ -447,11 +460,23 @@ module kz_ts_enc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_q <= '0;
+      low_q        <= '0;
+      low_use_pf_q <= 1'b0;
     end else if (low_en) begin
-      low_q <= low_d;
+      low_q        <= low_work;
+      low_use_pf_q <= low_src_pf;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_pf_q <= '0;
+    end else if (low_en && low_src_pf) begin
+      low_pf_q <= low_swap;
+    end
+  end
+
+  assign low_chosen = low_use_pf_q ? low_pf_q : low_q;
 
   // ==========================================================================
   // ISSUE AND RESIDUAL STAGE
@@ -488,10 +513,10 @@ module kz_ts_enc
   assign head_carry = (head_q.t[30:15] & ~ctx_q.ref_t[30:15]) | (head_q.t[30:15] & ~ctx_q.delta[30:15])
                     | (~ctx_q.ref_t[30:15] & ~ctx_q.delta[30:15]);
 
-  assign r_high = head_sum + head_carry + 16'(low_q.r[16]);
-  assign d_high = head_q.v[31:16] + ~ctx_q.prev_v[31:16] + 16'(low_q.d[16]);
-  assign gap_high = head_q.t[31:16] + ~ctx_q.prev_t[31:16] + 16'(low_q.gap[16]);
-  assign grid_high = ctx_q.ref_t[31:16] + ctx_q.delta[31:16] + 16'(low_q.grid[16]);
+  assign r_high = head_sum + head_carry + 16'(low_chosen.r[16]);
+  assign d_high = head_q.v[31:16] + ~ctx_q.prev_v[31:16] + 16'(low_chosen.d[16]);
+  assign gap_high = head_q.t[31:16] + ~ctx_q.prev_t[31:16] + 16'(low_chosen.gap[16]);
+  assign grid_high = ctx_q.ref_t[31:16] + ctx_q.delta[31:16] + 16'(low_chosen.grid[16]);
 
   // The first record of a frame meets ref = first_ts - delta and prev_v = 0,
   // so its residual is zero and its value difference is the value.
@@ -501,10 +526,10 @@ module kz_ts_enc
     x_d.beat = head_q.beat;
     x_d.t    = head_q.t;
     x_d.v    = head_q.v;
-    x_d.r    = ctx_q.first ? '0 : {r_high, low_q.r[15:0]};
-    x_d.d    = ctx_q.first ? head_q.v : {d_high, low_q.d[15:0]};
-    x_d.gap  = {gap_high, low_q.gap[15:0]};
-    x_d.grid = {grid_high, low_q.grid[15:0]};
+    x_d.r    = ctx_q.first ? '0 : {r_high, low_chosen.r[15:0]};
+    x_d.d    = ctx_q.first ? head_q.v : {d_high, low_chosen.d[15:0]};
+    x_d.gap  = {gap_high, low_chosen.gap[15:0]};
+    x_d.grid = {grid_high, low_chosen.grid[15:0]};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
