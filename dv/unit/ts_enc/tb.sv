@@ -419,11 +419,15 @@ module tb;
     end
   endfunction
 
-  // Expected beats of a coded segment, counted by length
+  // Segment lengths and one-byte beats seen
   int unsigned segment_hits[TS_RECORD_BYTES_MAX + 1];
   int unsigned pad_segments;  // pad byte ahead of a CLOSE
   int unsigned pass_records[2];  // RAW and LZSS records of even and odd length
+  int unsigned single_coded;  // one-byte beats out that end a segment
+  int unsigned single_passed;  // one-byte beats out that end a RAW or LZSS record
+  string segment_counts;
 
+  // Expected beats of a coded segment
   function automatic void expect_segment(input int unsigned stream, input kz_bytes_t bytes);
     kz_beat_t beats[$];
     segment_hits[bytes.size()]++;
@@ -680,10 +684,8 @@ module tb;
   int unsigned beats_checked;
   int unsigned frames_decoded;
   int unsigned records_decoded;
-  int unsigned single_coded;  // one-byte beats that end a segment
-  int unsigned single_passed;  // one-byte beats that end a RAW or LZSS record
-  bit          out_ts                                                         [STREAMS];
-  kz_bytes_t   out_payload                                                    [STREAMS];
+  bit          out_ts          [STREAMS];
+  kz_bytes_t   out_payload     [STREAMS];
 
   task automatic round_trip(input kz_beat_t close_beat);
     int unsigned stream = close_beat.stream;
@@ -1151,9 +1153,10 @@ module tb;
     check(wrap_records != 0 && wrap_crossings != 0 && zero_anchor != 0,
           "no timestamp going back, none across the wrap or no re-anchor at zero delta");
     check(ramp_anchor != 0, "no re-anchor on a ramp of residuals");
+    foreach (segment_hits[i]) segment_counts = {segment_counts, $sformatf(" %0d", segment_hits[i])};
     $display(
-        "ts_enc: segments of 0 to %0d bytes: %p, %0d pad bytes, %0d/%0d even/odd RAW and LZSS records, %0d/%0d one-byte beats coded/passed",
-        TS_RECORD_BYTES_MAX, segment_hits, pad_segments, pass_records[0], pass_records[1],
+        "ts_enc: segments of 0 to %0d bytes:%s; %0d pad bytes; %0d even and %0d odd RAW and LZSS records; %0d coded and %0d passed one-byte beats",
+        TS_RECORD_BYTES_MAX, segment_counts, pad_segments, pass_records[0], pass_records[1],
         single_coded, single_passed);
     foreach (segment_hits[i]) check(segment_hits[i] != 0, $sformatf("no segment of %0d bytes", i));
     check(pad_segments != 0 && pass_records[0] != 0 && pass_records[1] != 0,
