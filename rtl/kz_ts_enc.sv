@@ -280,13 +280,13 @@ module kz_ts_enc
   assign swap      = swap_want && pf_full && next_prefetched && !x_ts && !c_ts;
   assign demand    = swap_want && !(pf_full && next_prefetched);
 
-  // The prefetch follows the nearest job that is not of the working stream
-  // and is not already next in line: the queue's head behind the head
-  // register, the record being gathered, a record, OPEN or CLOSE in the input
-  // register, then one at the port, and last the announce. At four beats a record the announce
-  // already names a record two or more behind the working one, and following
-  // it alone would fill the prefetch register too early. A stream whose open
-  // frame is RAW or LZSS needs no context, so its announce is not followed.
+  // The prefetch follows the nearest job of another stream behind the one
+  // that is next in line, looking in this order at the queue's head, the
+  // record being gathered, the input register, the port and the announce.
+  // At four beats a record the announce already names a record two or more
+  // behind the working one, and following it alone filled the prefetch
+  // register too early. A stream whose open frame is RAW or LZSS needs no
+  // context, so its announce is not followed.
   logic         queue_other;
   logic         gather_other;
   logic         arrive_other;
@@ -374,15 +374,14 @@ module kz_ts_enc
   // halves are added again from the head register, in the cycle that a
   // record waits after the record before it anyway.
   //
-  // A record that waits for its prefetched context, at the head or, with the
-  // head empty, at the queue's head, has its halves added from that context,
-  // and they count once the swap is made, so the record issues in the cycle
-  // after its swap and a stream switch costs no cycle over a record of the
-  // same stream. The choice of context is
-  // made from registers only and the late swap decides only whether the
-  // halves are good. Both sets of sums are registered and a flag picks one
-  // in the issue stage, because a select in front of the registers was
-  // merged into the adders' inputs by synthesis.
+  // A record that waits for its prefetched context (at the head, or at the
+  // queue's head when the head is empty) has its halves added from that
+  // context as well. They count once the swap is made, so the record issues
+  // in the cycle after its swap and a stream switch costs no cycle. The
+  // context is chosen from registers and the late swap only marks the halves
+  // good. Both sets of sums are registered and picked in the issue stage,
+  // because synthesis moved a select in front of the registers into the
+  // adders' inputs.
   logic              low_src_head;  // head register, else the queue's head
   logic              low_src_pf;  // prefetched context, for the next record
   logic              low_pf_head;
@@ -748,7 +747,7 @@ module kz_ts_enc
   // ==========================================================================
   // POWER
   // ==========================================================================
-  assign power_idle_o = !in_valid_q && job_count == '0 && !head_valid_q && !x_valid_q && !c_valid_q && out_idle
-                     && rec_beat_q == '0 && !pf_busy;
+  assign power_idle_o = !in_valid_q && job_count == '0 && !head_valid_q && !x_valid_q && !c_valid_q
+                     && out_idle && rec_beat_q == '0 && !pf_busy;
 
 endmodule
