@@ -857,9 +857,10 @@ module tb;
       end
       MEASURE_OUTPUT_BOUND: begin
         real rate = real'(out_beats) / real'(window_cycles);
+        real byte_rate = real'(in_bytes) / real'(window_cycles);
         $display(
-            "ts_enc %s: %0d output beats in %0d cycles, %0.4f per cycle, %0d input stall cycles",
-            setup.name, out_beats, window_cycles, rate, in_stalls);
+            "ts_enc %s: %0d output beats in %0d cycles, %0.4f per cycle; %0.4f input bytes per cycle; %0d input stall cycles",
+            setup.name, out_beats, window_cycles, rate, byte_rate, in_stalls);
         check(window_cycles > 1000, {setup.name, ": measured window too short"});
         check(out_idle_cycles == 0, $sformatf(
               "%s: output idle in %0d cycles although the input waits", setup.name, out_idle_cycles
