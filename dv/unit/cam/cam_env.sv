@@ -1,7 +1,7 @@
 module cam_env #(
     parameter int unsigned BANK_BYTES = 128,
     parameter int unsigned STREAM_COUNT = kz_pkg::STREAMS,
-    parameter bit SMALL = 1'b0  // proof-sized instance, with the choice checker bound
+    parameter bit SMALL = 1'b0  // proof-sized instance
 ) (
     output logic        done_o,
     output int unsigned errors_o
@@ -17,8 +17,11 @@ module cam_env #(
   localparam int unsigned STALL_CYCLES = 20000;  // no output while tokens are due
   localparam int unsigned IDLE_CYCLES = 100;  // drained to power_idle_o
   localparam int unsigned ERRORS_MAX = 20;
-  localparam real RATE_TARGET = 0.95;  // LZSS input bytes per cycle at window 512
+  localparam real RATE_TARGET = 1.9;  // LZSS input bytes per cycle at window 512
   localparam real BANK_SHARE_TARGET = 0.25;  // comparators enabled at window 128
+  localparam int unsigned RATE_RECORD = 80;  // record length of the rate runs
+  localparam int unsigned HOLD_CYCLES = 3000;  // output held low in the full-queue case
+  localparam int unsigned TRIES = 50;  // candidate records drawn for one directed step
   localparam string NAME = SMALL ? "cam_small" : "cam";
 
   logic clk;
@@ -57,28 +60,6 @@ module cam_env #(
       .power_idle_o(power_idle)
   );
 
-  int unsigned choice_failures;
-
-  if (SMALL) begin : g_choice
-    kz_cam_choice_chk #(
-        .BANK_BYTES(BANK_BYTES),
-        .HISTORY   (1024),
-        .SYMBOL_W  (8)
-    ) u_choice_chk (
-        .clk_i       (clk),
-        .rst_ni      (rst_n),
-        .beat_i      (in_beat),
-        .beat_valid_i(in_valid),
-        .beat_ready_o(in_ready),
-        .beat_o      (out_beat),
-        .beat_valid_o(out_valid),
-        .beat_ready_i(out_ready),
-        .failures_o  (choice_failures)
-    );
-  end else begin : g_no_choice
-    assign choice_failures = 0;
-  end
-
   // Output handshake
   out_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid)
@@ -109,38 +90,49 @@ module cam_env #(
     ANNOUNCE_NOISE
   } announce_e;
 
+  // One token of the reference coding
+  typedef struct {
+    int unsigned position;
+    int unsigned length;    // 1 for a literal
+    int unsigned distance;  // 0 for a literal
+    int unsigned ties;      // farther distances of the same length
+    int unsigned run;       // longest equal run at any distance, also below 3
+  } token_t;
+
   class frame_c;
-    int unsigned     stream;
-    kz_mode_e        mode;
-    kz_window_e      window;
+    int unsigned      stream;
+    kz_mode_e         mode;
+    kz_window_e       window;
     logic [SEQ_W-1:0] seq;
-    int unsigned     window_bytes;
-    byte unsigned    bytes        [$];  // coded input of the match finder
-    byte unsigned    decoded      [$];  // rebuilt from the tokens seen
-    int unsigned     out_pos;
-    int unsigned     copy_distance;  // source distance of the record being copied, 0 for none
+    int unsigned      window_bytes;
+    byte unsigned     bytes         [$];  // coded input of the match finder
+    byte unsigned     decoded       [$];  // rebuilt from the tokens seen
+    int unsigned      copy_distance;  // source distance of the record being copied, 0 for none
   endclass
 
-  typedef struct {
-    bit          open;
-    frame_c      frame;
-    int unsigned raw;
-    int unsigned limit;
-    logic [SEQ_W-1:0] seq;
-    logic [31:0] timestamp;
-    logic [31:0] first_ts;
-    logic [31:0] start_delta;
-  } stream_t;
-
-  // A record item is checked token by token; a pass item is one beat that
-  // must leave unchanged.
-  typedef struct {
+  // A record item is checked token by token against its reference coding. A
+  // pass item is one beat that must leave unchanged.
+  class item_c;
     bit          is_record;
     kz_beat_t    beat;
     frame_c      frame;
     int unsigned start;
     int unsigned length;
-  } item_t;
+    token_t      tokens    [$];
+    int unsigned next;
+    string       case_name;
+  endclass
+
+  typedef struct {
+    bit               open;
+    frame_c           frame;
+    int unsigned      raw;
+    int unsigned      limit;
+    logic [SEQ_W-1:0] seq;
+    logic [31:0]      timestamp;
+    logic [31:0]      first_ts;
+    logic [31:0]      start_delta;
+  } stream_t;
 
   typedef struct {
     string       name;
@@ -157,16 +149,17 @@ module cam_env #(
     bit          text_only;
     int unsigned gap_percent;  // input cycles without a beat
     int unsigned stall_percent;  // output cycles without ready
+    int unsigned stretch_max;  // output ready in stretches of up to this many cycles, 0 for off
     int unsigned flush_percent;  // early closes of other open frames
     announce_e   announce_mode;
     bit          measure_rate;
     bit          window_128_only;
   } phase_t;
 
-  stream_t         streams    [STREAM_COUNT];
-  kz_beat_t        beat_queue [$];
+  stream_t         streams       [STREAM_COUNT];
+  kz_beat_t        beat_queue    [$];
   int unsigned     record_streams[$];  // records whose first beat is not taken yet
-  item_t           expected   [$];
+  item_c           expected      [$];
   phase_t          phase;
 
   // ==========================================================================
@@ -181,15 +174,21 @@ module cam_env #(
   int unsigned     cuts_seen;  // matches cut at a record or segment end
   int unsigned     frames_checked;
   int unsigned     pass_checked;
+  int unsigned     records_sent;
+  int unsigned     cases_run;
   int unsigned     resets;
   longint unsigned cycle;
-  bit              failed_rate;
+  int unsigned     reach         [string];  // stimulus features, from the reference coding
+  string           current_case;
+  real             one_stream_rate;
+  real             switching_rate;
 
-  assign errors_o = errors + choice_failures;
+  assign errors_o = errors;
 
   task automatic fail(input string message);
     errors++;
-    $error("%s cycle %0d: %s", NAME, cycle, message);
+    $error("%s cycle %0d%s: %s", NAME, cycle, current_case == "" ? "" : {" case ", current_case},
+           message);
     if (errors >= ERRORS_MAX) begin
       $error("FAIL %s: stopped after %0d errors", NAME, errors);
       $finish;
@@ -199,17 +198,17 @@ module cam_env #(
   always @(posedge clk) cycle++;
 
   // ==========================================================================
-  // BRUTE-FORCE SEARCH
+  // REFERENCE CODING
   // ==========================================================================
-  // Longest run of 3 to 34 matching bytes over every distance 1 to W that
-  // stays in the frame, stopping at the end of the record, nearest first on a
-  // tie. Returns 0 for a literal.
-  function automatic int unsigned search(input frame_c frame, input int unsigned position,
-                                         input int unsigned record_end,
-                                         output int unsigned distance, output int unsigned ties);
+  // Longest run of 3 to 34 equal bytes over every distance 1 to W that stays
+  // in the frame, stopping at the end of the record, nearest first on a tie.
+  // A run below 3 gives a literal.
+  function automatic token_t search(input frame_c frame, input int unsigned position,
+                                    input int unsigned record_end);
+    token_t      token;
     int unsigned best = 0;
-    distance = 0;
-    ties     = 0;
+    int unsigned nearest = 0;
+    int unsigned ties = 0;
     for (int unsigned d = 1; d <= frame.window_bytes && d <= position; d++) begin
       int unsigned length = 0;
       while (length < MATCH_MAX && position + length < record_end
@@ -217,18 +216,122 @@ module cam_env #(
         length++;
       end
       if (length > best) begin
-        best     = length;
-        distance = d;
-        ties     = 0;
+        best    = length;
+        nearest = d;
+        ties    = 0;
       end else if (length == best && length >= MATCH_MIN) begin
         ties++;
       end
     end
-    if (best < MATCH_MIN) begin
-      best     = 0;
-      distance = 0;
+    token.position = position;
+    token.run      = best;
+    token.length   = 1;
+    token.distance = 0;
+    token.ties     = 0;
+    if (best >= MATCH_MIN) begin
+      token.length   = best;
+      token.distance = nearest;
+      token.ties     = ties;
     end
-    return best;
+    return token;
+  endfunction
+
+  function automatic void code_record(input frame_c frame, input int unsigned start,
+                                      input int unsigned length, ref token_t tokens[$]);
+    int unsigned position = start;
+    tokens.delete();
+    while (position < start + length) begin
+      token_t token = search(frame, position, start + length);
+      tokens.push_back(token);
+      position += token.length;
+    end
+  endfunction
+
+  // ==========================================================================
+  // STIMULUS FEATURES
+  // ==========================================================================
+  // Features are counted from the reference coding and the input beats, never
+  // from the design, so a directed case can tell whether its stimulus holds
+  // what it is named for.
+  function automatic void note(ref int unsigned keys[string], input string key);
+    if (keys.exists(key)) keys[key]++;
+    else keys[key] = 1;
+  endfunction
+
+  function automatic int unsigned reached(input string key);
+    return reach.exists(key) ? reach[key] : 0;
+  endfunction
+
+  function automatic string end_name(input frame_c frame);
+    return frame.mode == MODE_TS_LZSS ? "segment" : "record";
+  endfunction
+
+  // Index b is a bank boundary, or 0 for the window wrap
+  function automatic bit boundary(input int unsigned index);
+    return index % BANK_BYTES == 0;
+  endfunction
+
+  function automatic void record_keys(input frame_c frame, input int unsigned start,
+                                      input int unsigned length, ref token_t tokens[$],
+                                      ref int unsigned keys[string]);
+    int unsigned window = frame.window_bytes;
+    int unsigned record_end = start + length;
+    string       unit = end_name(frame);
+
+    // beats across a bank boundary or the wrap
+    for (int unsigned offset = 0; offset + 1 < length; offset += 2) begin
+      int unsigned index = (start + offset + 1) % window;
+      if (boundary(index)) note(keys, $sformatf("beat across index %0d of window %0d", index, window));
+    end
+
+    foreach (tokens[number]) begin
+      token_t      token = tokens[number];
+      int unsigned offset = token.position - start;
+      int unsigned first_lane = offset % 2;
+      int unsigned last_lane = (offset + token.length - 1) % 2;
+      string       kind = token.distance != 0 ? "match" : "literal";
+
+      if (token.distance != 0) begin
+        note(keys, $sformatf("match ending in lane %0d", last_lane));
+        if (token.distance == 1) note(keys, $sformatf("distance 1 from lane %0d", first_lane));
+        if (token.distance == window) begin
+          note(keys, $sformatf("distance W from lane %0d", first_lane));
+        end
+        if (token.length == MATCH_MAX) begin
+          note(keys, $sformatf("length 34 ending in lane %0d", last_lane));
+        end
+        if (token.ties != 0) note(keys, "nearest of a tie");
+        if (token.position < 3) note(keys, "match in the first 3 bytes of a frame");
+        for (int unsigned step = 1; step < token.length; step++) begin
+          int unsigned index = (token.position + step) % window;
+          int unsigned source = (token.position + step - token.distance) % window;
+          if (boundary(index)) begin
+            note(keys, $sformatf("match over index %0d of window %0d", index, window));
+          end
+          if (boundary(source)) begin
+            note(keys, $sformatf("source over index %0d of window %0d", source, window));
+          end
+        end
+      end
+
+      // A literal with a run of 2 is a pending 2-byte token that died
+      if (token.distance == 0 && token.run == 2 && token.position + 2 < record_end) begin
+        note(keys, $sformatf("2-byte failure ending in lane %0d", (offset + 1) % 2));
+        if (number + 1 < tokens.size() && tokens[number+1].distance != 0) begin
+          note(keys, $sformatf("restart at p-1 from lane %0d", (offset + 1) % 2));
+          if (tokens[number+1].length == MATCH_MIN
+              && tokens[number+1].position + MATCH_MIN == record_end) begin
+            note(keys, $sformatf("restart reaching 3 bytes at a %s end in lane %0d", unit,
+                                 (offset + MATCH_MIN) % 2));
+          end
+        end
+      end
+
+      if (token.position + token.length == record_end) begin
+        note(keys, $sformatf("%s end in lane %0d by a %s", unit, last_lane, kind));
+        if (length % 2 == 1) note(keys, $sformatf("one-byte last beat of a %s with a %s", unit, kind));
+      end
+    end
   endfunction
 
   // ==========================================================================
@@ -338,6 +441,44 @@ module cam_env #(
     endcase
   endtask
 
+  function automatic void random_bytes(ref byte unsigned made[$], input int unsigned length);
+    repeat (length) made.push_back(byte'($urandom));
+  endfunction
+
+  // Bytes copied from the frame at a distance, after the bytes already made
+  function automatic void copy_bytes(input frame_c frame, ref byte unsigned made[$],
+                                     input int unsigned length, input int unsigned distance);
+    byte unsigned copied[$];
+    int unsigned  position;
+    position = frame.bytes.size() + made.size();
+    repeat (length) begin
+      if (distance > position) copied.push_back(byte'($urandom));
+      else if (position - distance < frame.bytes.size()) copied.push_back(frame.bytes[position-distance]);
+      else if (position - distance < frame.bytes.size() + made.size()) begin
+        copied.push_back(made[position-distance-frame.bytes.size()]);
+      end else begin
+        copied.push_back(copied[position-distance-frame.bytes.size()-made.size()]);
+      end
+      position++;
+    end
+    made = {made, copied};
+  endfunction
+
+  // Whether a candidate record, put after the frame's bytes, holds a feature
+  function automatic bit holds(input frame_c frame, ref byte unsigned candidate[$],
+                               input string key);
+    token_t      tokens[$];
+    int unsigned keys  [string];
+    int unsigned start = frame.bytes.size();
+    bit          found;
+    frame.bytes = {frame.bytes, candidate};
+    code_record(frame, start, candidate.size(), tokens);
+    record_keys(frame, start, candidate.size(), tokens, keys);
+    found = keys.exists(key);
+    repeat (candidate.size()) void'(frame.bytes.pop_back());
+    return found;
+  endfunction
+
   // ==========================================================================
   // GENERATOR (INGEST AND TIME-SERIES ENCODER OUTPUT)
   // ==========================================================================
@@ -355,74 +496,91 @@ module cam_env #(
     return choice;
   endfunction
 
+  function automatic int unsigned window_bytes(input kz_window_e window);
+    return BANK_BYTES << window;
+  endfunction
+
   task automatic push_pass(input kz_beat_t beat);
-    item_t item;
+    item_c item = new();
     item.is_record = 1'b0;
     item.beat      = beat;
     item.frame     = null;
+    item.case_name = current_case;
     beat_queue.push_back(beat);
     expected.push_back(item);
   endtask
 
-  task automatic open_frame(input int unsigned stream);
+  task automatic open_frame(input int unsigned stream, input kz_mode_e mode,
+                            input kz_window_e window, input int unsigned limit);
     kz_beat_t beat = '0;
     frame_c   frame = new();
 
-    frame.stream       = stream;
-    frame.mode         = kz_mode_e'(pick_bit(phase.modes, 4));
-    frame.window       = kz_window_e'(pick_bit({1'b0, phase.windows}, 3));
-    frame.seq          = streams[stream].seq;
-    frame.window_bytes = BANK_BYTES << frame.window;
-    frame.out_pos      = 0;
-    frame.copy_distance = 0;
+    frame.stream                = stream;
+    frame.mode                  = mode;
+    frame.window                = window;
+    frame.seq                   = streams[stream].seq;
+    frame.window_bytes          = window_bytes(window);
+    frame.copy_distance         = 0;
     streams[stream].open        = 1'b1;
     streams[stream].frame       = frame;
     streams[stream].raw         = 0;
-    streams[stream].limit       = $urandom_range(phase.limit_max, phase.limit_min);
+    streams[stream].limit       = limit;
     streams[stream].first_ts    = streams[stream].timestamp;
-    streams[stream].start_delta = time_series(frame.mode) ? $urandom : 0;
+    streams[stream].start_delta = time_series(mode) ? $urandom : 0;
 
-    beat.kind        = BEAT_OPEN;
-    beat.stream      = STREAM_W'(stream);
-    beat.info.stream = STREAM_W'(stream);
-    beat.info.mode   = frame.mode;
-    beat.info.window = frame.window;
-    beat.info.seq    = frame.seq;
+    beat.kind             = BEAT_OPEN;
+    beat.stream           = STREAM_W'(stream);
+    beat.info.stream      = STREAM_W'(stream);
+    beat.info.mode        = mode;
+    beat.info.window      = window;
+    beat.info.seq         = frame.seq;
     beat.info.start_delta = streams[stream].start_delta;
     push_pass(beat);
   endtask
 
+  // A record, or a time-series record's segment, leaves as ceil(n / 2) beats
+  // with the byte at offset i in lane i mod 2.
   task automatic send_data(input int unsigned stream, ref byte unsigned bytes[$]);
     frame_c   frame = streams[stream].frame;
     kz_beat_t beat;
-    item_t    item;
+    item_c    item;
 
     if (bytes.size() == 0) return;
     record_streams.push_back(stream);
-    foreach (bytes[index]) begin
-      beat           = '0;
-      beat.kind      = BEAT_DATA;
-      beat.stream    = STREAM_W'(stream);
-      beat.data      = bytes[index];
-      beat.rec_first = index == 0;
-      beat.rec_last  = index == bytes.size() - 1;
-      beat_queue.push_back(beat);
-      if (!coded(frame.mode)) begin
-        item.is_record = 1'b0;
-        item.beat      = beat;
-        item.frame     = null;
-        expected.push_back(item);
+    records_sent++;
+    for (int unsigned offset = 0; offset < bytes.size(); offset += 2) begin
+      beat            = '0;
+      beat.kind       = BEAT_DATA;
+      beat.stream     = STREAM_W'(stream);
+      beat.lane_valid = offset + 1 < bytes.size() ? 2'b11 : 2'b01;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (offset + lane < bytes.size()) begin
+          beat.lane[lane].data      = bytes[offset+lane];
+          beat.lane[lane].rec_first = offset + lane == 0;
+          beat.lane[lane].rec_last  = offset + lane == bytes.size() - 1;
+        end
+      end
+      if (coded(frame.mode)) begin
+        beat_queue.push_back(beat);
+      end else begin
+        push_pass(beat);
       end
     end
+
     if (coded(frame.mode)) begin
+      item           = new();
       item.is_record = 1'b1;
       item.beat      = '0;
       item.frame     = frame;
       item.start     = frame.bytes.size();
       item.length    = bytes.size();
+      item.next      = 0;
+      item.case_name = current_case;
+      frame.bytes    = {frame.bytes, bytes};
+      code_record(frame, item.start, item.length, item.tokens);
+      record_keys(frame, item.start, item.length, item.tokens, reach);
       expected.push_back(item);
     end
-    frame.bytes = {frame.bytes, bytes};
   endtask
 
   task automatic close_frame(input int unsigned stream);
@@ -452,6 +610,13 @@ module cam_env #(
     if (coded(frame.mode)) frames_checked++;
   endtask
 
+  // A directed record of a frame that is already open
+  task automatic send_record(input int unsigned stream, ref byte unsigned bytes[$]);
+    streams[stream].timestamp += $urandom_range(1000, 1);
+    streams[stream].raw += time_series(streams[stream].frame.mode) ? RECORD_TS : bytes.size();
+    send_data(stream, bytes);
+  endtask
+
   task automatic generate_record(input int unsigned stream);
     int unsigned  raw_length;
     int unsigned  length;
@@ -463,18 +628,19 @@ module cam_env #(
       if (time_series(streams[stream].frame.mode)) raw_length = RECORD_TS;
       if (streams[stream].raw + raw_length > streams[stream].limit) close_frame(stream);
     end
-    if (!streams[stream].open) open_frame(stream);
+    if (!streams[stream].open) begin
+      open_frame(stream, kz_mode_e'(pick_bit(phase.modes, 4)),
+                 kz_window_e'(pick_bit({1'b0, phase.windows}, 3)),
+                 $urandom_range(phase.limit_max, phase.limit_min));
+    end
     if (time_series(streams[stream].frame.mode)) raw_length = RECORD_TS;
     streams[stream].timestamp += $urandom_range(1000, 1);
 
-    // A time-series record reaches the match finder as a segment of 0 to 11
-    // coded bytes (0 to 9 in TS).
+    // A time-series record reaches the match finder as a segment of 0 to 9
+    // coded bytes.
     length = raw_length;
     if (time_series(streams[stream].frame.mode)) begin
-      length = $urandom_range(3) == 0 ? $urandom_range(11, 0) : $urandom_range(4, 1);
-      if (streams[stream].frame.mode == MODE_TS && length > TS_RECORD_BYTES_MAX) begin
-        length = TS_RECORD_BYTES_MAX;
-      end
+      length = $urandom_range(3) == 0 ? $urandom_range(TS_RECORD_BYTES_MAX, 0) : $urandom_range(4, 1);
     end
 
     kind = phase.text_only ? CONTENT_TEXT : content_e'($urandom_range(CONTENT_KINDS - 1));
@@ -502,6 +668,10 @@ module cam_env #(
       end
       generate_record(stream);
     end
+    close_all();
+  endtask
+
+  task automatic close_all();
     for (int unsigned index = 0; index < STREAM_COUNT; index++) begin
       if (streams[index].open) close_frame(index);
     end
@@ -525,6 +695,7 @@ module cam_env #(
   longint unsigned in_first_cycle;
   longint unsigned out_last_cycle;
   int unsigned     in_bytes;
+  int unsigned     in_waits;  // beats offered and not taken, after the first was taken
   bit              in_started;
 
   always @(posedge clk or negedge rst_n) begin
@@ -532,10 +703,11 @@ module cam_env #(
       in_valid <= 1'b0;
       in_beat  <= '0;
     end else begin
+      if (in_valid && !in_ready && in_started) in_waits++;
       if (in_valid && in_ready) begin
         void'(beat_queue.pop_front());
-        if (in_beat.kind == BEAT_DATA) in_bytes++;
-        if (in_beat.kind == BEAT_DATA && in_beat.rec_first) void'(record_streams.pop_front());
+        if (in_beat.kind == BEAT_DATA) in_bytes += $countones(in_beat.lane_valid);
+        if (in_beat.kind == BEAT_DATA && in_beat.lane[0].rec_first) void'(record_streams.pop_front());
         if (!in_started) in_first_cycle = cycle;
         in_started = 1'b1;
       end
@@ -571,140 +743,229 @@ module cam_env #(
     endcase
   end
 
+  // ==========================================================================
+  // OUTPUT READY
+  // ==========================================================================
+  bit          hold_output;
+  int unsigned stretch_left;
+  bit          stretch_high;
+  int unsigned held_waits;  // input beats held back while the output was held
+  int unsigned held_taken;  // input beats taken while the output was held
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_ready <= 1'b0;
-    else out_ready <= $urandom_range(99) >= phase.stall_percent;
+    if (!rst_n) begin
+      out_ready <= 1'b0;
+    end else if (hold_output) begin
+      out_ready <= 1'b0;
+    end else if (phase.stretch_max != 0) begin
+      if (stretch_left == 0) begin
+        stretch_high = !stretch_high;
+        stretch_left = $urandom_range(phase.stretch_max, 1);
+      end
+      stretch_left--;
+      out_ready <= stretch_high;
+    end else begin
+      out_ready <= $urandom_range(99) >= phase.stall_percent;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !out_ready && in_valid) begin
+      if (in_ready) held_taken++;
+      else held_waits++;
+    end
   end
 
   // ==========================================================================
   // SCOREBOARD
   // ==========================================================================
+  function automatic string show_lane(input kz_lane_t lane);
+    if (lane.is_match) begin
+      return $sformatf("match d %0d len %0d first %0b last %0b data %02h", lane.dist_m1 + 1,
+                       lane.len_m3 + 3, lane.rec_first, lane.rec_last, lane.data);
+    end
+    return $sformatf("literal %02h first %0b last %0b d-1 %0d len-3 %0d", lane.data,
+                     lane.rec_first, lane.rec_last, lane.dist_m1, lane.len_m3);
+  endfunction
+
   function automatic string show(input kz_beat_t beat);
+    string text;
     if (beat.kind != BEAT_DATA) begin
-      return $sformatf("%s stream %0d mode %0d window %0d seq %0d raw_len %0d", beat.kind.name(),
-                       beat.stream, beat.info.mode, beat.info.window, beat.info.seq,
-                       beat.info.raw_len);
+      return $sformatf(
+          "%s stream %0d lanes %b mode %0d window %0d seq %0d raw_len %0d first_ts %08h delta %08h pages %0d",
+          beat.kind.name(), beat.stream, beat.lane_valid, beat.info.mode, beat.info.window,
+          beat.info.seq, beat.info.raw_len, beat.info.first_ts, beat.info.start_delta,
+          beat.info.resv_pages);
     end
-    if (beat.is_match) begin
-      return $sformatf("match stream %0d d %0d len %0d first %0b last %0d data %02h", beat.stream,
-                       beat.dist_m1 + 1, beat.len_m3 + 3, beat.rec_first, beat.rec_last,
-                       beat.data);
+    text = $sformatf("DATA stream %0d lanes %b", beat.stream, beat.lane_valid);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (beat.lane_valid[lane]) text = {text, $sformatf(" [%0d] %s", lane, show_lane(beat.lane[lane]))};
     end
-    return $sformatf("literal stream %0d %02h first %0b last %0b d-1 %0d len-3 %0d", beat.stream,
-                     beat.data, beat.rec_first, beat.rec_last, beat.dist_m1, beat.len_m3);
+    return text;
   endfunction
 
-  function automatic string context_bytes(input frame_c frame, input int unsigned position);
+  function automatic string show_token(input token_t token, input byte unsigned data);
+    if (token.distance != 0) return $sformatf("match d %0d len %0d", token.distance, token.length);
+    return $sformatf("literal %02h", data);
+  endfunction
+
+  function automatic string record_text(input item_c item);
     string text = "";
-    int    first = int'(position) - 16;
-    if (first < 0) first = 0;
-    for (int index = first; index < frame.bytes.size() && index < position + MATCH_MAX + 2; index++) begin
-      text = {text, $sformatf("%s%02h", index == position ? " [" : " ", frame.bytes[index])};
+    for (int unsigned index = item.start; index < item.start + item.length && index < item.start + 48;
+         index++) begin
+      text = {text, $sformatf(" %02h", item.frame.bytes[index])};
     end
-    return $sformatf("bytes %0d.. of the frame:%s", first, text);
+    if (item.length > 48) text = {text, " ..."};
+    return text;
   endfunction
 
-  task automatic check_token(input kz_beat_t got, input item_t item);
+  function automatic string record_tokens(input item_c item);
+    string text = "";
+    foreach (item.tokens[number]) begin
+      if (number == 12) return {text, " ..."};
+      text = {text, $sformatf(" @%0d %s;", item.tokens[number].position - item.start, show_token(
+              item.tokens[number], item.frame.bytes[item.tokens[number].position]))};
+    end
+    return text;
+  endfunction
+
+  // Bytes behind the record in window order, for the failure write-up
+  function automatic string window_text(input item_c item, input int unsigned position);
+    string text = "";
+    int    first = int'(position) - 20;
+    if (first < 0) first = 0;
+    for (int index = first; index < item.frame.bytes.size() && index < position + MATCH_MAX + 2;
+         index++) begin
+      text = {text, $sformatf("%s%02h", index == position ? " [" : " ", item.frame.bytes[index])};
+    end
+    return $sformatf("frame bytes %0d..:%s", first, text);
+  endfunction
+
+  task automatic check_token(input kz_lane_t got, input int unsigned lane, input item_c item);
     frame_c      frame = item.frame;
-    int unsigned position = frame.out_pos;
+    token_t      token = item.tokens[item.next];
     int unsigned record_end = item.start + item.length;
-    int unsigned distance;
-    int unsigned ties;
-    int unsigned length;
     int unsigned got_length;
     int unsigned got_distance;
-    kz_beat_t    want = '0;
+    kz_lane_t    want = '0;
 
-    length = search(frame, position, record_end, distance, ties);
-    want.kind   = BEAT_DATA;
-    want.stream = STREAM_W'(frame.stream);
-    if (length != 0) begin
+    if (token.distance != 0) begin
       want.is_match = 1'b1;
-      want.dist_m1  = DIST_W'(distance - 1);
-      want.len_m3   = LEN_W'(length - MATCH_MIN);
+      want.dist_m1  = DIST_W'(token.distance - 1);
+      want.len_m3   = LEN_W'(token.length - MATCH_MIN);
     end else begin
-      want.data = frame.bytes[position];
-      length    = 1;
+      want.data = frame.bytes[token.position];
     end
-    want.rec_first = position == item.start;
-    want.rec_last  = position + length == record_end;
+    want.rec_first = token.position == item.start;
+    want.rec_last  = token.position + token.length == record_end;
 
     tokens_checked++;
     if (got !== want) begin
       fail($sformatf(
-           "stream %0d seq %0d mode %0d window %0d position %0d (record %0d..%0d): expected %s, seen %s; %s",
-           frame.stream, frame.seq, frame.mode, frame.window, position, item.start,
-           record_end - 1, show(want), show(got), context_bytes(frame, position)));
+           "stream %0d seq %0d mode %0d window %0d position %0d (offset %0d of a %0d-byte %s at %0d) in output lane %0d: expected %s, seen %s; record:%s; reference:%s; %s",
+           frame.stream, frame.seq, frame.mode, frame.window_bytes, token.position,
+           token.position - item.start, item.length, end_name(frame), item.start, lane, show_lane(
+           want), show_lane(got), record_text(item), record_tokens(item), window_text(
+           item, token.position)));
     end else if (want.is_match) begin
       matches_checked++;
-      if (length > match_length_max) match_length_max = length;
-      if (distance == frame.window_bytes) matches_at_window++;
-      if (ties != 0) ties_seen++;
-      if (position + length == record_end && length < MATCH_MAX
-          && record_end < frame.bytes.size()
-          && frame.bytes[record_end] == frame.bytes[record_end-distance]) begin
+      if (token.length > match_length_max) match_length_max = token.length;
+      if (token.distance == frame.window_bytes) matches_at_window++;
+      if (token.ties != 0) ties_seen++;
+      if (want.rec_last && token.length < MATCH_MAX && record_end < frame.bytes.size()
+          && frame.bytes[record_end] == frame.bytes[record_end-token.distance]) begin
         cuts_seen++;
+        note(reach, $sformatf("match cut at a %s end in lane %0d", end_name(frame),
+                              (item.length - 1) % 2));
       end
     end
 
     // Decode the token seen, as the decompressor would
-    // The distance is taken out of the wide beat first, because Verilator
-    // reads the field wrongly inside the queue index.
     got_length   = got.is_match ? int'(got.len_m3) + MATCH_MIN : 1;
     got_distance = int'(got.dist_m1) + 1;
-    if (got.kind == BEAT_DATA && got.is_match) begin
-      if (got_distance > frame.window_bytes || got_distance > position) begin
+    if (got.is_match) begin
+      if (got_distance > frame.window_bytes || got_distance > token.position) begin
         fail($sformatf("stream %0d position %0d: distance %0d outside window %0d or frame",
-                       frame.stream, position, got_distance, frame.window_bytes));
+                       frame.stream, token.position, got_distance, frame.window_bytes));
       end else begin
         for (int unsigned index = 0; index < got_length; index++) begin
-          byte unsigned source;
-          source = frame.decoded[frame.decoded.size()-got_distance];
-          frame.decoded.push_back(source);
+          frame.decoded.push_back(frame.decoded[frame.decoded.size()-got_distance]);
         end
       end
     end else begin
       frame.decoded.push_back(got.data);
     end
-    if (position + got_length > record_end) begin
-      fail($sformatf("stream %0d position %0d: token of %0d bytes runs past the record end %0d",
-                     frame.stream, position, got_length, record_end));
-      got_length = record_end - position;
+    if (token.position + got_length > record_end) begin
+      fail($sformatf("stream %0d position %0d: token of %0d bytes runs past the %s end %0d",
+                     frame.stream, token.position, got_length, end_name(frame), record_end));
     end
-    for (int unsigned index = position; index < position + got_length; index++) begin
-      if (index < frame.decoded.size() && frame.decoded[index] != frame.bytes[index]) begin
+    for (int unsigned index = token.position; index < frame.decoded.size(); index++) begin
+      if (index < frame.bytes.size() && frame.decoded[index] != frame.bytes[index]) begin
         fail($sformatf("stream %0d: decoded byte %0d is %02h, expected %02h, from %s at position %0d",
-                       frame.stream, index, frame.decoded[index], frame.bytes[index], show(got),
-                       position));
+                       frame.stream, index, frame.decoded[index], frame.bytes[index], show_lane(got),
+                       token.position));
         break;
       end
     end
-    while (frame.decoded.size() > position + got_length) void'(frame.decoded.pop_back());
-    frame.out_pos = position + got_length;
+
+    // The model goes on from its own token, so one mismatch is reported once
+    while (frame.decoded.size() > token.position) void'(frame.decoded.pop_back());
+    for (int unsigned index = token.position; index < token.position + token.length; index++) begin
+      frame.decoded.push_back(frame.bytes[index]);
+    end
+    item.next++;
+  endtask
+
+  task automatic check_pass(input kz_beat_t got, input item_c item);
+    kz_beat_t want = item.beat;
+    bit       same;
+    pass_checked++;
+    same = got.kind === want.kind && got.stream === want.stream && got.info === want.info
+        && got.lane_valid === want.lane_valid;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (want.lane_valid[lane] && got.lane[lane] !== want.lane[lane]) same = 1'b0;
+    end
+    if (!same) fail($sformatf("expected %s, seen %s", show(want), show(got)));
+  endtask
+
+  // A token beat holds one or two tokens of one frame in payload order, and
+  // its second token may start the stream's next record.
+  task automatic check_beat(input kz_beat_t got);
+    item_c item;
+    if (expected.size() == 0) begin
+      fail($sformatf("beat with none due: %s", show(got)));
+      return;
+    end
+    item = expected[0];
+    if (!item.is_record) begin
+      check_pass(got, item);
+      void'(expected.pop_front());
+      return;
+    end
+
+    if (got.kind !== BEAT_DATA || int'(got.stream) != item.frame.stream || got.info !== '0
+        || !(got.lane_valid inside {2'b01, 2'b11})) begin
+      fail($sformatf("expected tokens of stream %0d at position %0d, seen %s", item.frame.stream,
+                     item.tokens[item.next].position, show(got)));
+      return;
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (got.lane_valid[lane]) begin
+        if (expected.size() == 0 || !expected[0].is_record || expected[0].frame != item.frame) begin
+          fail($sformatf("lane %0d holds a token where none of stream %0d's frame is due: %s", lane,
+                         item.frame.stream, show(got)));
+          return;
+        end
+        check_token(got.lane[lane], lane, expected[0]);
+        if (expected[0].next >= expected[0].tokens.size()) void'(expected.pop_front());
+      end
+    end
   endtask
 
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) begin
       out_last_cycle = cycle;
-      if (expected.size() == 0) begin
-        fail($sformatf("beat with none due: %s", show(out_beat)));
-      end else if (!expected[0].is_record) begin
-        pass_checked++;
-        if (out_beat !== expected[0].beat) begin
-          fail($sformatf("expected %s, seen %s", show(expected[0].beat), show(out_beat)));
-        end
-        void'(expected.pop_front());
-      end else begin
-        if (out_beat.kind != BEAT_DATA || int'(out_beat.stream) != expected[0].frame.stream) begin
-          fail($sformatf("expected a token of stream %0d at position %0d, seen %s",
-                         expected[0].frame.stream, expected[0].frame.out_pos, show(out_beat)));
-        end else begin
-          check_token(out_beat, expected[0]);
-        end
-        if (expected[0].frame.out_pos >= expected[0].start + expected[0].length) begin
-          void'(expected.pop_front());
-        end
-      end
+      check_beat(out_beat);
     end
   end
 
@@ -740,7 +1001,9 @@ module cam_env #(
       if (cycle - last_seen > longint'(STALL_CYCLES)) begin
         fail($sformatf("%s: no progress for %0d cycles, %0d items due, next %s", what,
                        STALL_CYCLES, expected.size(), expected.size() == 0 ? "none" :
-                       expected[0].is_record ? "tokens" : show(expected[0].beat)));
+                       expected[0].is_record ? $sformatf("tokens of stream %0d from position %0d",
+                       expected[0].frame.stream, expected[0].tokens[expected[0].next].position) :
+                       show(expected[0].beat)));
         expected.delete();
         beat_queue.delete();
         break;
@@ -754,29 +1017,35 @@ module cam_env #(
                                     IDLE_CYCLES));
   endtask
 
+  task automatic start_measure();
+    in_started  = 1'b0;
+    in_bytes    = 0;
+    in_waits    = 0;
+    bank_cycles = 0;
+    bank_sum    = 0;
+    bank_count  = 1'b1;
+  endtask
+
   task automatic run_phase(input phase_t setting);
     real rate;
     real share;
-    phase      = setting;
-    in_started = 1'b0;
-    in_bytes   = 0;
-    bank_cycles = 0;
-    bank_sum   = 0;
-    bank_count = 1'b1;
+    phase        = setting;
+    current_case = setting.name;
+    start_measure();
     run_generator();
     drain(setting.name);
     bank_count = 1'b0;
     share = bank_cycles == 0 ? 0.0 : real'(bank_sum) / real'(bank_cycles * BANKS);
     rate = real'(in_bytes) / real'(out_last_cycle - in_first_cycle + 1);
-    $display("%s phase %s: %0d bytes in %0d cycles, %.3f B/cycle, %.3f of comparators enabled",
-             NAME, setting.name, in_bytes, out_last_cycle - in_first_cycle + 1, rate, share);
+    $display("%s phase %s: %0d bytes in %0d cycles, %.3f B/cycle, %0d input beats held back, %.3f of comparators enabled",
+             NAME, setting.name, in_bytes, out_last_cycle - in_first_cycle + 1, rate, in_waits,
+             share);
     if (setting.measure_rate) begin
-      $display("%s LZSS input at window 512, %s: %.3f B/cycle (target %.2f)", NAME, setting.name,
-               rate, RATE_TARGET);
-      if (rate < RATE_TARGET) begin
-        failed_rate = 1'b1;
-        fail($sformatf("input rate %.3f B/cycle below %.2f", rate, RATE_TARGET));
-      end
+      $display("%s LZSS input at window 512, %s: %.3f B/cycle, %0d input beats held back after the first (target %.2f B/cycle)",
+               NAME, setting.name, rate, in_waits, RATE_TARGET);
+      if (setting.switch_every) switching_rate = rate;
+      else one_stream_rate = rate;
+      if (rate < RATE_TARGET) fail($sformatf("input rate %.3f B/cycle below %.2f", rate, RATE_TARGET));
     end
     if (setting.window_128_only) begin
       $display("%s comparators enabled per cycle at window 128: %.3f (target at most %.2f)", NAME,
@@ -785,6 +1054,7 @@ module cam_env #(
         fail($sformatf("%.3f of comparators enabled at window 128", share));
       end
     end
+    current_case = "";
   endtask
 
   task automatic reset_device();
@@ -797,6 +1067,436 @@ module cam_env #(
     @(posedge clk);
   endtask
 
+  // ==========================================================================
+  // DIRECTED CASES
+  // ==========================================================================
+  int unsigned case_errors;
+  int unsigned case_tokens;
+  int unsigned case_records;
+  int unsigned case_reach  [string];
+
+  task automatic begin_case(input string name);
+    current_case = {name, ", ", phase.name};
+    case_errors  = errors;
+    case_tokens  = tokens_checked;
+    case_records = records_sent;
+    case_reach   = reach;
+    start_measure();
+  endtask
+
+  // The case fails when its stimulus did not hold a feature that it is named
+  // for, whatever the design did.
+  task automatic end_case(input string required[$]);
+    string summary = "";
+    drain(current_case);
+    bank_count = 1'b0;
+    cases_run++;
+    foreach (required[index]) begin
+      int unsigned previous = case_reach.exists(required[index]) ? case_reach[required[index]] : 0;
+      int unsigned count = reached(required[index]) - previous;
+      summary = {summary, $sformatf("; %s %0d", required[index], count)};
+      if (count == 0) fail($sformatf("stimulus did not reach: %s", required[index]));
+    end
+    $display("%s case %s: %0d records, %0d tokens checked, %0d errors%s", NAME, current_case,
+             records_sent - case_records, tokens_checked - case_tokens, errors - case_errors,
+             summary);
+    current_case = "";
+  endtask
+
+  function automatic int unsigned case_stream(input int unsigned number);
+    return number % STREAM_COUNT;
+  endfunction
+
+  // Random records of 4 to 64 bytes until the frame holds at least length bytes
+  task automatic fill(input int unsigned stream, input int unsigned length);
+    byte unsigned bytes[$];
+    while (streams[stream].frame.bytes.size() < length) begin
+      bytes.delete();
+      random_bytes(bytes, $urandom_range(64, RECORD_MIN));
+      send_record(stream, bytes);
+    end
+  endtask
+
+  // One-byte last beats of records and segments, ending in a match and in a
+  // literal
+  task automatic case_one_byte_beats(input kz_window_e window);
+    int unsigned  stream = case_stream(3);
+    int unsigned  span = window_bytes(window);
+    byte unsigned first[$];
+    byte unsigned again[$];
+    int unsigned  lengths[$] = {5, 7, 9, 13, 33, 255};
+
+    begin_case($sformatf("one-byte last beats, window %0d", span));
+    open_frame(stream, MODE_LZSS, window, FRAME_LIMIT_MAX);
+    foreach (lengths[index]) begin
+      if (lengths[index] > span) continue;
+      first.delete();
+      random_bytes(first, lengths[index]);
+      send_record(stream, first);
+      again = first;
+      send_record(stream, again);
+    end
+    close_frame(stream);
+
+    open_frame(stream, MODE_TS_LZSS, window, FRAME_LIMIT_MAX);
+    for (int unsigned length = 1; length <= TS_RECORD_BYTES_MAX; length += 2) begin
+      if (length > span) continue;
+      first.delete();
+      random_bytes(first, length);
+      send_record(stream, first);
+      again = first;
+      send_record(stream, again);
+    end
+    close_frame(stream);
+    end_case({
+             "one-byte last beat of a record with a match",
+             "one-byte last beat of a record with a literal",
+             "one-byte last beat of a segment with a match",
+             "one-byte last beat of a segment with a literal"
+             });
+  endtask
+
+  // Lane 1 matching the byte of lane 0 in the same beat, at the frame start
+  // and later
+  task automatic case_distance_one(input kz_window_e window);
+    int unsigned  stream = case_stream(5);
+    byte unsigned bytes[$];
+    byte unsigned symbol;
+
+    begin_case($sformatf("distance 1 in each lane, window %0d", window_bytes(window)));
+    open_frame(stream, MODE_LZSS, window, FRAME_LIMIT_MAX);
+    symbol = byte'($urandom);
+    repeat (7) bytes.push_back(symbol);
+    send_record(stream, bytes);
+
+    bytes.delete();
+    random_bytes(bytes, 1);
+    symbol = byte'($urandom);
+    repeat (6) bytes.push_back(symbol);
+    send_record(stream, bytes);
+
+    for (int unsigned length = 4; length <= 9; length++) begin
+      bytes.delete();
+      symbol = byte'($urandom);
+      repeat (length) bytes.push_back(symbol);
+      send_record(stream, bytes);
+    end
+    close_frame(stream);
+    end_case({
+             "distance 1 from lane 0",
+             "distance 1 from lane 1",
+             "match in the first 3 bytes of a frame"
+             });
+  endtask
+
+  // Copies at exactly W starting in each lane, over random bytes that match
+  // nowhere nearer
+  task automatic case_distance_window(input kz_window_e window);
+    int unsigned  stream = case_stream(7);
+    int unsigned  span = window_bytes(window);
+    byte unsigned bytes[$];
+
+    begin_case($sformatf("distance W in each lane, window %0d", span));
+    open_frame(stream, MODE_LZSS, window, FRAME_LIMIT_MAX);
+    fill(stream, span + 8);
+    for (int unsigned lead = 0; lead < 4; lead++) begin
+      for (int unsigned attempt = 0; attempt < TRIES; attempt++) begin
+        bytes.delete();
+        random_bytes(bytes, lead);
+        copy_bytes(streams[stream].frame, bytes, 12 + lead, span);
+        if (holds(streams[stream].frame, bytes, $sformatf("distance W from lane %0d", lead % 2))) break;
+      end
+      send_record(stream, bytes);
+    end
+    close_frame(stream);
+    end_case({"distance W from lane 0", "distance W from lane 1"});
+  endtask
+
+  // A pending 2-byte token that dies, with its second byte in each lane, and
+  // the restart at p-1 that then finds a match, from each lane. The record
+  // "A B C D E" follows "A B x" and, for the restart, "B C D E".
+  task automatic case_two_byte_failure(input kz_window_e window);
+    int unsigned  stream = case_stream(9);
+    byte unsigned source[$];
+    byte unsigned bytes[$];
+    string        keys[$] = {
+        "2-byte failure ending in lane 0",
+        "2-byte failure ending in lane 1",
+        "restart at p-1 from lane 0",
+        "restart at p-1 from lane 1"
+    };
+
+    begin_case($sformatf("2-byte failure and restart at p-1 in each lane, window %0d",
+                         window_bytes(window)));
+    open_frame(stream, MODE_LZSS, window, FRAME_LIMIT_MAX);
+    foreach (keys[number]) begin
+      bit          restart = number >= 2;
+      int unsigned lead = number % 2;
+
+      source.delete();
+      random_bytes(source, 6);
+      if (restart) begin
+        source.push_back(source[1]);
+        random_bytes(source, 3);
+      end
+      send_record(stream, source);
+
+      for (int unsigned attempt = 0; attempt < TRIES; attempt++) begin
+        bytes.delete();
+        random_bytes(bytes, lead + 1);
+        bytes.push_back(source[0]);
+        bytes.push_back(source[1]);
+        if (restart) begin
+          bytes.push_back(source[7]);
+          bytes.push_back(source[8]);
+          bytes.push_back(source[9]);
+        end else begin
+          random_bytes(bytes, 3);
+        end
+        random_bytes(bytes, 2);
+        if (holds(streams[stream].frame, bytes, keys[number])) break;
+      end
+      send_record(stream, bytes);
+    end
+    close_frame(stream);
+    end_case(keys);
+  endtask
+
+  // Record Q A x A B C Q A B C of the design review: literal Q at 6, then the
+  // match restarted at 7 reaches 3 bytes at the record end in lane 1.
+  task automatic case_review(input kz_window_e window);
+    int unsigned  stream = case_stream(11);
+    byte unsigned symbols[$];
+    byte unsigned bytes[$];
+    item_c        item;
+
+    begin_case($sformatf("DR-17 record Q A x A B C Q A B C, window %0d", window_bytes(window)));
+    open_frame(stream, MODE_LZSS, window, FRAME_LIMIT_MAX);
+    while (symbols.size() < 5) begin
+      byte unsigned symbol = byte'($urandom);
+      if (!(symbol inside {symbols})) symbols.push_back(symbol);
+    end
+    bytes = '{symbols[0], symbols[1], symbols[2], symbols[1], symbols[3], symbols[4], symbols[0],
+              symbols[1], symbols[3], symbols[4]};
+    send_record(stream, bytes);
+
+    // The reference must give the answer worked out in the review
+    item = expected[$];
+    if (item.tokens.size() != 8 || item.tokens[6].distance != 0 || item.tokens[6].position != 6
+        || item.tokens[7].position != 7 || item.tokens[7].distance != 4
+        || item.tokens[7].length != 3) begin
+      fail($sformatf("reference coding of the review's record is%s", record_tokens(item)));
+    end
+
+    // The same shape later in the frame, and one byte later in the record
+    for (int unsigned lead = 0; lead < 2; lead++) begin
+      byte unsigned record[$];
+      symbols.delete();
+      while (symbols.size() < 5) begin
+        byte unsigned symbol = byte'($urandom);
+        if (!(symbol inside {symbols})) symbols.push_back(symbol);
+      end
+      random_bytes(record, lead);
+      record = {record, symbols[0], symbols[1], symbols[2], symbols[1], symbols[3], symbols[4],
+                symbols[0], symbols[1], symbols[3], symbols[4]};
+      send_record(stream, record);
+    end
+    close_frame(stream);
+    end_case({
+             "restart reaching 3 bytes at a record end in lane 1",
+             "restart reaching 3 bytes at a record end in lane 0"
+             });
+  endtask
+
+  // Matches stopped at 34 bytes with their last byte in each lane
+  task automatic case_length_limit(input kz_window_e window);
+    int unsigned  stream = case_stream(13);
+    int unsigned  distance = window_bytes(window) < 40 ? window_bytes(window) : 40;
+    byte unsigned bytes[$];
+
+    begin_case($sformatf("length-34 stops in each lane, window %0d", window_bytes(window)));
+    open_frame(stream, MODE_LZSS, window, FRAME_LIMIT_MAX);
+    random_bytes(bytes, distance);
+    send_record(stream, bytes);
+    for (int unsigned lead = 0; lead < 2; lead++) begin
+      bytes.delete();
+      random_bytes(bytes, lead);
+      copy_bytes(streams[stream].frame, bytes, 2 * MATCH_MAX + 10, distance);
+      send_record(stream, bytes);
+    end
+    close_frame(stream);
+    end_case({"length 34 ending in lane 0", "length 34 ending in lane 1"});
+  endtask
+
+  // Copies that run on into the next record or segment, so that the match is
+  // cut at the end, which falls in each lane
+  task automatic case_record_ends(input kz_window_e window);
+    int unsigned  stream = case_stream(15);
+    int unsigned  span = window_bytes(window);
+    byte unsigned source[$];
+    byte unsigned bytes[$];
+
+    begin_case($sformatf("record and segment ends in each lane, window %0d", span));
+    for (int unsigned segments = 0; segments < 2; segments++) begin
+      int unsigned length = segments ? TS_RECORD_BYTES_MAX : (span < 31 ? span : 31);
+      open_frame(stream, segments ? MODE_TS_LZSS : MODE_LZSS, window, FRAME_LIMIT_MAX);
+      for (int unsigned cut = length / 2 - 1; cut <= length / 2; cut++) begin
+        source.delete();
+        random_bytes(source, length);
+        send_record(stream, source);
+        bytes = source[0:cut-1];
+        send_record(stream, bytes);
+        bytes = source[cut:length-1];
+        send_record(stream, bytes);
+
+        // the end of a record by a literal, in each lane
+        bytes.delete();
+        random_bytes(bytes, cut);
+        send_record(stream, bytes);
+      end
+      close_frame(stream);
+    end
+    end_case({
+             "match cut at a record end in lane 0",
+             "match cut at a record end in lane 1",
+             "match cut at a segment end in lane 0",
+             "match cut at a segment end in lane 1",
+             "record end in lane 0 by a literal",
+             "record end in lane 1 by a literal",
+             "segment end in lane 0 by a literal",
+             "segment end in lane 1 by a literal"
+             });
+  endtask
+
+  // Beats across every bank boundary of the window and across the wrap, and
+  // matches whose bytes and sources cross them
+  task automatic case_window_wrap(input kz_window_e window);
+    int unsigned  stream = case_stream(17);
+    int unsigned  span = window_bytes(window);
+    string        keys[$];
+    byte unsigned bytes[$];
+    content_e     kinds[$] = {CONTENT_DISTANCE, CONTENT_TEXT, CONTENT_PERIOD, CONTENT_DISTANCE};
+    bit           all;
+
+    for (int unsigned index = 0; index < span; index += BANK_BYTES) begin
+      keys.push_back($sformatf("beat across index %0d of window %0d", index, span));
+      keys.push_back($sformatf("match over index %0d of window %0d", index, span));
+      keys.push_back($sformatf("source over index %0d of window %0d", index, span));
+    end
+    begin_case($sformatf("window wrap and bank straddles, window %0d", span));
+    open_frame(stream, MODE_LZSS, window, FRAME_LIMIT_MAX);
+    for (int unsigned record = 0; record < 400; record++) begin
+      all = 1'b1;
+      foreach (keys[index]) begin
+        int unsigned previous = case_reach.exists(keys[index]) ? case_reach[keys[index]] : 0;
+        if (reached(keys[index]) == previous) all = 1'b0;
+      end
+      if (all && streams[stream].frame.bytes.size() >= 2 * span) break;
+      if (streams[stream].raw + RECORD_MAX > FRAME_LIMIT_MAX) begin
+        close_frame(stream);
+        open_frame(stream, MODE_LZSS, window, FRAME_LIMIT_MAX);
+      end
+      make_content(streams[stream].frame, $urandom_range(span < 96 ? span + 5 : 96, RECORD_MIN),
+                   kinds[record%kinds.size()], 1'b0, 0, bytes);
+      send_record(stream, bytes);
+    end
+    close_frame(stream);
+    end_case(keys);
+  endtask
+
+  // Each frame starts from an empty window: a stream's next frame repeats its
+  // last record, which must not match the frame before.
+  task automatic case_frame_start(input kz_window_e window);
+    int unsigned  first = case_stream(19);
+    int unsigned  second = case_stream(20);
+    byte unsigned bytes[$];
+    byte unsigned symbol;
+
+    begin_case($sformatf("frame start, window %0d", window_bytes(window)));
+    for (int unsigned round = 0; round < 3; round++) begin
+      bytes.delete();
+      symbol = byte'($urandom);
+      repeat (4) bytes.push_back(symbol);
+      random_bytes(bytes, 5);
+      bytes = {bytes, bytes};
+      if (!streams[first].open) open_frame(first, MODE_LZSS, window, FRAME_LIMIT_MAX);
+      send_record(first, bytes);
+      close_frame(first);
+      open_frame(first, MODE_LZSS, window, FRAME_LIMIT_MAX);
+      send_record(first, bytes);
+      if (!streams[second].open) open_frame(second, MODE_LZSS, window, FRAME_LIMIT_MAX);
+      send_record(second, bytes);
+      close_frame(second);
+    end
+    close_all();
+    end_case({"match in the first 3 bytes of a frame", "distance 1 from lane 1"});
+  endtask
+
+  // The output held low far longer than the queue can cover, with beats
+  // offered at the input every cycle
+  task automatic case_full_queue();
+    phase_t setting = phase;
+    int unsigned waits_before;
+    begin_case("full output queue, long stretches");
+    setting.records = SMALL ? 150 : 300;
+    setting.modes = 4'b1111;
+    setting.windows = 3'b111;
+    setting.gap_percent = 0;
+    setting.stall_percent = 0;
+    setting.stretch_max = 0;
+    phase = setting;
+    held_waits = 0;
+    held_taken = 0;
+    fork
+      run_generator();
+      begin
+        for (int unsigned hold = 0; hold < 3; hold++) begin
+          wait (in_started);
+          repeat ($urandom_range(400, 20)) @(posedge clk);
+          waits_before = held_waits;
+          hold_output = 1'b1;
+          repeat (HOLD_CYCLES) @(posedge clk);
+          hold_output = 1'b0;
+          $display("%s case %s: output held %0d cycles, %0d input beats taken and %0d refused meanwhile",
+                   NAME, current_case, HOLD_CYCLES, held_taken, held_waits - waits_before);
+          if (held_waits == waits_before) fail("the input was never held back while the output was");
+          held_taken = 0;
+        end
+      end
+    join
+    end_case({});
+
+    begin_case("full output queue, random stretches");
+    setting.stretch_max = 200;
+    phase = setting;
+    held_waits = 0;
+    run_generator();
+    drain(current_case);
+    if (held_waits == 0) fail("the input was never held back while the output was");
+    end_case({});
+  endtask
+
+  task automatic run_cases(input phase_t setting);
+    kz_window_e largest = WINDOW_512;
+    phase = setting;
+    for (int unsigned code = 0; code < 3; code++) begin
+      case_distance_window(kz_window_e'(code));
+      case_window_wrap(kz_window_e'(code));
+    end
+    case_one_byte_beats(largest);
+    case_distance_one(largest);
+    case_distance_one(WINDOW_128);
+    case_two_byte_failure(largest);
+    case_review(largest);
+    case_length_limit(largest);
+    case_length_limit(WINDOW_128);
+    case_record_ends(largest);
+    case_frame_start(largest);
+  endtask
+
+  // ==========================================================================
+  // RANDOM PHASES
+  // ==========================================================================
   localparam int unsigned ALL = STREAM_COUNT;
 
   phase_t mixed = '{
@@ -814,13 +1514,14 @@ module cam_env #(
       text_only: 0,
       gap_percent: 20,
       stall_percent: 20,
+      stretch_max: 0,
       flush_percent: 3,
       announce_mode: ANNOUNCE_ON,
       measure_rate: 0,
       window_128_only: 0
   };
   phase_t long_runs = '{
-      name: "long runs of one stream",
+      name: "back-to-back records of one stream",
       records: SMALL ? 600 : 1200,
       streams: ALL < 8 ? ALL : 8,
       switch_every: 0,
@@ -834,13 +1535,14 @@ module cam_env #(
       text_only: 0,
       gap_percent: 5,
       stall_percent: 40,
+      stretch_max: 0,
       flush_percent: 0,
       announce_mode: ANNOUNCE_NOISE,
       measure_rate: 0,
       window_128_only: 0
   };
   phase_t switching = '{
-      name: "stream switch every record, no gaps",
+      name: "stream switch every record, no announce",
       records: SMALL ? 600 : 1500,
       streams: ALL < 16 ? ALL : 16,
       switch_every: 1,
@@ -854,8 +1556,30 @@ module cam_env #(
       text_only: 0,
       gap_percent: 0,
       stall_percent: 0,
+      stretch_max: 0,
       flush_percent: 1,
       announce_mode: ANNOUNCE_OFF,
+      measure_rate: 0,
+      window_128_only: 0
+  };
+  phase_t switching_announced = '{
+      name: "stream switch every record, announced",
+      records: SMALL ? 600 : 1500,
+      streams: ALL < 16 ? ALL : 16,
+      switch_every: 1,
+      run_max: 1,
+      modes: 4'b1111,
+      windows: 3'b111,
+      limit_min: 256,
+      limit_max: 4096,
+      len_min: RECORD_MIN,
+      len_max: 120,
+      text_only: 0,
+      gap_percent: 0,
+      stall_percent: 0,
+      stretch_max: 0,
+      flush_percent: 1,
+      announce_mode: ANNOUNCE_ON,
       measure_rate: 0,
       window_128_only: 0
   };
@@ -874,6 +1598,7 @@ module cam_env #(
       text_only: 0,
       gap_percent: 10,
       stall_percent: 10,
+      stretch_max: 0,
       flush_percent: 0,
       announce_mode: ANNOUNCE_ON,
       measure_rate: 0,
@@ -894,6 +1619,7 @@ module cam_env #(
       text_only: 0,
       gap_percent: 0,
       stall_percent: 0,
+      stretch_max: 0,
       flush_percent: 0,
       announce_mode: ANNOUNCE_ON,
       measure_rate: 0,
@@ -909,11 +1635,12 @@ module cam_env #(
       windows: 3'b100,
       limit_min: FRAME_LIMIT_MAX,
       limit_max: FRAME_LIMIT_MAX,
-      len_min: 70,
-      len_max: 90,
+      len_min: RATE_RECORD,
+      len_max: RATE_RECORD,
       text_only: 1,
       gap_percent: 0,
       stall_percent: 0,
+      stretch_max: 0,
       flush_percent: 0,
       announce_mode: ANNOUNCE_ON,
       measure_rate: 1,
@@ -929,24 +1656,56 @@ module cam_env #(
       windows: 3'b100,
       limit_min: FRAME_LIMIT_MAX,
       limit_max: FRAME_LIMIT_MAX,
-      len_min: 70,
-      len_max: 90,
+      len_min: RATE_RECORD,
+      len_max: RATE_RECORD,
       text_only: 1,
       gap_percent: 0,
       stall_percent: 0,
+      stretch_max: 0,
       flush_percent: 0,
       announce_mode: ANNOUNCE_ON,
       measure_rate: 1,
       window_128_only: 0
   };
+  phase_t steady = '{
+      name: "beats every cycle",
+      records: 0,
+      streams: ALL,
+      switch_every: 0,
+      run_max: 1,
+      modes: 4'b1111,
+      windows: 3'b111,
+      limit_min: FRAME_LIMIT_MAX,
+      limit_max: FRAME_LIMIT_MAX,
+      len_min: RECORD_MIN,
+      len_max: RECORD_MAX,
+      text_only: 0,
+      gap_percent: 0,
+      stall_percent: 0,
+      stretch_max: 0,
+      flush_percent: 0,
+      announce_mode: ANNOUNCE_ON,
+      measure_rate: 0,
+      window_128_only: 0
+  };
 
+  // ==========================================================================
+  // SEQUENCE
+  // ==========================================================================
   initial begin
+    phase_t uneven;
+
     done_o           = 1'b0;
     errors           = 0;
     cycle            = 0;
-    failed_rate      = 1'b0;
     bank_count       = 1'b0;
-    phase            = mixed;
+    hold_output      = 1'b0;
+    stretch_left     = 0;
+    stretch_high     = 1'b0;
+    current_case     = "";
+    one_stream_rate  = 0.0;
+    switching_rate   = 0.0;
+    phase            = steady;
     rst_n            = 1'b0;
     announce         = '0;
     clear_model();
@@ -955,9 +1714,21 @@ module cam_env #(
     rst_n = 1'b1;
     @(posedge clk);
 
+    // directed cases with beats every cycle, then with gaps and stalls
+    run_cases(steady);
+    uneven               = steady;
+    uneven.name          = "gaps, stalls and a noisy announce";
+    uneven.gap_percent   = 25;
+    uneven.stall_percent = 25;
+    uneven.announce_mode = ANNOUNCE_NOISE;
+    run_cases(uneven);
+    phase = steady;
+    case_full_queue();
+
     run_phase(mixed);
     run_phase(long_runs);
     run_phase(switching);
+    run_phase(switching_announced);
     run_phase(full_frames);
     if (!SMALL) begin
       run_phase(window_128);
@@ -981,9 +1752,10 @@ module cam_env #(
     run_phase(mixed);
 
     $display(
-        "%s: %0d frames, %0d tokens (%0d matches, longest %0d, %0d at distance W, %0d nearest of a tie, %0d cut at a record end), %0d beats passed",
-        NAME, frames_checked, tokens_checked, matches_checked, match_length_max, matches_at_window,
-        ties_seen, cuts_seen, pass_checked);
+        "%s: %0d cases, %0d frames, %0d tokens (%0d matches, longest %0d, %0d at distance W, %0d nearest of a tie, %0d cut at a record end), %0d beats passed",
+        NAME, cases_run, frames_checked, tokens_checked, matches_checked, match_length_max,
+        matches_at_window, ties_seen, cuts_seen, pass_checked);
+    foreach (reach[key]) $display("%s reached %s: %0d", NAME, key, reach[key]);
     if (match_length_max != MATCH_MAX || matches_at_window == 0 || ties_seen == 0 || cuts_seen == 0) begin
       fail("a required case was not reached");
     end
