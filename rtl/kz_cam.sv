@@ -27,13 +27,13 @@ module kz_cam
   localparam int unsigned CTX_W = (STREAM_COUNT > 1) ? $clog2(STREAM_COUNT) : 1;
   localparam int unsigned SETS = 2;
 
-  // Each beat in the pipeline adds at most one token, and the pending match
-  // adds at most two more, so a beat moves into the match stage only while
-  // the queue has room for the three stages behind it as well.
-  localparam int unsigned OUT_DEPTH = 12;
+  // A beat moves into the compare stage only while the queue has room for
+  // the tokens of every beat from there to the queue, two each, and for two
+  // more that a pending token can leave as literals.
+  localparam int unsigned OUT_DEPTH = 20;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned OUT_RESERVE = 6;
-  localparam int unsigned INFO_DEPTH = 4;  // OPEN and CLOSE beats in flight
+  localparam int unsigned OUT_RESERVE = 12;
+  localparam int unsigned INFO_DEPTH = 8;  // OPEN and CLOSE beats in flight
   localparam int unsigned INFO_COUNT_W = $clog2(INFO_DEPTH + 1);
 
   function automatic logic [CTX_W-1:0] ctx_index(input logic [STREAM_W-1:0] stream);
@@ -66,17 +66,20 @@ module kz_cam
   kz_cam_beat_t beat_in;
 
   always_comb begin
-    beat_in           = '0;
-    beat_in.kind      = beat_i.kind;
-    beat_in.stream    = beat_i.stream;
-    beat_in.mode      = beat_i.info.mode;
-    beat_in.window    = beat_i.info.window;
-    beat_in.data      = beat_i.data;
-    beat_in.is_match  = beat_i.is_match;
-    beat_in.dist_m1   = beat_i.dist_m1;
-    beat_in.len_m3    = beat_i.len_m3;
-    beat_in.rec_first = beat_i.rec_first;
-    beat_in.rec_last  = beat_i.rec_last;
+    beat_in            = '0;
+    beat_in.kind       = beat_i.kind;
+    beat_in.stream     = beat_i.stream;
+    beat_in.mode       = beat_i.info.mode;
+    beat_in.window     = beat_i.info.window;
+    beat_in.lane_valid = (beat_i.kind == BEAT_DATA) ? beat_i.lane_valid : '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      beat_in.lane[lane].data      = beat_i.lane[lane].data;
+      beat_in.lane[lane].is_match  = beat_i.lane[lane].is_match;
+      beat_in.lane[lane].dist_m1   = beat_i.lane[lane].dist_m1;
+      beat_in.lane[lane].len_m3    = beat_i.lane[lane].len_m3;
+      beat_in.lane[lane].rec_first = beat_i.lane[lane].rec_first;
+      beat_in.lane[lane].rec_last  = beat_i.lane[lane].rec_last;
+    end
   end
 
   assign s0_move      = s0_valid_q && (!s1_valid_q || s1_go);
@@ -132,6 +135,8 @@ module kz_cam
   logic                           s1_new_frame;
   logic                           s1_ctx_write;
   logic        [     INDEX_W-1:0] s1_ring_last;
+  logic        [       INDEX_W:0] s1_ring_sum;  // position after the beat, before the wrap
+  logic        [       INDEX_W:0] s1_ring_wrapped;
 
   assign s0_index       = ctx_index(s0_beat_q.stream);
   assign s1_index       = ctx_index(s1_beat_q.stream);
@@ -141,6 +146,8 @@ module kz_cam
   assign s1_lz          = s1_data && is_lzss(s1_ctx.mode);
   assign s1_new_frame   = (s1_ctx.ring == '0) && !s1_ctx.full;
   assign s1_ring_last   = INDEX_W'((BANK_BYTES << s1_ctx.window) - 1);
+  assign s1_ring_sum    = (INDEX_W + 1)'(s1_ctx.ring) + (s1_beat_q.lane_valid[1] ? (INDEX_W + 1)'(2) : (INDEX_W + 1)'(1));
+  assign s1_ring_wrapped = s1_ring_sum - {1'b0, s1_ring_last} - 1'b1;
 
   always_comb begin
     s1_ctx_next  = s1_ctx;
@@ -152,11 +159,11 @@ module kz_cam
       s1_ctx_write       = 1'b1;
     end else if (s1_lz) begin
       s1_ctx_write = 1'b1;
-      if (INDEX_W'(s1_ctx.ring) == s1_ring_last) begin
-        s1_ctx_next.ring = '0;
+      if (s1_ring_sum > {1'b0, s1_ring_last}) begin
+        s1_ctx_next.ring = 9'(s1_ring_wrapped);
         s1_ctx_next.full = 1'b1;
       end else begin
-        s1_ctx_next.ring = s1_ctx.ring + 1'b1;
+        s1_ctx_next.ring = 9'(s1_ring_sum);
       end
     end
   end
@@ -200,13 +207,14 @@ module kz_cam
   logic                                 s1_ready;
   logic                                 s1_swap;
   logic                                 credit_ok;
+  logic                                 flush_ready;
   logic [OUT_COUNT_W-1:0]               out_count;
 
   assign shadow     = !active_q;
   assign active_hit = set_valid_q[active_q] && (set_stream_q[active_q] == s1_beat_q.stream);
   assign shadow_hit = set_valid_q[shadow] && (set_stream_q[shadow] == s1_beat_q.stream);
   assign s1_need    = s1_lz && !active_hit;
-  assign s1_ready   = !s1_need || s1_new_frame || (shadow_hit && load_done);
+  assign s1_ready   = !s1_need || (flush_ready && (s1_new_frame || (shadow_hit && load_done)));
   assign credit_ok  = 32'(out_count) + OUT_RESERVE <= OUT_DEPTH;
   assign s1_go      = s1_valid_q && s1_ready && credit_ok;
   assign s1_swap    = s1_go && s1_need;
@@ -291,19 +299,22 @@ module kz_cam
   end
 
   // ==========================================================================
-  // MATCH STAGE
+  // COMPARE STAGE
   // ==========================================================================
-  logic                          s2_valid_q;
-  logic                          s2_lz_q;
-  kz_cam_beat_t                  s2_beat_q;
-  logic         [   INDEX_W-1:0] s2_ring_q;
-  kz_window_e                    s2_window_q;
-  logic                          s2_set_q;
-  logic         [     BANKS-1:0] bank_enable_q;
-  logic         [     BANKS-1:0] bank_enable;
-  logic         [     BANKS-1:0] lane_load;
-  logic                          active_next;
-  logic         [WINDOW_MAX-1:0] lane_written;
+  // Lane 0 compares position p and lane 1 position p + 1. Both bytes are
+  // written into the window at the end of the stage, at any bank straddle or
+  // window wrap.
+  logic                                  s2_valid_q;
+  logic                                  s2_lz_q;
+  kz_cam_beat_t                          s2_beat_q;
+  logic         [   INDEX_W-1:0]         s2_ring_q;
+  kz_window_e                            s2_window_q;
+  logic         [     BANKS-1:0]         bank_enable_q;
+  logic         [     BANKS-1:0]         bank_enable;
+  logic         [     BANKS-1:0]         lane_load;
+  logic                                  active_next;
+  logic         [WINDOW_MAX-1:0]         lane_written;
+  logic         [WINDOW_MAX-1:0]         lane_here;
 
   assign active_next = s1_swap ? shadow : active_q;
 
@@ -314,6 +325,10 @@ module kz_cam
     assign lane_written[index] = s1_ctx.full || (INDEX_W'(index) < INDEX_W'(s1_ctx.ring));
   end
   assign lane_written[WINDOW_MAX-1] = s1_ctx.full;
+
+  for (genvar index = 0; index < WINDOW_MAX; index++) begin : g_here
+    assign lane_here[index] = INDEX_W'(index) == INDEX_W'(s1_ctx.ring);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,29 +347,43 @@ module kz_cam
       s2_beat_q   <= '0;
       s2_ring_q   <= '0;
       s2_window_q <= WINDOW_128;
-      s2_set_q    <= 1'b0;
     end else if (s1_go) begin
       s2_beat_q   <= s1_beat_q;
       s2_ring_q   <= INDEX_W'(s1_ctx.ring);
       s2_window_q <= s1_ctx.window;
-      s2_set_q    <= active_next;
     end
   end
 
   assign bank_enable = bank_enable_q;
 
+  // Window indices of both bytes
+  logic [  INDEX_W-1:0]                s2_last;
+  logic [    LANES-1:0][INDEX_W-1:0]   s2_index;
+  logic [    LANES-1:0]                s2_write;
+  logic [WINDOW_MAX-1:0]               here;
+  logic [WINDOW_MAX-1:0]               here_next;
+
+  assign s2_last     = INDEX_W'((BANK_BYTES << s2_window_q) - 1);
+  assign s2_index[0] = s2_ring_q;
+  assign s2_index[1] = (s2_ring_q + 1'b1) & s2_last;
+  assign s2_write[0] = s2_lz_q;
+  assign s2_write[1] = s2_lz_q && s2_beat_q.lane_valid[1];
+  assign here_next   = {here[WINDOW_MAX-2:0], here[s2_last]};
+
   // ==========================================================================
   // BANKS AND HISTORY
   // ==========================================================================
-  logic [       BANKS-1:0][  BANK_BYTES-1:0] bank_match;
-  logic [       BANKS-1:0][  BANK_BYTES-1:0] bank_start;
-  logic [       BANKS-1:0]                   hist_load_wr;
-  logic [       BANKS-1:0][ HIST_WORD_W-1:0] hist_load_word;
-  logic [       BANKS-1:0][8*HIST_BYTES-1:0] hist_load_data;
-  logic                                      hist_idle;
-  logic [BANK_INDEX_W-1:0]                   ring_index;
+  logic [       BANKS-1:0][LANES-1:0][BANK_BYTES-1:0] bank_compare;
+  logic [       BANKS-1:0][     LANES-1:0]            bank_ring_wr;
+  logic [       BANKS-1:0]                            hist_load_wr;
+  logic [       BANKS-1:0][ HIST_WORD_W-1:0]          hist_load_word;
+  logic [       BANKS-1:0][8*HIST_BYTES-1:0]          hist_load_data;
+  logic                                               hist_idle;
+  logic [       LANES-1:0][7:0]                       s1_bytes;
 
-  assign ring_index = BANK_INDEX_W'(s2_ring_q);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_byte
+    assign s1_bytes[lane] = s1_beat_q.lane[lane].data;
+  end
 
   // History words go to the shadow set only.
   logic load_set;
@@ -362,6 +391,11 @@ module kz_cam
   assign load_set = shadow;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_ring_wr
+      assign bank_ring_wr[bank][lane] = s2_write[lane]
+                                     && (32'(s2_index[lane] >> BANK_INDEX_W) == bank);
+    end
+
     kz_cam_bank #(
         .BANK_BYTES(BANK_BYTES),
         .HIST_BYTES(HIST_BYTES)
@@ -369,21 +403,26 @@ module kz_cam
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .lane_load_i   (lane_load[bank]),
-        .lane_byte_i   (s1_beat_q.data),
+        .lane_byte_i   (s1_bytes),
         .lane_set_i    (active_next),
         .lane_written_i(lane_written[bank*BANK_BYTES+:BANK_BYTES]),
+        .lane_here_i   (lane_here[bank*BANK_BYTES+:BANK_BYTES]),
         .compare_en_i  (bank_enable[bank]),
-        .match_o       (bank_match[bank]),
-        .start_o       (bank_start[bank]),
-        .ring_wr_i     (s2_lz_q && (32'(s2_ring_q >> BANK_INDEX_W) == bank)),
-        .ring_set_i    (s2_set_q),
-        .ring_index_i  (ring_index),
-        .ring_byte_i   (s2_beat_q.data),
+        .here_o        (here[bank*BANK_BYTES+:BANK_BYTES]),
+        .compare_o     (bank_compare[bank]),
+        .ring_wr_i     (bank_ring_wr[bank]),
+        .ring_next_i   (here_next[bank*BANK_BYTES+:BANK_BYTES]),
         .load_wr_i     (hist_load_wr[bank]),
         .load_set_i    (load_set),
         .load_word_i   (hist_load_word[bank]),
         .load_data_i   (hist_load_data[bank])
     );
+  end
+
+  logic [LANES-1:0][7:0] s2_bytes;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_hist_byte
+    assign s2_bytes[lane] = s2_beat_q.lane[lane].data;
   end
 
   kz_cam_hist #(
@@ -392,13 +431,14 @@ module kz_cam
   ) u_hist (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .byte_valid_i (s2_lz_q),
+      .byte_valid_i (s2_write),
       .byte_stream_i(ctx_index(s2_beat_q.stream)),
-      .byte_index_i (s2_ring_q),
-      .byte_i       (s2_beat_q.data),
+      .byte_index_i (s2_index),
+      .byte_i       (s2_bytes),
       .open_valid_i (s2_valid_q && (s2_beat_q.kind == BEAT_OPEN)),
       .open_stream_i(ctx_index(s2_beat_q.stream)),
       .flush_i      (s1_swap),
+      .flush_ready_o(flush_ready),
       .load_start_i (load_start),
       .load_stream_i(ctx_index(load_stream)),
       .load_banks_i (load_banks),
@@ -411,32 +451,79 @@ module kz_cam
   );
 
   // ==========================================================================
-  // MATCH LOOP AND PRIORITY ENCODER
+  // DECISION STAGE AND PRIORITY ENCODER
   // ==========================================================================
-  kz_cam_tokens_t                  s2_tokens;
-  logic                            pe_load;
-  logic           [WINDOW_MAX-1:0] pe_vector;
-  logic           [   INDEX_W-1:0] pe_ptr;
-  logic           [    DIST_W-1:0] dist_m1;
+  logic                               s3_valid_q;
+  logic                               s3_lz_q;
+  kz_cam_beat_t                       s3_beat_q;
+  logic           [      INDEX_W-1:0] s3_ring_q;
+  kz_window_e                         s3_window_q;
+  logic           [        BANKS-1:0] s3_bank_enable_q;
+  logic           [LANES-1:0][WINDOW_MAX-1:0] compare;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q       <= 1'b0;
+      s3_lz_q          <= 1'b0;
+      s3_bank_enable_q <= '0;
+    end else begin
+      s3_valid_q       <= s2_valid_q;
+      s3_lz_q          <= s2_lz_q;
+      s3_bank_enable_q <= bank_enable;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_beat_q   <= '0;
+      s3_ring_q   <= '0;
+      s3_window_q <= WINDOW_128;
+    end else if (s2_valid_q) begin
+      s3_beat_q   <= s2_beat_q;
+      s3_ring_q   <= s2_ring_q;
+      s3_window_q <= s2_window_q;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_compare
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      assign compare[lane][bank*BANK_BYTES+:BANK_BYTES] = bank_compare[bank][lane];
+    end
+  end
+
+  kz_cam_tokens_t                        s3_tokens;
+  logic                                  pe_load;
+  logic           [      WINDOW_MAX-1:0] pe_vector;
+  logic           [         INDEX_W-1:0] pe_ptr;
+  logic           [          DIST_W-1:0] dist_m1;
+  logic           [           LANES-1:0] s3_first;
+  logic           [           LANES-1:0] s3_last;
+  logic           [           LANES-1:0][7:0] s3_bytes;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_s3_lane
+    assign s3_first[lane] = s3_beat_q.lane[lane].rec_first;
+    assign s3_last[lane]  = s3_beat_q.lane[lane].rec_last;
+    assign s3_bytes[lane] = s3_beat_q.lane[lane].data;
+  end
 
   kz_cam_match #(
       .BANK_BYTES(BANK_BYTES)
   ) u_match (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (s2_lz_q),
-      .byte_i     (s2_beat_q.data),
-      .first_i    (s2_beat_q.rec_first),
-      .last_i     (s2_beat_q.rec_last),
-      .window_i   (s2_window_q),
-      .ring_i     (s2_ring_q),
-      .bank_en_i  (bank_enable),
-      .match_i    (bank_match),
-      .start_i    (bank_start),
-      .tokens_o   (s2_tokens),
-      .pe_load_o  (pe_load),
-      .pe_vector_o(pe_vector),
-      .pe_ptr_o   (pe_ptr)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (s3_lz_q),
+      .lane1_valid_i(s3_beat_q.lane_valid[1]),
+      .byte_i      (s3_bytes),
+      .first_i     (s3_first),
+      .last_i      (s3_last),
+      .window_i    (s3_window_q),
+      .ring_i      (s3_ring_q),
+      .bank_en_i   (s3_bank_enable_q),
+      .compare_i   (compare),
+      .tokens_o    (s3_tokens),
+      .pe_load_o   (pe_load),
+      .pe_vector_o (pe_vector),
+      .pe_ptr_o    (pe_ptr)
   );
 
   kz_cam_prio #(
@@ -447,46 +534,46 @@ module kz_cam
       .load_i   (pe_load),
       .vector_i (pe_vector),
       .ptr_i    (pe_ptr),
-      .window_i (s2_window_q),
+      .window_i (s3_window_q),
       .dist_m1_o(dist_m1)
   );
 
   // ==========================================================================
   // TOKEN STAGES
   // ==========================================================================
-  kz_cam_stage_t s2_entry;
-  logic          s2_entry_valid;
+  kz_cam_stage_t s3_entry;
+  logic          s3_entry_valid;
   logic          d1_valid_q;
   kz_cam_stage_t d1_q;
   logic          d2_valid_q;
   kz_cam_stage_t d2_q;
 
   always_comb begin
-    s2_entry        = '0;
-    s2_entry.passes = !s2_lz_q;
-    s2_entry.beat   = s2_beat_q;
-    s2_entry.tokens = s2_tokens;
+    s3_entry        = '0;
+    s3_entry.passes = !s3_lz_q;
+    s3_entry.beat   = s3_beat_q;
+    s3_entry.tokens = s3_tokens;
   end
 
-  assign s2_entry_valid = s2_valid_q && (!s2_lz_q || s2_tokens.match || (s2_tokens.lit != '0));
+  assign s3_entry_valid = s3_valid_q && (!s3_lz_q || s3_tokens.match || (s3_tokens.lit != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d1_valid_q <= 1'b0;
       d2_valid_q <= 1'b0;
     end else begin
-      d1_valid_q <= s2_entry_valid;
+      d1_valid_q <= s3_entry_valid;
       d2_valid_q <= d1_valid_q;
     end
   end
 
-  // The stage loads with every beat of the match stage, so that its enable
-  // does not wait for the token decision.
+  // The stage loads with every beat of the decision stage, so that its
+  // enable does not wait for the token decision.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d1_q <= '0;
-    end else if (s2_valid_q) begin
-      d1_q <= s2_entry;
+    end else if (s3_valid_q) begin
+      d1_q <= s3_entry;
     end
   end
 
@@ -498,12 +585,16 @@ module kz_cam
     end
   end
 
-  kz_cam_beat_t                      out_beat;
-  logic                              out_valid;
-  logic                              out_info;
-  logic                              info_valid;
-  logic           [INFO_COUNT_W-1:0] info_count;
-  kz_frame_info_t                    info_head;
+  // ==========================================================================
+  // OUTPUT QUEUE
+  // ==========================================================================
+  kz_cam_entry_t [       LANES-1:0] out_head;
+  logic          [       LANES-1:0] out_head_valid;
+  logic                             out_valid;
+  logic                             out_info;
+  logic                             info_valid;
+  logic          [INFO_COUNT_W-1:0] info_count;
+  kz_frame_info_t                   info_head;
 
   kz_cam_out #(
       .DEPTH(OUT_DEPTH)
@@ -513,7 +604,8 @@ module kz_cam
       .valid_i     (d2_valid_q),
       .entry_i     (d2_q),
       .dist_m1_i   (dist_m1),
-      .beat_o      (out_beat),
+      .head_o      (out_head),
+      .head_valid_o(out_head_valid),
       .beat_valid_o(out_valid),
       .beat_ready_i(beat_ready_i),
       .count_o     (out_count)
@@ -524,7 +616,7 @@ module kz_cam
   // ==========================================================================
   // OPEN and CLOSE leave in input order, so their frame facts wait in a queue
   // beside the pipeline and join them at the output.
-  assign out_info = out_beat.kind != BEAT_DATA;
+  assign out_info = out_head[0].kind != BEAT_DATA;
 
   kz_fifo #(
       .WIDTH($bits(kz_frame_info_t)),
@@ -542,27 +634,32 @@ module kz_cam
   );
 
   always_comb begin
-    beat_o           = '0;
-    beat_o.kind      = out_beat.kind;
-    beat_o.stream    = out_beat.stream;
-    beat_o.data      = out_beat.data;
-    beat_o.is_match  = out_beat.is_match;
-    beat_o.dist_m1   = out_beat.dist_m1;
-    beat_o.len_m3    = out_beat.len_m3;
-    beat_o.rec_first = out_beat.rec_first;
-    beat_o.rec_last  = out_beat.rec_last;
+    beat_o        = '0;
+    beat_o.kind   = out_head[0].kind;
+    beat_o.stream = out_head[0].stream;
     if (out_info) begin
       beat_o.info = info_head;
+    end else begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (out_head_valid[lane]) begin
+          beat_o.lane_valid[lane]     = 1'b1;
+          beat_o.lane[lane].data      = out_head[lane].lane.data;
+          beat_o.lane[lane].is_match  = out_head[lane].lane.is_match;
+          beat_o.lane[lane].dist_m1   = out_head[lane].lane.dist_m1;
+          beat_o.lane[lane].len_m3    = out_head[lane].lane.len_m3;
+          beat_o.lane[lane].rec_first = out_head[lane].lane.rec_first;
+          beat_o.lane[lane].rec_last  = out_head[lane].lane.rec_last;
+        end
+      end
     end
   end
 
   assign beat_valid_o = out_valid;
 
-  // Mode and window of an OPEN leave with its frame facts.
-  logic unused_out;
-  assign unused_out = ^{out_beat.mode, out_beat.window, info_count};
+  logic unused_info_count;
+  assign unused_info_count = ^info_count;
 
-  assign power_idle_o = !s0_valid_q && !s1_valid_q && !s2_valid_q && !d1_valid_q && !d2_valid_q
-                     && (out_count == '0) && hist_idle && !info_valid;
+  assign power_idle_o = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !d1_valid_q
+                     && !d2_valid_q && (out_count == '0) && hist_idle && !info_valid;
 
 endmodule

@@ -1,47 +1,46 @@
-// One window bank of the CAM: the bank's bytes of both window sets and its comparators.
-module kz_cam_bank #(
+// One window bank of the CAM: both window sets, the two compare lanes and their compare registers.
+module kz_cam_bank
+  import kz_pkg::*;
+#(
     parameter int unsigned BANK_BYTES = 128,
     parameter int unsigned HIST_BYTES = 8,
-    parameter int unsigned INDEX_W = $clog2(BANK_BYTES),
     parameter int unsigned HIST_WORD_W = (BANK_BYTES > HIST_BYTES) ? $clog2(
         BANK_BYTES / HIST_BYTES
     ) : 1
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    // compare lane, loaded in the cycle before the bank compares
-    input  logic                    lane_load_i,
-    input  logic [             7:0] lane_byte_i,
-    input  logic                    lane_set_i,
-    input  logic [  BANK_BYTES-1:0] lane_written_i,
-    input  logic                    compare_en_i,
-    output logic [  BANK_BYTES-1:0] match_o,
-    output logic [  BANK_BYTES-1:0] start_o,
-    // ring write of the coded byte
-    input  logic                    ring_wr_i,
-    input  logic                    ring_set_i,
-    input  logic [     INDEX_W-1:0] ring_index_i,
-    input  logic [             7:0] ring_byte_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // compare lanes, loaded in the cycle before the bank compares
+    input  logic                               lane_load_i,
+    input  logic       [LANES-1:0][       7:0] lane_byte_i,
+    input  logic                               lane_set_i,
+    input  logic       [BANK_BYTES-1:0]        lane_written_i,  // written before lane 0
+    input  logic       [BANK_BYTES-1:0]        lane_here_i,     // index of lane 0
+    input  logic                               compare_en_i,
+    output logic       [BANK_BYTES-1:0]        here_o,
+    output logic       [LANES-1:0][BANK_BYTES-1:0] compare_o,
+    // window writes of the compared bytes
+    input  logic       [LANES-1:0]             ring_wr_i,
+    input  logic       [BANK_BYTES-1:0]        ring_next_i,     // index of lane 1
     // history word loaded into the shadow set
-    input  logic                    load_wr_i,
-    input  logic                    load_set_i,
-    input  logic [ HIST_WORD_W-1:0] load_word_i,
-    input  logic [8*HIST_BYTES-1:0] load_data_i
+    input  logic                               load_wr_i,
+    input  logic                               load_set_i,
+    input  logic       [HIST_WORD_W-1:0]       load_word_i,
+    input  logic       [8*HIST_BYTES-1:0]      load_data_i
 );
 
   localparam int unsigned SETS = 2;
 
   // ==========================================================================
-  // COMPARE LANE
+  // COMPARE LANES
   // ==========================================================================
-  // The lane holds its byte and set select while the bank is idle, so that the
-  // comparators of a bank outside the window do not toggle.
-  // The written mask marks the bytes that this frame has written before the
-  // byte, so that only they can start a match.
-  logic [           7:0] lane_byte_q;
-  logic                  lane_set_q;
-  logic [BANK_BYTES-1:0] lane_written_q;
-  logic                  lane_clk;
+  // The lanes hold their bytes, set select and masks while the bank is idle,
+  // so that the comparators of a bank outside the window do not toggle.
+  logic [     LANES-1:0][7:0] lane_byte_q;
+  logic                       lane_set_q;
+  logic [BANK_BYTES-1:0]      lane_written_q;
+  logic [BANK_BYTES-1:0]      lane_here_q;
+  logic                       lane_clk;
 
   kz_icg u_lane_icg (
       .clk_i    (clk_i),
@@ -55,12 +54,16 @@ module kz_cam_bank #(
       lane_byte_q    <= '0;
       lane_set_q     <= 1'b0;
       lane_written_q <= '0;
+      lane_here_q    <= '0;
     end else if (lane_load_i) begin
       lane_byte_q    <= lane_byte_i;
       lane_set_q     <= lane_set_i;
       lane_written_q <= lane_written_i;
+      lane_here_q    <= lane_here_i;
     end
   end
+
+  assign here_o = lane_here_q;
 
   // ==========================================================================
   // WINDOW SETS
@@ -73,7 +76,7 @@ module kz_cam_bank #(
     logic set_clk_en;
     logic set_clk;
 
-    assign set_ring_wr = ring_wr_i && (ring_set_i == 1'(set));
+    assign set_ring_wr = (ring_wr_i != '0) && (lane_set_q == 1'(set));
     assign set_load_wr = load_wr_i && (load_set_i == 1'(set));
     assign set_clk_en  = set_ring_wr || set_load_wr;
 
@@ -88,19 +91,23 @@ module kz_cam_bank #(
     // this frame has written it, or after it was loaded from the history.
     for (genvar index = 0; index < BANK_BYTES; index++) begin : g_byte
       localparam int unsigned WORD = index / HIST_BYTES;
-      localparam int unsigned LANE = index % HIST_BYTES;
+      localparam int unsigned OFFSET = index % HIST_BYTES;
 
-      logic byte_ring_wr;
+      logic byte_wr0;
+      logic byte_wr1;
       logic byte_load_wr;
 
-      assign byte_ring_wr = set_ring_wr && (ring_index_i == INDEX_W'(index));
+      assign byte_wr0     = set_ring_wr && ring_wr_i[0] && lane_here_q[index];
+      assign byte_wr1     = set_ring_wr && ring_wr_i[1] && ring_next_i[index];
       assign byte_load_wr = set_load_wr && (load_word_i == HIST_WORD_W'(WORD));
 
       always_ff @(posedge set_clk) begin
-        if (byte_ring_wr) begin
-          set_bytes_q[set][index] <= ring_byte_i;
+        if (byte_wr0) begin
+          set_bytes_q[set][index] <= lane_byte_q[0];
+        end else if (byte_wr1) begin
+          set_bytes_q[set][index] <= lane_byte_q[1];
         end else if (byte_load_wr) begin
-          set_bytes_q[set][index] <= load_data_i[8*LANE+:8];
+          set_bytes_q[set][index] <= load_data_i[8*OFFSET+:8];
         end
       end
     end
@@ -109,12 +116,39 @@ module kz_cam_bank #(
   // ==========================================================================
   // COMPARATORS
   // ==========================================================================
+  // Lane 1 sees lane 0's byte at lane 0's index, which is written only at
+  // the end of this cycle. Only bytes written before a lane can start a
+  // match, and lane 1's mask is one longer.
+  logic [     LANES-1:0][BANK_BYTES-1:0] compare_d;
+  logic [     LANES-1:0][BANK_BYTES-1:0] compare_q;
+  logic                                  compare_clk;
+
   for (genvar index = 0; index < BANK_BYTES; index++) begin : g_compare
     logic [7:0] window_byte;
+    logic [7:0] lane1_byte;
 
-    assign window_byte    = lane_set_q ? set_bytes_q[1][index] : set_bytes_q[0][index];
-    assign match_o[index] = compare_en_i && (window_byte == lane_byte_q);
-    assign start_o[index] = match_o[index] && lane_written_q[index];
+    assign window_byte = lane_set_q ? set_bytes_q[1][index] : set_bytes_q[0][index];
+    assign lane1_byte = lane_here_q[index] ? lane_byte_q[0] : window_byte;
+    assign compare_d[0][index] = (window_byte == lane_byte_q[0]) && lane_written_q[index];
+    assign compare_d[1][index] = (lane1_byte == lane_byte_q[1])
+                              && (lane_written_q[index] || lane_here_q[index]);
   end
+
+  kz_icg u_compare_icg (
+      .clk_i    (clk_i),
+      .en_i     (compare_en_i),
+      .test_en_i(1'b0),
+      .clk_o    (compare_clk)
+  );
+
+  always_ff @(posedge compare_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_q <= '0;
+    end else if (compare_en_i) begin
+      compare_q <= compare_d;
+    end
+  end
+
+  assign compare_o = compare_q;
 
 endmodule

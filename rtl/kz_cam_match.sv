@@ -1,4 +1,4 @@
-// Running match vector of the CAM and the greedy token decision, one byte per cycle.
+// Decision stage of the CAM: running match vector and greedy token decisions of both lanes.
 module kz_cam_match
   import kz_pkg::*;
   import kz_cam_pkg::*;
@@ -7,113 +7,275 @@ module kz_cam_match
     parameter int unsigned WINDOW_MAX = BANKS * BANK_BYTES,
     parameter int unsigned INDEX_W = $clog2(WINDOW_MAX)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            valid_i,
-    input  logic           [           7:0] byte_i,
-    input  logic                            first_i,
-    input  logic                            last_i,
-    input  kz_window_e                      window_i,
-    input  logic           [   INDEX_W-1:0] ring_i,
-    input  logic           [     BANKS-1:0] bank_en_i,
-    input  logic           [WINDOW_MAX-1:0] match_i,
-    input  logic           [WINDOW_MAX-1:0] start_i,
-    output kz_cam_tokens_t                  tokens_o,
-    output logic                            pe_load_o,
-    output logic           [WINDOW_MAX-1:0] pe_vector_o,
-    output logic           [   INDEX_W-1:0] pe_ptr_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       valid_i,
+    input  logic                                       lane1_valid_i,
+    input  logic           [     LANES-1:0][      7:0] byte_i,
+    input  logic           [     LANES-1:0]            first_i,
+    input  logic           [     LANES-1:0]            last_i,
+    input  kz_window_e                                 window_i,
+    input  logic           [   INDEX_W-1:0]            ring_i,        // index of lane 0
+    input  logic           [     BANKS-1:0]            bank_en_i,
+    input  logic           [     LANES-1:0][WINDOW_MAX-1:0] compare_i,
+    output kz_cam_tokens_t                             tokens_o,
+    output logic                                       pe_load_o,
+    output logic           [WINDOW_MAX-1:0]            pe_vector_o,
+    output logic           [   INDEX_W-1:0]            pe_ptr_o
 );
 
   localparam logic [LEN_FULL_W-1:0] LEN_MAX = LEN_FULL_W'(MATCH_MAX);
   localparam logic [LEN_FULL_W-1:0] LEN_MIN = LEN_FULL_W'(MATCH_MIN);
 
+  // Literal slots
+  localparam int unsigned AT_P_M2 = 0;
+  localparam int unsigned AT_P_M1 = 1;
+  localparam int unsigned AT_P = 2;
+  localparam int unsigned AT_P_P1 = 3;
+
   // ==========================================================================
-  // WINDOW MASKS
+  // WINDOW
   // ==========================================================================
   logic [WINDOW_MAX-1:0] window_mask;
   logic [   INDEX_W-1:0] window_last;
+  logic [   INDEX_W-1:0] ring_before;
+  logic [   INDEX_W-1:0] ring_after;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_window_mask
     assign window_mask[bank*BANK_BYTES+:BANK_BYTES] = {BANK_BYTES{bank_en_i[bank]}};
   end
 
   assign window_last = INDEX_W'((BANK_BYTES << window_i) - 1);
+  assign ring_before = (ring_i - 1'b1) & window_last;
+  assign ring_after  = (ring_i + 1'b1) & window_last;
+
+  // A match that survives a byte moves up one index, wrapping at the window end.
+  function automatic logic [WINDOW_MAX-1:0] advance(input logic [WINDOW_MAX-1:0] vector,
+                                                    input logic [INDEX_W-1:0] last);
+    return {vector[WINDOW_MAX-2:0], vector[last]};
+  endfunction
 
   // ==========================================================================
-  // MATCH VECTORS
+  // CANDIDATE VECTORS
   // ==========================================================================
-  // Bit j of a vector is the window byte that the latest byte matched, so a
-  // match that survives moves up by one index, wrapping at the window end.
-  logic [WINDOW_MAX-1:0] alive_q;
-  logic [WINDOW_MAX-1:0] start_prev_q;  // restart vector of the byte before
-  logic [WINDOW_MAX-1:0] alive_shift;
-  logic [WINDOW_MAX-1:0] start_prev_shift;
-  logic [WINDOW_MAX-1:0] start_here;
-  logic [WINDOW_MAX-1:0] start_before;
-  logic [WINDOW_MAX-1:0] extend;
-  logic [LEN_FULL_W-1:0] len_q;  // bytes of the pending token, zero when none
-  logic                  pending;
+  // Every outcome of lane 0 is carried through lane 1 in parallel, so lane 1
+  // waits on lane 0's decision only at the final select.
+  logic [WINDOW_MAX-1:0] alive_q;  // pending token through the byte before
+  logic [WINDOW_MAX-1:0] kept_q;   // compare vector of the byte before
+  logic [LEN_FULL_W-1:0] len_q;    // bytes of the pending token, zero when none
+  logic                  token_first_q;
 
-  assign pending          = len_q != '0;
-  assign alive_shift      = {alive_q[WINDOW_MAX-2:0], alive_q[window_last]};
-  assign start_prev_shift = {start_prev_q[WINDOW_MAX-2:0], start_prev_q[window_last]};
+  logic [WINDOW_MAX-1:0] compare0;
+  logic [WINDOW_MAX-1:0] compare1;
+  logic [WINDOW_MAX-1:0] run0;      // V0c
+  logic [WINDOW_MAX-1:0] restart0;  // V0r
+  logic [WINDOW_MAX-1:0] run1;      // X1
+  logic [WINDOW_MAX-1:0] fresh1;    // X2
+  logic [WINDOW_MAX-1:0] restart1;  // X3
 
-  assign start_here       = start_i;
-  assign start_before     = start_prev_shift & match_i;
-  assign extend           = pending ? (alive_shift & match_i) : start_here;
+  assign compare0 = compare_i[0] & window_mask;
+  assign compare1 = compare_i[1] & window_mask;
+  assign run0     = advance(alive_q, window_last) & compare0;
+  assign restart0 = advance(kept_q, window_last) & compare0;
+  assign run1     = advance(run0, window_last) & compare1;
+  assign fresh1   = advance(compare0, window_last) & compare1;
+  assign restart1 = advance(restart0, window_last) & compare1;
+
+  logic run0_any;
+  logic run1_any;
+  logic fresh1_any;
+  logic restart1_any;
+
+  assign run0_any     = |run0;
+  assign run1_any     = |run1;
+  assign fresh1_any   = |fresh1;
+  assign restart1_any = |restart1;
 
   // ==========================================================================
-  // DECISION
+  // DECISIONS
   // ==========================================================================
-  logic                  alive;
-  logic [LEN_FULL_W-1:0] len_next;
-  logic                  stop_alive;
-  logic                  keep;
-  logic                  restart_before;
+  typedef enum logic [1:0] {
+    TOKEN_NONE,     // nothing pending
+    TOKEN_RUN,      // pending token grew through lane 0
+    TOKEN_RESTART,  // restarted at p - 1
+    TOKEN_FRESH     // started at p
+  } kz_cam_token_e;
 
-  assign alive          = |extend;
-  assign len_next       = len_q + 1'b1;
-  assign stop_alive     = alive && ((len_next == LEN_MAX) || last_i);
-  assign keep           = alive && !stop_alive;
-  assign restart_before = !alive && !last_i && (len_q == 6'd2);
+  typedef enum logic [1:0] {
+    NEXT_RUN,
+    NEXT_FRESH,
+    NEXT_RESTART,
+    NEXT_COMPARE
+  } kz_cam_next_e;
 
-  logic [7:0] byte1_q;
-  logic [7:0] byte2_q;
-  logic       first1_q;
-  logic       first2_q;
-  logic       start_first_q;
+  typedef enum logic [1:0] {
+    FOUND_ALIVE,
+    FOUND_RUN,
+    FOUND_RUN1,
+    FOUND_RESTART1
+  } kz_cam_found_e;
+
+  kz_cam_token_e                  token0;
+  logic          [LEN_FULL_W-1:0] len0;
+  logic          [LEN_FULL_W-1:0] len1;
+  logic                           first1;
+  logic                           alive1;
+  kz_cam_next_e                   next_sel;
+  logic          [LEN_FULL_W-1:0] len_d;
+  logic                           token_first_d;
+  kz_cam_found_e                  found;
+  logic          [     7:0]       byte_m2_q;
+  logic          [     7:0]       byte_m1_q;
+  logic                           first_m2_q;
+  logic                           first_m1_q;
 
   always_comb begin
-    tokens_o             = '0;
-    tokens_o.lit_byte    = {byte2_q, byte1_q, byte_i};
-    tokens_o.lit_first   = {first2_q, first1_q, first_i};
-    tokens_o.lit_last    = last_i;
-    tokens_o.match_first = pending ? start_first_q : first_i;
-    pe_load_o            = 1'b0;
+    tokens_o           = '0;
+    tokens_o.lit_byte  = {byte_i[1], byte_i[0], byte_m1_q, byte_m2_q};
+    tokens_o.lit_first = {first_i[1], first_i[0], first_m1_q, first_m2_q};
+    tokens_o.lit_last  = {last_i[1], last_i[0], 2'b00};
+    pe_load_o          = 1'b0;
+    found              = FOUND_ALIVE;
+    token0             = TOKEN_NONE;
+    len0               = first_i[0] ? '0 : len_q;
+    len1               = '0;
+    first1             = 1'b0;
+    alive1             = 1'b0;
+    next_sel           = NEXT_COMPARE;
+    len_d              = '0;
+    token_first_d      = 1'b0;
 
-    if (stop_alive) begin
-      if (len_next >= LEN_MIN) begin
-        tokens_o.match      = 1'b1;
-        tokens_o.len_m3     = LEN_W'(len_next - LEN_MIN);
-        tokens_o.match_last = last_i;
-        pe_load_o           = 1'b1;
-      end else if (len_next == 6'd2) begin
-        tokens_o.lit = 3'b011;
+    // lane 0 at p
+    if (len0 == '0) begin
+      if (last_i[0]) begin
+        tokens_o.lit[AT_P] = 1'b1;
       end else begin
-        tokens_o.lit = 3'b001;
+        token0 = TOKEN_FRESH;
+        len1   = 6'd1;
+        first1 = first_i[0];
       end
-    end else if (!alive) begin
-      if (len_q >= LEN_MIN) begin
-        tokens_o.match  = 1'b1;
-        tokens_o.len_m3 = LEN_W'(len_q - LEN_MIN);
-        tokens_o.lit[0] = last_i;
-        pe_load_o       = 1'b1;
-      end else if (len_q == 6'd2) begin
-        tokens_o.lit = {1'b1, last_i, last_i};
-      end else if (len_q == 6'd1) begin
-        tokens_o.lit = {1'b0, 1'b1, last_i};
+    end else if (run0_any) begin
+      if ((len0 + 1'b1 == LEN_MAX) || last_i[0]) begin
+        if (len0 + 1'b1 >= LEN_MIN) begin
+          tokens_o.match       = 1'b1;
+          tokens_o.len_m3      = LEN_W'(len0 + 1'b1 - LEN_MIN);
+          tokens_o.match_first = token_first_q;
+          tokens_o.match_last  = last_i[0];
+          found                = FOUND_RUN;
+          pe_load_o            = 1'b1;
+        end else begin
+          tokens_o.lit[AT_P_M1] = 1'b1;
+          tokens_o.lit[AT_P]    = 1'b1;
+        end
       end else begin
-        tokens_o.lit = {2'b00, last_i};
+        token0 = TOKEN_RUN;
+        len1   = len0 + 1'b1;
+        first1 = token_first_q;
+      end
+    end else if (len0 >= LEN_MIN) begin
+      tokens_o.match       = 1'b1;
+      tokens_o.len_m3      = LEN_W'(len0 - LEN_MIN);
+      tokens_o.match_first = token_first_q;
+      found                = FOUND_ALIVE;
+      pe_load_o            = 1'b1;
+      if (last_i[0]) begin
+        tokens_o.lit[AT_P] = 1'b1;
+      end else begin
+        token0 = TOKEN_FRESH;
+        len1   = 6'd1;
+        first1 = first_i[0];
+      end
+    end else if (len0 == 6'd2) begin
+      tokens_o.lit[AT_P_M2] = 1'b1;
+      if (last_i[0]) begin
+        tokens_o.lit[AT_P_M1] = 1'b1;
+        tokens_o.lit[AT_P]    = 1'b1;
+      end else begin
+        token0 = TOKEN_RESTART;
+        len1   = 6'd2;
+        first1 = first_m1_q;
+      end
+    end else begin
+      tokens_o.lit[AT_P_M1] = 1'b1;
+      if (last_i[0]) begin
+        tokens_o.lit[AT_P] = 1'b1;
+      end else begin
+        token0 = TOKEN_FRESH;
+        len1   = 6'd1;
+        first1 = first_i[0];
+      end
+    end
+
+    // lane 1 at p + 1
+    unique case (token0)
+      TOKEN_RUN:     alive1 = run1_any;
+      TOKEN_RESTART: alive1 = restart1_any;
+      default:       alive1 = fresh1_any;
+    endcase
+
+    if (lane1_valid_i) begin
+      if (token0 == TOKEN_NONE) begin
+        if (last_i[1]) begin
+          tokens_o.lit[AT_P_P1] = 1'b1;
+        end else begin
+          next_sel      = NEXT_COMPARE;
+          len_d         = 6'd1;
+          token_first_d = first_i[1];
+        end
+      end else if (alive1) begin
+        if ((len1 + 1'b1 == LEN_MAX) || last_i[1]) begin
+          if (len1 + 1'b1 >= LEN_MIN) begin
+            tokens_o.match       = 1'b1;
+            tokens_o.len_m3      = LEN_W'(len1 + 1'b1 - LEN_MIN);
+            tokens_o.match_first = first1;
+            tokens_o.match_last  = last_i[1];
+            found                = (token0 == TOKEN_RUN) ? FOUND_RUN1 : FOUND_RESTART1;
+            pe_load_o            = 1'b1;
+          end else begin
+            tokens_o.lit[AT_P]    = 1'b1;
+            tokens_o.lit[AT_P_P1] = 1'b1;
+          end
+        end else begin
+          unique case (token0)
+            TOKEN_RUN:     next_sel = NEXT_RUN;
+            TOKEN_RESTART: next_sel = NEXT_RESTART;
+            default:       next_sel = NEXT_FRESH;
+          endcase
+          len_d         = len1 + 1'b1;
+          token_first_d = first1;
+        end
+      end else if (len1 >= LEN_MIN) begin
+        tokens_o.match       = 1'b1;
+        tokens_o.len_m3      = LEN_W'(len1 - LEN_MIN);
+        tokens_o.match_first = first1;
+        found                = FOUND_RUN;
+        pe_load_o            = 1'b1;
+        if (last_i[1]) begin
+          tokens_o.lit[AT_P_P1] = 1'b1;
+        end else begin
+          next_sel      = NEXT_COMPARE;
+          len_d         = 6'd1;
+          token_first_d = first_i[1];
+        end
+      end else if (len1 == 6'd2) begin
+        tokens_o.lit[AT_P_M1] = 1'b1;
+        if (last_i[1]) begin
+          tokens_o.lit[AT_P]    = 1'b1;
+          tokens_o.lit[AT_P_P1] = 1'b1;
+        end else begin
+          next_sel      = NEXT_FRESH;
+          len_d         = 6'd2;
+          token_first_d = first_i[0];
+        end
+      end else begin
+        tokens_o.lit[AT_P] = 1'b1;
+        if (last_i[1]) begin
+          tokens_o.lit[AT_P_P1] = 1'b1;
+        end else begin
+          next_sel      = NEXT_COMPARE;
+          len_d         = 6'd1;
+          token_first_d = first_i[1];
+        end
       end
     end
 
@@ -124,34 +286,43 @@ module kz_cam_match
     end
   end
 
-  // A match that died ends at the byte before, found in the vector before
-  // this byte; one that stops alive ends here.
-  assign pe_vector_o = (alive ? extend : alive_q) & window_mask;
-  assign pe_ptr_o    = alive ? ring_i : ((ring_i == '0) ? window_last : ring_i - 1'b1);
+  // ==========================================================================
+  // DISTANCE SELECT
+  // ==========================================================================
+  // The pointer is the index of the match's last byte.
+  always_comb begin
+    unique case (found)
+      FOUND_ALIVE: begin
+        pe_vector_o = alive_q & window_mask;
+        pe_ptr_o    = ring_before;
+      end
+      FOUND_RUN: begin
+        pe_vector_o = run0;
+        pe_ptr_o    = ring_i;
+      end
+      FOUND_RUN1: begin
+        pe_vector_o = run1;
+        pe_ptr_o    = ring_after;
+      end
+      default: begin
+        pe_vector_o = restart1;
+        pe_ptr_o    = ring_after;
+      end
+    endcase
+  end
 
   // ==========================================================================
   // STATE
   // ==========================================================================
   logic [WINDOW_MAX-1:0] alive_d;
-  logic [LEN_FULL_W-1:0] len_d;
-  logic                  start_first_d;
 
   always_comb begin
-    alive_d       = start_here;
-    len_d         = 6'd1;
-    start_first_d = first_i;
-    if (keep) begin
-      alive_d       = extend;
-      len_d         = len_next;
-      start_first_d = pending ? start_first_q : first_i;
-    end else if (stop_alive || last_i) begin
-      alive_d = '0;
-      len_d   = '0;
-    end else if (restart_before) begin
-      alive_d       = start_before;
-      len_d         = 6'd2;
-      start_first_d = first1_q;
-    end
+    unique case (next_sel)
+      NEXT_RUN:     alive_d = run1;
+      NEXT_FRESH:   alive_d = fresh1;
+      NEXT_RESTART: alive_d = restart1;
+      default:      alive_d = compare1;
+    endcase
   end
 
   // Slices of banks outside the window keep their old bits, which the window
@@ -160,7 +331,7 @@ module kz_cam_match
     logic                  vector_en;
     logic                  vector_clk;
     logic [BANK_BYTES-1:0] alive_slice_q;
-    logic [BANK_BYTES-1:0] start_prev_slice_q;
+    logic [BANK_BYTES-1:0] kept_slice_q;
 
     assign vector_en = valid_i && bank_en_i[bank];
 
@@ -173,33 +344,33 @@ module kz_cam_match
 
     always_ff @(posedge vector_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        alive_slice_q      <= '0;
-        start_prev_slice_q <= '0;
+        alive_slice_q <= '0;
+        kept_slice_q  <= '0;
       end else if (vector_en) begin
-        alive_slice_q      <= alive_d[bank*BANK_BYTES+:BANK_BYTES];
-        start_prev_slice_q <= start_here[bank*BANK_BYTES+:BANK_BYTES];
+        alive_slice_q <= alive_d[bank*BANK_BYTES+:BANK_BYTES];
+        kept_slice_q  <= compare1[bank*BANK_BYTES+:BANK_BYTES];
       end
     end
 
-    assign alive_q[bank*BANK_BYTES+:BANK_BYTES]      = alive_slice_q;
-    assign start_prev_q[bank*BANK_BYTES+:BANK_BYTES] = start_prev_slice_q;
+    assign alive_q[bank*BANK_BYTES+:BANK_BYTES] = alive_slice_q;
+    assign kept_q[bank*BANK_BYTES+:BANK_BYTES]  = kept_slice_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       len_q         <= '0;
-      start_first_q <= 1'b0;
-      byte1_q       <= '0;
-      byte2_q       <= '0;
-      first1_q      <= 1'b0;
-      first2_q      <= 1'b0;
+      token_first_q <= 1'b0;
+      byte_m2_q     <= '0;
+      byte_m1_q     <= '0;
+      first_m2_q    <= 1'b0;
+      first_m1_q    <= 1'b0;
     end else if (valid_i) begin
       len_q         <= len_d;
-      start_first_q <= start_first_d;
-      byte1_q       <= byte_i;
-      byte2_q       <= byte1_q;
-      first1_q      <= first_i;
-      first2_q      <= first1_q;
+      token_first_q <= token_first_d;
+      byte_m2_q     <= byte_i[0];
+      byte_m1_q     <= byte_i[1];
+      first_m2_q    <= first_i[0];
+      first_m1_q    <= first_i[1];
     end
   end
 

@@ -1,9 +1,9 @@
-// Output queue of the CAM, taking up to three tokens or one passing beat per cycle.
+// Output queue of the CAM: takes a token bundle or a passing beat, gives out up to two entries a cycle.
 module kz_cam_out
   import kz_pkg::*;
   import kz_cam_pkg::*;
 #(
-    parameter int unsigned DEPTH   = 12,
+    parameter int unsigned DEPTH   = 20,
     parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                        clk_i,
@@ -11,47 +11,58 @@ module kz_cam_out
     input  logic                        valid_i,
     input  kz_cam_stage_t               entry_i,
     input  logic          [ DIST_W-1:0] dist_m1_i,
-    output kz_cam_beat_t                beat_o,
+    output kz_cam_entry_t [  LANES-1:0] head_o,
+    output logic          [  LANES-1:0] head_valid_o,
     output logic                        beat_valid_o,
     input  logic                        beat_ready_i,
     output logic          [COUNT_W-1:0] count_o
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned SOURCES = TOKENS_MAX + 1;  // match, then literals
+  localparam int unsigned SOURCES = SLOTS + 1;  // literal at p - 2, match, other literals
+  localparam int unsigned STEP_W = $clog2(SLOTS + 1);
 
   // ==========================================================================
-  // TOKEN BEATS
+  // SOURCES IN POSITION ORDER
   // ==========================================================================
-  kz_cam_beat_t [SOURCES-1:0] source_beat;
-  logic         [SOURCES-1:0] source_valid;
+  kz_cam_entry_t [SOURCES-1:0] source;
+  logic          [SOURCES-1:0] source_valid;
 
   always_comb begin
-    for (int unsigned source = 0; source < SOURCES; source++) begin
-      source_beat[source]        = '0;
-      source_beat[source].kind   = BEAT_DATA;
-      source_beat[source].stream = entry_i.beat.stream;
+    for (int unsigned index = 0; index < SOURCES; index++) begin
+      source[index]        = '0;
+      source[index].kind   = BEAT_DATA;
+      source[index].stream = entry_i.beat.stream;
     end
 
-    source_valid[0]          = entry_i.tokens.match;
-    source_beat[0].is_match  = 1'b1;
-    source_beat[0].dist_m1   = dist_m1_i;
-    source_beat[0].len_m3    = entry_i.tokens.len_m3;
-    source_beat[0].rec_first = entry_i.tokens.match_first;
-    source_beat[0].rec_last  = entry_i.tokens.match_last;
+    source_valid[0]          = entry_i.tokens.lit[0];
+    source[0].lane.data      = entry_i.tokens.lit_byte[0];
+    source[0].lane.rec_first = entry_i.tokens.lit_first[0];
+    source[0].lane.rec_last  = entry_i.tokens.lit_last[0];
 
-    // literals of the bytes at q - 2, q - 1 and q
-    for (int unsigned source = 1; source < SOURCES; source++) begin
-      source_valid[source]          = entry_i.tokens.lit[SOURCES-1-source];
-      source_beat[source].data      = entry_i.tokens.lit_byte[SOURCES-1-source];
-      source_beat[source].rec_first = entry_i.tokens.lit_first[SOURCES-1-source];
+    source_valid[1]          = entry_i.tokens.match;
+    source[1].lane.is_match  = 1'b1;
+    source[1].lane.dist_m1   = dist_m1_i;
+    source[1].lane.len_m3    = entry_i.tokens.len_m3;
+    source[1].lane.rec_first = entry_i.tokens.match_first;
+    source[1].lane.rec_last  = entry_i.tokens.match_last;
+
+    for (int unsigned slot = 1; slot < SLOTS; slot++) begin
+      source_valid[slot+1]          = entry_i.tokens.lit[slot];
+      source[slot+1].lane.data      = entry_i.tokens.lit_byte[slot];
+      source[slot+1].lane.rec_first = entry_i.tokens.lit_first[slot];
+      source[slot+1].lane.rec_last  = entry_i.tokens.lit_last[slot];
     end
-    source_beat[SOURCES-1].rec_last = entry_i.tokens.lit_last;
 
+    // A passing DATA beat leaves as one entry per byte, OPEN and CLOSE as one.
     if (entry_i.passes) begin
       source_valid = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        source[lane].kind = entry_i.beat.kind;
+        source[lane].lane = entry_i.beat.lane[lane];
+      end
       source_valid[0] = 1'b1;
-      source_beat[0] = entry_i.beat;
+      source_valid[1] = (entry_i.beat.kind == BEAT_DATA) && entry_i.beat.lane_valid[1];
     end
 
     if (!valid_i) begin
@@ -60,16 +71,16 @@ module kz_cam_out
   end
 
   // Present sources are packed into consecutive slots in their order.
-  kz_cam_beat_t [TOKENS_MAX-1:0] slot_beat;
-  logic         [           2:0] slot_count;
+  kz_cam_entry_t [SLOTS-1:0] slot_entry;
+  logic          [STEP_W-1:0] slot_count;
 
   always_comb begin
-    slot_beat  = '0;
+    slot_entry = '0;
     slot_count = '0;
-    for (int unsigned source = 0; source < SOURCES; source++) begin
-      if (source_valid[source] && (slot_count < 3'(TOKENS_MAX))) begin
-        slot_beat[slot_count[1:0]] = source_beat[source];
-        slot_count                 = slot_count + 1'b1;
+    for (int unsigned index = 0; index < SOURCES; index++) begin
+      if (source_valid[index] && (slot_count < STEP_W'(SLOTS))) begin
+        slot_entry[slot_count[1:0]] = source[index];
+        slot_count                  = slot_count + 1'b1;
       end
     end
   end
@@ -77,22 +88,32 @@ module kz_cam_out
   // ==========================================================================
   // QUEUE
   // ==========================================================================
-  kz_cam_beat_t               mem_q    [DEPTH];
-  logic         [  PTR_W-1:0] wr_ptr_q;
-  logic         [  PTR_W-1:0] rd_ptr_q;
-  logic         [COUNT_W-1:0] count_q;
-  logic                       pop;
+  kz_cam_entry_t                 mem_q      [DEPTH];
+  logic          [  PTR_W-1:0] wr_ptr_q;
+  logic          [  PTR_W-1:0] rd_ptr_q;
+  logic          [  PTR_W-1:0] rd_next;
+  logic          [COUNT_W-1:0] count_q;
+  logic          [ STEP_W-1:0] pop_count;
+  logic                        pair;
 
-  function automatic logic [PTR_W-1:0] ptr_add(input logic [PTR_W-1:0] ptr, input logic [2:0] step);
+  function automatic logic [PTR_W-1:0] ptr_add(input logic [PTR_W-1:0] ptr,
+                                               input logic [STEP_W-1:0] step);
     logic [PTR_W:0] sum;
     sum = {1'b0, ptr} + (PTR_W + 1)'(step);
     return (sum >= (PTR_W + 1)'(DEPTH)) ? PTR_W'(sum - (PTR_W + 1)'(DEPTH)) : PTR_W'(sum);
   endfunction
 
-  assign pop          = beat_valid_o && beat_ready_i;
-  assign beat_valid_o = count_q != '0;
-  assign beat_o       = mem_q[rd_ptr_q];
-  assign count_o      = count_q;
+  // Two entries leave together only as two bytes or tokens of one frame.
+  assign rd_next         = ptr_add(rd_ptr_q, STEP_W'(1));
+  assign head_o[0]       = mem_q[rd_ptr_q];
+  assign head_o[1]       = mem_q[rd_next];
+  assign pair            = (count_q >= COUNT_W'(2)) && (head_o[0].kind == BEAT_DATA)
+                        && (head_o[1].kind == BEAT_DATA) && (head_o[0].stream == head_o[1].stream);
+  assign head_valid_o[0] = count_q != '0;
+  assign head_valid_o[1] = pair;
+  assign beat_valid_o    = head_valid_o[0];
+  assign pop_count       = (beat_valid_o && beat_ready_i) ? (pair ? STEP_W'(2) : STEP_W'(1)) : '0;
+  assign count_o         = count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,8 +122,8 @@ module kz_cam_out
       count_q  <= '0;
     end else begin
       wr_ptr_q <= ptr_add(wr_ptr_q, slot_count);
-      rd_ptr_q <= ptr_add(rd_ptr_q, {2'b00, pop});
-      count_q  <= count_q + COUNT_W'(slot_count) - COUNT_W'(pop);
+      rd_ptr_q <= ptr_add(rd_ptr_q, pop_count);
+      count_q  <= count_q + COUNT_W'(slot_count) - COUNT_W'(pop_count);
     end
   end
 
@@ -118,7 +139,7 @@ module kz_cam_out
 
     always_ff @(posedge clk_i) begin
       if (write) begin
-        mem_q[entry] <= slot_beat[offset[1:0]];
+        mem_q[entry] <= slot_entry[offset[1:0]];
       end
     end
   end
