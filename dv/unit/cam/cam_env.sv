@@ -16,7 +16,8 @@ module cam_env #(
   localparam int unsigned QUEUE_BEATS = 1500;  // beats generated ahead of the link
   localparam int unsigned STALL_CYCLES = 20000;  // no output while tokens are due
   localparam int unsigned IDLE_CYCLES = 100;  // drained to power_idle_o
-  localparam int unsigned ERRORS_MAX = 20;
+  localparam int unsigned ERRORS_MAX = 400;
+  localparam int unsigned CASE_MESSAGES = 6;  // errors printed per case or phase
   localparam real RATE_TARGET = 1.9;  // LZSS input bytes per cycle at window 512
   localparam real BANK_SHARE_TARGET = 0.25;  // comparators enabled at window 128
   localparam int unsigned RATE_RECORD = 80;  // record length of the rate runs
@@ -64,9 +65,6 @@ module cam_env #(
   out_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid)
   else fail("beat_valid_o fell before the beat was taken");
-  out_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(out_beat))
-  else fail("beat_o changed before it was taken");
   idle_quiet_a :
   assert property (@(posedge clk) disable iff (!rst_n) power_idle |-> !out_valid)
   else fail("power_idle_o high with a beat on the output");
@@ -180,6 +178,7 @@ module cam_env #(
   longint unsigned cycle;
   int unsigned     reach         [string];  // stimulus features, from the reference coding
   string           current_case;
+  int unsigned     case_messages;
   real             one_stream_rate;
   real             switching_rate;
 
@@ -187,8 +186,14 @@ module cam_env #(
 
   task automatic fail(input string message);
     errors++;
-    $error("%s cycle %0d%s: %s", NAME, cycle, current_case == "" ? "" : {" case ", current_case},
-           message);
+    case_messages++;
+    if (case_messages <= CASE_MESSAGES) begin
+      $error("%s cycle %0d%s: %s", NAME, cycle, current_case == "" ? "" : {" case ", current_case},
+             message);
+    end else if (case_messages == CASE_MESSAGES + 1) begin
+      $error("%s cycle %0d%s: further errors here are counted only", NAME, cycle,
+             current_case == "" ? "" : {" case ", current_case});
+    end
     if (errors >= ERRORS_MAX) begin
       $error("FAIL %s: stopped after %0d errors", NAME, errors);
       $finish;
@@ -479,6 +484,15 @@ module cam_env #(
     return found;
   endfunction
 
+  function automatic bit holds_after(input frame_c frame, ref byte unsigned first[$],
+                                     ref byte unsigned candidate[$], input string key);
+    bit found;
+    frame.bytes = {frame.bytes, first};
+    found = holds(frame, candidate, key);
+    repeat (first.size()) void'(frame.bytes.pop_back());
+    return found;
+  endfunction
+
   // ==========================================================================
   // GENERATOR (INGEST AND TIME-SERIES ENCODER OUTPUT)
   // ==========================================================================
@@ -678,6 +692,7 @@ module cam_env #(
   endtask
 
   function automatic void clear_model();
+    pass_lane = 0;
     beat_queue.delete();
     expected.delete();
     record_streams.delete();
@@ -928,6 +943,49 @@ module cam_env #(
     if (!same) fail($sformatf("expected %s, seen %s", show(want), show(got)));
   endtask
 
+  // RAW and TS bytes are checked lane by lane, so that a beat split or
+  // joined differently from the input is reported and the bytes after it are
+  // still checked in order.
+  int unsigned pass_lane;  // lanes of the front pass beat already seen
+
+  function automatic bit pass_data(input item_c item);
+    return !item.is_record && item.beat.kind == BEAT_DATA;
+  endfunction
+
+  task automatic check_pass_data(input kz_beat_t got);
+    item_c first = expected[0];
+    pass_checked++;
+    if (got.kind !== BEAT_DATA || got.stream !== first.beat.stream || got.info !== first.beat.info
+        || !(got.lane_valid inside {2'b01, 2'b11})) begin
+      fail($sformatf("expected %s, seen %s", show(first.beat), show(got)));
+      void'(expected.pop_front());
+      pass_lane = 0;
+      return;
+    end
+    if (pass_lane != 0 || got.lane_valid !== first.beat.lane_valid) begin
+      fail($sformatf("RAW or TS beat not passed as it came: expected %s from lane %0d, seen %s", show(
+           first.beat), pass_lane, show(got)));
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (got.lane_valid[lane]) begin
+        if (expected.size() == 0 || !pass_data(expected[0]) || expected[0].beat.stream != got.stream) begin
+          fail($sformatf("lane %0d holds a byte where none of stream %0d is due: %s", lane,
+                         got.stream, show(got)));
+          return;
+        end
+        if (got.lane[lane] !== expected[0].beat.lane[pass_lane]) begin
+          fail($sformatf("byte in lane %0d: expected %s, seen %s", lane, show_lane(
+               expected[0].beat.lane[pass_lane]), show_lane(got.lane[lane])));
+        end
+        pass_lane++;
+        if (pass_lane == $countones(expected[0].beat.lane_valid)) begin
+          void'(expected.pop_front());
+          pass_lane = 0;
+        end
+      end
+    end
+  endtask
+
   // A token beat holds one or two tokens of one frame in payload order, and
   // its second token may start the stream's next record.
   task automatic check_beat(input kz_beat_t got);
@@ -937,6 +995,10 @@ module cam_env #(
       return;
     end
     item = expected[0];
+    if (pass_data(item)) begin
+      check_pass_data(got);
+      return;
+    end
     if (!item.is_record) begin
       check_pass(got, item);
       void'(expected.pop_front());
@@ -966,6 +1028,33 @@ module cam_env #(
     if (rst_n && out_valid && out_ready) begin
       out_last_cycle = cycle;
       check_beat(out_beat);
+    end
+  end
+
+  // A held beat must not change in anything the frame builder reads, which
+  // leaves out the content of a lane that is not filled.
+  kz_beat_t held_beat;
+  bit       held;
+
+  function automatic bit same_beat(input kz_beat_t first, input kz_beat_t second);
+    bit same = first.kind === second.kind && first.stream === second.stream
+        && first.info === second.info && first.lane_valid === second.lane_valid;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (first.lane_valid[lane] && first.lane[lane] !== second.lane[lane]) same = 1'b0;
+    end
+    return same;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+    end else begin
+      if (held && !same_beat(held_beat, out_beat)) begin
+        fail($sformatf("beat_o changed before it was taken: %s, then %s", show(held_beat), show(
+             out_beat)));
+      end
+      held      <= out_valid && !out_ready;
+      held_beat <= out_beat;
     end
   end
 
@@ -1029,8 +1118,9 @@ module cam_env #(
   task automatic run_phase(input phase_t setting);
     real rate;
     real share;
-    phase        = setting;
-    current_case = setting.name;
+    phase         = setting;
+    current_case  = setting.name;
+    case_messages = 0;
     start_measure();
     run_generator();
     drain(setting.name);
@@ -1077,6 +1167,7 @@ module cam_env #(
 
   task automatic begin_case(input string name);
     current_case = {name, ", ", phase.name};
+    case_messages = 0;
     case_errors  = errors;
     case_tokens  = tokens_checked;
     case_records = records_sent;
@@ -1233,15 +1324,13 @@ module cam_env #(
       bit          restart = number >= 2;
       int unsigned lead = number % 2;
 
-      source.delete();
-      random_bytes(source, 6);
-      if (restart) begin
-        source.push_back(source[1]);
-        random_bytes(source, 3);
-      end
-      send_record(stream, source);
-
       for (int unsigned attempt = 0; attempt < TRIES; attempt++) begin
+        source.delete();
+        random_bytes(source, 6);
+        if (restart) begin
+          source.push_back(source[1]);
+          random_bytes(source, 3);
+        end
         bytes.delete();
         random_bytes(bytes, lead + 1);
         bytes.push_back(source[0]);
@@ -1254,8 +1343,9 @@ module cam_env #(
           random_bytes(bytes, 3);
         end
         random_bytes(bytes, 2);
-        if (holds(streams[stream].frame, bytes, keys[number])) break;
+        if (holds_after(streams[stream].frame, source, bytes, keys[number])) break;
       end
+      send_record(stream, source);
       send_record(stream, bytes);
     end
     close_frame(stream);
