@@ -1427,7 +1427,8 @@ module cam_env #(
     byte unsigned bytes[$];
 
     begin_case($sformatf("record and segment ends in each lane, window %0d", span));
-    for (int unsigned segments = 0; segments < 2; segments++) begin
+    for (int unsigned round = 0; round < 2; round++) begin
+      bit          segments = round == 1;
       int unsigned length = segments ? TS_RECORD_BYTES_MAX : (span < 31 ? span : 31);
       open_frame(stream, segments ? MODE_TS_LZSS : MODE_LZSS, window, FRAME_LIMIT_MAX);
       for (int unsigned cut = length / 2 - 1; cut <= length / 2; cut++) begin
@@ -1527,10 +1528,13 @@ module cam_env #(
   task automatic case_full_queue();
     phase_t setting = phase;
     int unsigned waits_before;
+    string none[$];
     begin_case("full output queue, long stretches");
-    setting.records = SMALL ? 150 : 300;
+    setting.records = 400;
     setting.modes = 4'b1111;
     setting.windows = 3'b111;
+    setting.limit_min = 256;
+    setting.limit_max = 1024;
     setting.gap_percent = 0;
     setting.stall_percent = 0;
     setting.stretch_max = 0;
@@ -1542,7 +1546,7 @@ module cam_env #(
       begin
         for (int unsigned hold = 0; hold < 3; hold++) begin
           wait (in_started);
-          repeat ($urandom_range(400, 20)) @(posedge clk);
+          repeat ($urandom_range(200, 20)) @(posedge clk);
           waits_before = held_waits;
           hold_output = 1'b1;
           repeat (HOLD_CYCLES) @(posedge clk);
@@ -1554,7 +1558,7 @@ module cam_env #(
         end
       end
     join
-    end_case({});
+    end_case(none);
 
     begin_case("full output queue, random stretches");
     setting.stretch_max = 200;
@@ -1563,7 +1567,7 @@ module cam_env #(
     run_generator();
     drain(current_case);
     if (held_waits == 0) fail("the input was never held back while the output was");
-    end_case({});
+    end_case(none);
   endtask
 
   task automatic run_cases(input phase_t setting);
@@ -1591,7 +1595,7 @@ module cam_env #(
 
   phase_t mixed = '{
       name: "mixed",
-      records: SMALL ? 1500 : 2500,
+      records: SMALL ? 3000 : 5000,
       streams: ALL,
       switch_every: 0,
       run_max: 8,
