@@ -136,7 +136,7 @@ module kz_cam
   logic                           s1_ctx_write;
   logic        [     INDEX_W-1:0] s1_ring_last;
   logic        [       INDEX_W:0] s1_ring_sum;  // position after the beat, before the wrap
-  logic        [       INDEX_W:0] s1_ring_wrapped;
+  logic        [     INDEX_W-1:0] s1_ring_wrapped;
 
   assign s0_index       = ctx_index(s0_beat_q.stream);
   assign s1_index       = ctx_index(s1_beat_q.stream);
@@ -147,7 +147,7 @@ module kz_cam
   assign s1_new_frame   = (s1_ctx.ring == '0) && !s1_ctx.full;
   assign s1_ring_last   = INDEX_W'((BANK_BYTES << s1_ctx.window) - 1);
   assign s1_ring_sum    = (INDEX_W + 1)'(s1_ctx.ring) + (s1_beat_q.lane_valid[1] ? (INDEX_W + 1)'(2) : (INDEX_W + 1)'(1));
-  assign s1_ring_wrapped = s1_ring_sum - {1'b0, s1_ring_last} - 1'b1;
+  assign s1_ring_wrapped = INDEX_W'(s1_ring_sum - {1'b0, s1_ring_last} - 1'b1);
 
   always_comb begin
     s1_ctx_next  = s1_ctx;
@@ -408,6 +408,7 @@ module kz_cam
         .lane_written_i(lane_written[bank*BANK_BYTES+:BANK_BYTES]),
         .lane_here_i   (lane_here[bank*BANK_BYTES+:BANK_BYTES]),
         .compare_en_i  (bank_enable[bank]),
+        .compare_clear_i(s2_lz_q && !bank_enable[bank]),
         .here_o        (here[bank*BANK_BYTES+:BANK_BYTES]),
         .compare_o     (bank_compare[bank]),
         .ring_wr_i     (bank_ring_wr[bank]),
@@ -491,14 +492,15 @@ module kz_cam
     end
   end
 
-  kz_cam_tokens_t                        s3_tokens;
-  logic                                  pe_load;
-  logic           [      WINDOW_MAX-1:0] pe_vector;
-  logic           [         INDEX_W-1:0] pe_ptr;
-  logic           [          DIST_W-1:0] dist_m1;
-  logic           [           LANES-1:0] s3_first;
-  logic           [           LANES-1:0] s3_last;
-  logic           [           LANES-1:0][7:0] s3_bytes;
+  kz_cam_tokens_t                             s3_tokens;
+  logic                                       pe_load;
+  logic                                       pe_choice;
+  logic           [LANES-1:0][WINDOW_MAX-1:0] pe_vector;
+  logic           [LANES-1:0][   INDEX_W-1:0] pe_ptr;
+  logic           [               DIST_W-1:0] dist_m1;
+  logic           [                LANES-1:0] s3_first;
+  logic           [                LANES-1:0] s3_last;
+  logic           [                LANES-1:0][7:0] s3_bytes;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_s3_lane
     assign s3_first[lane] = s3_beat_q.lane[lane].rec_first;
@@ -509,21 +511,22 @@ module kz_cam
   kz_cam_match #(
       .BANK_BYTES(BANK_BYTES)
   ) u_match (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (s3_lz_q),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (s3_lz_q),
       .lane1_valid_i(s3_beat_q.lane_valid[1]),
-      .byte_i      (s3_bytes),
-      .first_i     (s3_first),
-      .last_i      (s3_last),
-      .window_i    (s3_window_q),
-      .ring_i      (s3_ring_q),
-      .bank_en_i   (s3_bank_enable_q),
-      .compare_i   (compare),
-      .tokens_o    (s3_tokens),
-      .pe_load_o   (pe_load),
-      .pe_vector_o (pe_vector),
-      .pe_ptr_o    (pe_ptr)
+      .byte_i       (s3_bytes),
+      .first_i      (s3_first),
+      .last_i       (s3_last),
+      .window_i     (s3_window_q),
+      .ring_i       (s3_ring_q),
+      .bank_en_i    (s3_bank_enable_q),
+      .compare_i    (compare),
+      .tokens_o     (s3_tokens),
+      .pe_load_o    (pe_load),
+      .pe_choice_o  (pe_choice),
+      .pe_vector_o  (pe_vector),
+      .pe_ptr_o     (pe_ptr)
   );
 
   kz_cam_prio #(
@@ -531,7 +534,10 @@ module kz_cam
   ) u_prio (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .capture_i(s3_lz_q),
+      .bank_en_i(s3_bank_enable_q),
       .load_i   (pe_load),
+      .choice_i (pe_choice),
       .vector_i (pe_vector),
       .ptr_i    (pe_ptr),
       .window_i (s3_window_q),

@@ -17,6 +17,7 @@ module kz_cam_bank
     input  logic       [BANK_BYTES-1:0]        lane_written_i,  // written before lane 0
     input  logic       [BANK_BYTES-1:0]        lane_here_i,     // index of lane 0
     input  logic                               compare_en_i,
+    input  logic                               compare_clear_i,  // a beat compares without this bank
     output logic       [BANK_BYTES-1:0]        here_o,
     output logic       [LANES-1:0][BANK_BYTES-1:0] compare_o,
     // window writes of the compared bytes
@@ -134,18 +135,27 @@ module kz_cam_bank
                               && (lane_written_q[index] || lane_here_q[index]);
   end
 
+  // A bank that leaves the window clears its compare registers once and then
+  // stays still, so that the decision stage needs no window mask in its loop.
+  logic compare_dirty_q;
+  logic compare_load;
+
+  assign compare_load = compare_en_i || (compare_clear_i && compare_dirty_q);
+
   kz_icg u_compare_icg (
       .clk_i    (clk_i),
-      .en_i     (compare_en_i),
+      .en_i     (compare_load),
       .test_en_i(1'b0),
       .clk_o    (compare_clk)
   );
 
   always_ff @(posedge compare_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      compare_q <= '0;
-    end else if (compare_en_i) begin
-      compare_q <= compare_d;
+      compare_q       <= '0;
+      compare_dirty_q <= 1'b0;
+    end else if (compare_load) begin
+      compare_q       <= compare_en_i ? compare_d : '0;
+      compare_dirty_q <= compare_en_i;
     end
   end
 

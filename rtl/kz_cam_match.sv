@@ -20,8 +20,9 @@ module kz_cam_match
     input  logic           [     LANES-1:0][WINDOW_MAX-1:0] compare_i,
     output kz_cam_tokens_t                             tokens_o,
     output logic                                       pe_load_o,
-    output logic           [WINDOW_MAX-1:0]            pe_vector_o,
-    output logic           [   INDEX_W-1:0]            pe_ptr_o
+    output logic                                       pe_choice_o,  // the match ends in lane 1
+    output logic           [     LANES-1:0][WINDOW_MAX-1:0] pe_vector_o,
+    output logic           [     LANES-1:0][   INDEX_W-1:0] pe_ptr_o
 );
 
   localparam logic [LEN_FULL_W-1:0] LEN_MAX = LEN_FULL_W'(MATCH_MAX);
@@ -36,14 +37,11 @@ module kz_cam_match
   // ==========================================================================
   // WINDOW
   // ==========================================================================
-  logic [WINDOW_MAX-1:0] window_mask;
+  // Compare registers of banks outside the window hold zeros, so no window
+  // mask is needed here.
   logic [   INDEX_W-1:0] window_last;
   logic [   INDEX_W-1:0] ring_before;
   logic [   INDEX_W-1:0] ring_after;
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_window_mask
-    assign window_mask[bank*BANK_BYTES+:BANK_BYTES] = {BANK_BYTES{bank_en_i[bank]}};
-  end
 
   assign window_last = INDEX_W'((BANK_BYTES << window_i) - 1);
   assign ring_before = (ring_i - 1'b1) & window_last;
@@ -73,8 +71,8 @@ module kz_cam_match
   logic [WINDOW_MAX-1:0] fresh1;    // X2
   logic [WINDOW_MAX-1:0] restart1;  // X3
 
-  assign compare0 = compare_i[0] & window_mask;
-  assign compare1 = compare_i[1] & window_mask;
+  assign compare0 = compare_i[0];
+  assign compare1 = compare_i[1];
   assign run0     = advance(alive_q, window_last) & compare0;
   assign restart0 = advance(kept_q, window_last) & compare0;
   assign run1     = advance(run0, window_last) & compare1;
@@ -287,29 +285,18 @@ module kz_cam_match
   end
 
   // ==========================================================================
-  // DISTANCE SELECT
+  // DISTANCE CANDIDATES
   // ==========================================================================
-  // The pointer is the index of the match's last byte.
-  always_comb begin
-    unique case (found)
-      FOUND_ALIVE: begin
-        pe_vector_o = alive_q & window_mask;
-        pe_ptr_o    = ring_before;
-      end
-      FOUND_RUN: begin
-        pe_vector_o = run0;
-        pe_ptr_o    = ring_i;
-      end
-      FOUND_RUN1: begin
-        pe_vector_o = run1;
-        pe_ptr_o    = ring_after;
-      end
-      default: begin
-        pe_vector_o = restart1;
-        pe_ptr_o    = ring_after;
-      end
-    endcase
-  end
+  // The priority encoder registers both candidates in every cycle and takes
+  // one a cycle later by pe_choice_o, so that the late decision drives one
+  // flop instead of a 512-bit select. A match that ends in lane 0 or dies in
+  // lane 1 comes from V or V0c, one that stops in lane 1 from X1 or X3. The
+  // pointer is the index of the match's last byte.
+  assign pe_vector_o[0] = run0_any ? run0 : alive_q;
+  assign pe_vector_o[1] = run0_any ? run1 : restart1;
+  assign pe_ptr_o[0]    = run0_any ? ring_i : ring_before;
+  assign pe_ptr_o[1]    = ring_after;
+  assign pe_choice_o    = (found == FOUND_RUN1) || (found == FOUND_RESTART1);
 
   // ==========================================================================
   // STATE

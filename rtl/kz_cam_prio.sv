@@ -9,10 +9,13 @@ module kz_cam_prio
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    input  logic                        load_i,
-    input  logic       [WINDOW_MAX-1:0] vector_i,
-    input  logic       [   INDEX_W-1:0] ptr_i,
-    input  kz_window_e                  window_i,
+    input  logic                                 capture_i,  // every beat of the decision stage
+    input  logic       [     BANKS-1:0]            bank_en_i,
+    input  logic                                 load_i,     // the beat decided a match
+    input  logic                                 choice_i,
+    input  logic       [     LANES-1:0][WINDOW_MAX-1:0] vector_i,
+    input  logic       [     LANES-1:0][   INDEX_W-1:0] ptr_i,
+    input  kz_window_e                           window_i,
     output logic       [    DIST_W-1:0] dist_m1_o
 );
 
@@ -22,16 +25,22 @@ module kz_cam_prio
   localparam int unsigned GROUP_W = $clog2(GROUPS);
 
   // ==========================================================================
-  // VECTOR REGISTER
+  // CANDIDATE REGISTERS
   // ==========================================================================
-  // The vector holds the window bytes that the last byte of the match
-  // matched, and ptr is that byte's window index. Bits below ptr are nearer
-  // than every bit at or above it, and the highest bit of each part is the
-  // nearest of that part.
-  logic [WINDOW_MAX-1:0] vector_q;
-  logic [   INDEX_W-1:0] ptr_q;
-  logic [   INDEX_W-1:0] last_q;  // window size less one
-  logic                  stage1_load_q;
+  // Both candidates and their pointers are taken with every beat, and the
+  // choice selects one in the next cycle. A vector holds the window bytes
+  // that the last byte of the match matched, and ptr is that byte's window
+  // index. Bits below ptr are nearer than every bit at or above it, and the
+  // highest bit of each part is the nearest of that part. Slices of banks
+  // outside the window keep old bits, which the window mask hides.
+  logic [     LANES-1:0][WINDOW_MAX-1:0] candidate_q;  // bank slices below
+  logic [     LANES-1:0][   INDEX_W-1:0] candidate_ptr_q;
+  logic                                  choice_q;
+  logic [     BANKS-1:0]                 window_banks_q;
+  logic [   INDEX_W-1:0]                 last_q;  // window size less one
+  logic                                  stage1_load_q;
+  logic [WINDOW_MAX-1:0]                 stage1_vector;
+  logic [   INDEX_W-1:0]                 stage1_ptr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -43,15 +52,52 @@ module kz_cam_prio
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vector_q <= '0;
-      ptr_q    <= '0;
-      last_q   <= '0;
-    end else if (load_i) begin
-      vector_q <= vector_i;
-      ptr_q    <= ptr_i;
-      last_q   <= INDEX_W'((BANK_BYTES << window_i) - 1);
+      candidate_ptr_q <= '0;
+      choice_q        <= 1'b0;
+      window_banks_q  <= '0;
+      last_q          <= '0;
+    end else if (capture_i) begin
+      candidate_ptr_q <= ptr_i;
+      choice_q        <= choice_i;
+      window_banks_q  <= bank_en_i;
+      last_q          <= INDEX_W'((BANK_BYTES << window_i) - 1);
     end
   end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_candidate
+    logic capture_en;
+    logic capture_clk;
+
+    assign capture_en = capture_i && bank_en_i[bank];
+
+    kz_icg u_icg (
+        .clk_i    (clk_i),
+        .en_i     (capture_en),
+        .test_en_i(1'b0),
+        .clk_o    (capture_clk)
+    );
+
+    logic [LANES-1:0][BANK_BYTES-1:0] slice_q;
+
+    always_ff @(posedge capture_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slice_q <= '0;
+      end else if (capture_en) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          slice_q[lane] <= vector_i[lane][bank*BANK_BYTES+:BANK_BYTES];
+        end
+      end
+    end
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign candidate_q[lane][bank*BANK_BYTES+:BANK_BYTES] = slice_q[lane];
+    end
+
+    assign stage1_vector[bank*BANK_BYTES+:BANK_BYTES] =
+        candidate_q[choice_q][bank*BANK_BYTES+:BANK_BYTES] & {BANK_BYTES{window_banks_q[bank]}};
+  end
+
+  assign stage1_ptr = candidate_ptr_q[choice_q];
 
   // ==========================================================================
   // STAGE 1: GROUPS
@@ -72,10 +118,10 @@ module kz_cam_prio
       if (INDEX == WINDOW_MAX - 1) begin : g_top
         assign below = 1'b0;
       end else begin : g_lower
-        assign below = INDEX_W'(INDEX) < ptr_q;
+        assign below = INDEX_W'(INDEX) < stage1_ptr;
       end
-      assign near_bits[bit_index] = vector_q[INDEX] && below;
-      assign far_bits[bit_index]  = vector_q[INDEX] && !below;
+      assign near_bits[bit_index] = stage1_vector[INDEX] && below;
+      assign far_bits[bit_index]  = stage1_vector[INDEX] && !below;
     end
 
     always_comb begin
@@ -115,7 +161,7 @@ module kz_cam_prio
       near_bit_q    <= near_bit_d;
       far_any_q     <= far_any_d;
       far_bit_q     <= far_bit_d;
-      stage2_ptr_q  <= ptr_q;
+      stage2_ptr_q  <= stage1_ptr;
       stage2_last_q <= last_q;
     end
   end
