@@ -561,7 +561,7 @@ module kz_cam
     s3_entry.tokens = s3_tokens;
   end
 
-  assign s3_entry_valid = s3_valid_q && (!s3_lz_q || s3_tokens.match || (s3_tokens.lit != '0));
+  assign s3_entry_valid = s3_valid_q && (!s3_lz_q || (s3_tokens.match != '0) || (s3_tokens.lit != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -155,10 +155,10 @@ module kz_cam_match
     end else if (run0_any) begin
       if ((len0 + 1'b1 == LEN_MAX) || last_i[0]) begin
         if (len0 + 1'b1 >= LEN_MIN) begin
-          tokens_o.match       = 1'b1;
-          tokens_o.len_m3      = LEN_W'(len0 + 1'b1 - LEN_MIN);
-          tokens_o.match_first = token_first_q;
-          tokens_o.match_last  = last_i[0];
+          tokens_o.match[0]       = 1'b1;
+          tokens_o.len_m3[0]      = LEN_W'(len0 + 1'b1 - LEN_MIN);
+          tokens_o.match_first[0] = token_first_q;
+          tokens_o.match_last[0]  = last_i[0];
           found                = FOUND_RUN;
           pe_load_o            = 1'b1;
         end else begin
@@ -171,9 +171,9 @@ module kz_cam_match
         first1 = token_first_q;
       end
     end else if (len0 >= LEN_MIN) begin
-      tokens_o.match       = 1'b1;
-      tokens_o.len_m3      = LEN_W'(len0 - LEN_MIN);
-      tokens_o.match_first = token_first_q;
+      tokens_o.match[0]       = 1'b1;
+      tokens_o.len_m3[0]      = LEN_W'(len0 - LEN_MIN);
+      tokens_o.match_first[0] = token_first_q;
       found                = FOUND_ALIVE;
       pe_load_o            = 1'b1;
       if (last_i[0]) begin
@@ -223,10 +223,10 @@ module kz_cam_match
       end else if (alive1) begin
         if ((len1 + 1'b1 == LEN_MAX) || last_i[1]) begin
           if (len1 + 1'b1 >= LEN_MIN) begin
-            tokens_o.match       = 1'b1;
-            tokens_o.len_m3      = LEN_W'(len1 + 1'b1 - LEN_MIN);
-            tokens_o.match_first = first1;
-            tokens_o.match_last  = last_i[1];
+            tokens_o.match[1]       = 1'b1;
+            tokens_o.len_m3[1]      = LEN_W'(len1 + 1'b1 - LEN_MIN);
+            tokens_o.match_first[1] = first1;
+            tokens_o.match_last[1]  = last_i[1];
             found                = (token0 == TOKEN_RUN) ? FOUND_RUN1 : FOUND_RESTART1;
             pe_load_o            = 1'b1;
           end else begin
@@ -243,9 +243,9 @@ module kz_cam_match
           token_first_d = first1;
         end
       end else if (len1 >= LEN_MIN) begin
-        tokens_o.match       = 1'b1;
-        tokens_o.len_m3      = LEN_W'(len1 - LEN_MIN);
-        tokens_o.match_first = first1;
+        tokens_o.match[1]       = 1'b1;
+        tokens_o.len_m3[1]      = LEN_W'(len1 - LEN_MIN);
+        tokens_o.match_first[1] = first1;
         found                = FOUND_RUN;
         pe_load_o            = 1'b1;
         if (last_i[1]) begin
@@ -278,7 +278,7 @@ module kz_cam_match
     end
 
     if (!valid_i) begin
-      tokens_o.match = 1'b0;
+      tokens_o.match = '0;
       tokens_o.lit   = '0;
       pe_load_o      = 1'b0;
     end

@@ -19,7 +19,7 @@ module kz_cam_out
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned SOURCES = SLOTS + 1;  // literal at p - 2, match, other literals
+  localparam int unsigned SOURCES = SLOTS + LANES;  // literal at p - 2, matches, other literals
   localparam int unsigned STEP_W = $clog2(SLOTS + 1);
 
   // ==========================================================================
@@ -40,18 +40,20 @@ module kz_cam_out
     source[0].lane.rec_first = entry_i.tokens.lit_first[0];
     source[0].lane.rec_last  = entry_i.tokens.lit_last[0];
 
-    source_valid[1]          = entry_i.tokens.match;
-    source[1].lane.is_match  = 1'b1;
-    source[1].lane.dist_m1   = dist_m1_i;
-    source[1].lane.len_m3    = entry_i.tokens.len_m3;
-    source[1].lane.rec_first = entry_i.tokens.match_first;
-    source[1].lane.rec_last  = entry_i.tokens.match_last;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      source_valid[lane+1]          = entry_i.tokens.match[lane];
+      source[lane+1].lane.is_match  = 1'b1;
+      source[lane+1].lane.dist_m1   = dist_m1_i;
+      source[lane+1].lane.len_m3    = entry_i.tokens.len_m3[lane];
+      source[lane+1].lane.rec_first = entry_i.tokens.match_first[lane];
+      source[lane+1].lane.rec_last  = entry_i.tokens.match_last[lane];
+    end
 
     for (int unsigned slot = 1; slot < SLOTS; slot++) begin
-      source_valid[slot+1]          = entry_i.tokens.lit[slot];
-      source[slot+1].lane.data      = entry_i.tokens.lit_byte[slot];
-      source[slot+1].lane.rec_first = entry_i.tokens.lit_first[slot];
-      source[slot+1].lane.rec_last  = entry_i.tokens.lit_last[slot];
+      source_valid[slot+LANES]          = entry_i.tokens.lit[slot];
+      source[slot+LANES].lane.data      = entry_i.tokens.lit_byte[slot];
+      source[slot+LANES].lane.rec_first = entry_i.tokens.lit_first[slot];
+      source[slot+LANES].lane.rec_last  = entry_i.tokens.lit_last[slot];
     end
 
     // A passing DATA beat leaves as one entry per byte, OPEN and CLOSE as one.
@@ -95,6 +97,9 @@ module kz_cam_out
   logic          [COUNT_W-1:0] count_q;
   logic          [ STEP_W-1:0] pop_count;
   logic                        pair;
+  logic                        pair_ready;
+  logic                        held_q;  // the beat was offered and not taken
+  logic                        held_pair_q;
 
   function automatic logic [PTR_W-1:0] ptr_add(input logic [PTR_W-1:0] ptr,
                                                input logic [STEP_W-1:0] step);
@@ -103,12 +108,14 @@ module kz_cam_out
     return (sum >= (PTR_W + 1)'(DEPTH)) ? PTR_W'(sum - (PTR_W + 1)'(DEPTH)) : PTR_W'(sum);
   endfunction
 
-  // Two entries leave together only as two bytes or tokens of one frame.
+  // Two entries leave together only as two bytes or tokens of one frame. A
+  // beat that waits keeps its lanes, even when a second entry arrives.
   assign rd_next         = ptr_add(rd_ptr_q, STEP_W'(1));
   assign head_o[0]       = mem_q[rd_ptr_q];
   assign head_o[1]       = mem_q[rd_next];
-  assign pair            = (count_q >= COUNT_W'(2)) && (head_o[0].kind == BEAT_DATA)
+  assign pair_ready      = (count_q >= COUNT_W'(2)) && (head_o[0].kind == BEAT_DATA)
                         && (head_o[1].kind == BEAT_DATA) && (head_o[0].stream == head_o[1].stream);
+  assign pair            = held_q ? held_pair_q : pair_ready;
   assign head_valid_o[0] = count_q != '0;
   assign head_valid_o[1] = pair;
   assign beat_valid_o    = head_valid_o[0];
@@ -117,13 +124,17 @@ module kz_cam_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
+      wr_ptr_q    <= '0;
+      rd_ptr_q    <= '0;
+      count_q     <= '0;
+      held_q      <= 1'b0;
+      held_pair_q <= 1'b0;
     end else begin
-      wr_ptr_q <= ptr_add(wr_ptr_q, slot_count);
-      rd_ptr_q <= ptr_add(rd_ptr_q, pop_count);
-      count_q  <= count_q + COUNT_W'(slot_count) - COUNT_W'(pop_count);
+      wr_ptr_q    <= ptr_add(wr_ptr_q, slot_count);
+      rd_ptr_q    <= ptr_add(rd_ptr_q, pop_count);
+      count_q     <= count_q + COUNT_W'(slot_count) - COUNT_W'(pop_count);
+      held_q      <= beat_valid_o && !beat_ready_i;
+      held_pair_q <= pair;
     end
   end
 

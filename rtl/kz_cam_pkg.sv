@@ -16,18 +16,19 @@ package kz_cam_pkg;
   } kz_cam_ctx_t;
 
   // Tokens decided by one beat whose lane 0 holds position p: literals of
-  // the bytes at p - 2 to p + 1 (bit 0 for p - 2) and at most one match. In
-  // position order the literal at p - 2 comes first, then the match, then
+  // the bytes at p - 2 to p + 1 (bit 0 for p - 2) and a match decided by
+  // either lane, of which the design allows one. In position order the
+  // literal at p - 2 comes first, then lane 0's match, lane 1's match and
   // the other literals.
   typedef struct packed {
-    logic                  match;
-    logic [LEN_W-1:0]      len_m3;
-    logic                  match_first;
-    logic                  match_last;
-    logic [SLOTS-1:0]      lit;
-    logic [SLOTS-1:0][7:0] lit_byte;
-    logic [SLOTS-1:0]      lit_first;
-    logic [SLOTS-1:0]      lit_last;
+    logic [LANES-1:0]             match;
+    logic [LANES-1:0][LEN_W-1:0]  len_m3;
+    logic [LANES-1:0]             match_first;
+    logic [LANES-1:0]             match_last;
+    logic [SLOTS-1:0]             lit;
+    logic [SLOTS-1:0][7:0]        lit_byte;
+    logic [SLOTS-1:0]             lit_first;
+    logic [SLOTS-1:0]             lit_last;
   } kz_cam_tokens_t;
 
   // One byte or token inside the CAM
