@@ -315,6 +315,8 @@ module kz_cam
   logic                                  active_next;
   logic         [WINDOW_MAX-1:0]         lane_written;
   logic         [WINDOW_MAX-1:0]         lane_here;
+  logic         [WINDOW_MAX-1:0]         lane_next;
+  logic         [   INDEX_W-1:0]         s1_ring_next;
 
   assign active_next = s1_swap ? shadow : active_q;
 
@@ -326,8 +328,13 @@ module kz_cam
   end
   assign lane_written[WINDOW_MAX-1] = s1_ctx.full;
 
+  // Indices of both bytes, for lane 1's view of lane 0's byte and for the
+  // window writes
+  assign s1_ring_next = (INDEX_W'(s1_ctx.ring) + 1'b1) & s1_ring_last;
+
   for (genvar index = 0; index < WINDOW_MAX; index++) begin : g_here
     assign lane_here[index] = INDEX_W'(index) == INDEX_W'(s1_ctx.ring);
+    assign lane_next[index] = INDEX_W'(index) == s1_ring_next;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -360,15 +367,12 @@ module kz_cam
   logic [  INDEX_W-1:0]                s2_last;
   logic [    LANES-1:0][INDEX_W-1:0]   s2_index;
   logic [    LANES-1:0]                s2_write;
-  logic [WINDOW_MAX-1:0]               here;
-  logic [WINDOW_MAX-1:0]               here_next;
 
   assign s2_last     = INDEX_W'((BANK_BYTES << s2_window_q) - 1);
   assign s2_index[0] = s2_ring_q;
   assign s2_index[1] = (s2_ring_q + 1'b1) & s2_last;
   assign s2_write[0] = s2_lz_q;
   assign s2_write[1] = s2_lz_q && s2_beat_q.lane_valid[1];
-  assign here_next   = {here[WINDOW_MAX-2:0], here[s2_last]};
 
   // ==========================================================================
   // BANKS AND HISTORY
@@ -407,12 +411,11 @@ module kz_cam
         .lane_set_i    (active_next),
         .lane_written_i(lane_written[bank*BANK_BYTES+:BANK_BYTES]),
         .lane_here_i   (lane_here[bank*BANK_BYTES+:BANK_BYTES]),
+        .lane_next_i   (lane_next[bank*BANK_BYTES+:BANK_BYTES]),
         .compare_en_i  (bank_enable[bank]),
         .compare_clear_i(s2_lz_q && !bank_enable[bank]),
-        .here_o        (here[bank*BANK_BYTES+:BANK_BYTES]),
         .compare_o     (bank_compare[bank]),
         .ring_wr_i     (bank_ring_wr[bank]),
-        .ring_next_i   (here_next[bank*BANK_BYTES+:BANK_BYTES]),
         .load_wr_i     (hist_load_wr[bank]),
         .load_set_i    (load_set),
         .load_word_i   (hist_load_word[bank]),

@@ -16,13 +16,12 @@ module kz_cam_bank
     input  logic                               lane_set_i,
     input  logic       [BANK_BYTES-1:0]        lane_written_i,  // written before lane 0
     input  logic       [BANK_BYTES-1:0]        lane_here_i,     // index of lane 0
+    input  logic       [BANK_BYTES-1:0]        lane_next_i,     // index of lane 1
     input  logic                               compare_en_i,
     input  logic                               compare_clear_i,  // a beat compares without this bank
-    output logic       [BANK_BYTES-1:0]        here_o,
     output logic       [LANES-1:0][BANK_BYTES-1:0] compare_o,
     // window writes of the compared bytes
     input  logic       [LANES-1:0]             ring_wr_i,
-    input  logic       [BANK_BYTES-1:0]        ring_next_i,     // index of lane 1
     // history word loaded into the shadow set
     input  logic                               load_wr_i,
     input  logic                               load_set_i,
@@ -41,6 +40,7 @@ module kz_cam_bank
   logic                       lane_set_q;
   logic [BANK_BYTES-1:0]      lane_written_q;
   logic [BANK_BYTES-1:0]      lane_here_q;
+  logic [BANK_BYTES-1:0]      lane_next_q;
   logic                       lane_clk;
 
   kz_icg u_lane_icg (
@@ -56,15 +56,15 @@ module kz_cam_bank
       lane_set_q     <= 1'b0;
       lane_written_q <= '0;
       lane_here_q    <= '0;
+      lane_next_q    <= '0;
     end else if (lane_load_i) begin
       lane_byte_q    <= lane_byte_i;
       lane_set_q     <= lane_set_i;
       lane_written_q <= lane_written_i;
       lane_here_q    <= lane_here_i;
+      lane_next_q    <= lane_next_i;
     end
   end
-
-  assign here_o = lane_here_q;
 
   // ==========================================================================
   // WINDOW SETS
@@ -99,7 +99,7 @@ module kz_cam_bank
       logic byte_load_wr;
 
       assign byte_wr0     = set_ring_wr && ring_wr_i[0] && lane_here_q[index];
-      assign byte_wr1     = set_ring_wr && ring_wr_i[1] && ring_next_i[index];
+      assign byte_wr1     = set_ring_wr && ring_wr_i[1] && lane_next_q[index];
       assign byte_load_wr = set_load_wr && (load_word_i == HIST_WORD_W'(WORD));
 
       always_ff @(posedge set_clk) begin
