@@ -136,7 +136,7 @@ module kz_cam
   logic                           s1_ctx_write;
   logic        [     INDEX_W-1:0] s1_ring_last;
   logic        [       INDEX_W:0] s1_ring_sum;  // position after the beat, before the wrap
-  logic        [       INDEX_W:0] s1_ring_wrapped;
+  logic        [     INDEX_W-1:0] s1_ring_wrapped;
 
   assign s0_index       = ctx_index(s0_beat_q.stream);
   assign s1_index       = ctx_index(s1_beat_q.stream);
@@ -147,7 +147,7 @@ module kz_cam
   assign s1_new_frame   = (s1_ctx.ring == '0) && !s1_ctx.full;
   assign s1_ring_last   = INDEX_W'((BANK_BYTES << s1_ctx.window) - 1);
   assign s1_ring_sum    = (INDEX_W + 1)'(s1_ctx.ring) + (s1_beat_q.lane_valid[1] ? (INDEX_W + 1)'(2) : (INDEX_W + 1)'(1));
-  assign s1_ring_wrapped = s1_ring_sum - {1'b0, s1_ring_last} - 1'b1;
+  assign s1_ring_wrapped = INDEX_W'(s1_ring_sum - {1'b0, s1_ring_last} - 1'b1);
 
   always_comb begin
     s1_ctx_next  = s1_ctx;
@@ -315,6 +315,8 @@ module kz_cam
   logic                                  active_next;
   logic         [WINDOW_MAX-1:0]         lane_written;
   logic         [WINDOW_MAX-1:0]         lane_here;
+  logic         [WINDOW_MAX-1:0]         lane_next;
+  logic         [   INDEX_W-1:0]         s1_ring_next;
 
   assign active_next = s1_swap ? shadow : active_q;
 
@@ -326,8 +328,13 @@ module kz_cam
   end
   assign lane_written[WINDOW_MAX-1] = s1_ctx.full;
 
+  // Indices of both bytes, for lane 1's view of lane 0's byte and for the
+  // window writes
+  assign s1_ring_next = (INDEX_W'(s1_ctx.ring) + 1'b1) & s1_ring_last;
+
   for (genvar index = 0; index < WINDOW_MAX; index++) begin : g_here
     assign lane_here[index] = INDEX_W'(index) == INDEX_W'(s1_ctx.ring);
+    assign lane_next[index] = INDEX_W'(index) == s1_ring_next;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -360,15 +367,12 @@ module kz_cam
   logic [  INDEX_W-1:0]                s2_last;
   logic [    LANES-1:0][INDEX_W-1:0]   s2_index;
   logic [    LANES-1:0]                s2_write;
-  logic [WINDOW_MAX-1:0]               here;
-  logic [WINDOW_MAX-1:0]               here_next;
 
   assign s2_last     = INDEX_W'((BANK_BYTES << s2_window_q) - 1);
   assign s2_index[0] = s2_ring_q;
   assign s2_index[1] = (s2_ring_q + 1'b1) & s2_last;
   assign s2_write[0] = s2_lz_q;
   assign s2_write[1] = s2_lz_q && s2_beat_q.lane_valid[1];
-  assign here_next   = {here[WINDOW_MAX-2:0], here[s2_last]};
 
   // ==========================================================================
   // BANKS AND HISTORY
@@ -407,11 +411,11 @@ module kz_cam
         .lane_set_i    (active_next),
         .lane_written_i(lane_written[bank*BANK_BYTES+:BANK_BYTES]),
         .lane_here_i   (lane_here[bank*BANK_BYTES+:BANK_BYTES]),
+        .lane_next_i   (lane_next[bank*BANK_BYTES+:BANK_BYTES]),
         .compare_en_i  (bank_enable[bank]),
-        .here_o        (here[bank*BANK_BYTES+:BANK_BYTES]),
+        .compare_clear_i(s2_lz_q && !bank_enable[bank]),
         .compare_o     (bank_compare[bank]),
         .ring_wr_i     (bank_ring_wr[bank]),
-        .ring_next_i   (here_next[bank*BANK_BYTES+:BANK_BYTES]),
         .load_wr_i     (hist_load_wr[bank]),
         .load_set_i    (load_set),
         .load_word_i   (hist_load_word[bank]),
@@ -491,14 +495,15 @@ module kz_cam
     end
   end
 
-  kz_cam_tokens_t                        s3_tokens;
-  logic                                  pe_load;
-  logic           [      WINDOW_MAX-1:0] pe_vector;
-  logic           [         INDEX_W-1:0] pe_ptr;
-  logic           [          DIST_W-1:0] dist_m1;
-  logic           [           LANES-1:0] s3_first;
-  logic           [           LANES-1:0] s3_last;
-  logic           [           LANES-1:0][7:0] s3_bytes;
+  kz_cam_tokens_t                             s3_tokens;
+  logic                                       pe_load;
+  logic                                       pe_choice;
+  logic           [LANES-1:0][WINDOW_MAX-1:0] pe_vector;
+  logic           [LANES-1:0][   INDEX_W-1:0] pe_ptr;
+  logic           [               DIST_W-1:0] dist_m1;
+  logic           [                LANES-1:0] s3_first;
+  logic           [                LANES-1:0] s3_last;
+  logic           [                LANES-1:0][7:0] s3_bytes;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_s3_lane
     assign s3_first[lane] = s3_beat_q.lane[lane].rec_first;
@@ -509,21 +514,22 @@ module kz_cam
   kz_cam_match #(
       .BANK_BYTES(BANK_BYTES)
   ) u_match (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (s3_lz_q),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (s3_lz_q),
       .lane1_valid_i(s3_beat_q.lane_valid[1]),
-      .byte_i      (s3_bytes),
-      .first_i     (s3_first),
-      .last_i      (s3_last),
-      .window_i    (s3_window_q),
-      .ring_i      (s3_ring_q),
-      .bank_en_i   (s3_bank_enable_q),
-      .compare_i   (compare),
-      .tokens_o    (s3_tokens),
-      .pe_load_o   (pe_load),
-      .pe_vector_o (pe_vector),
-      .pe_ptr_o    (pe_ptr)
+      .byte_i       (s3_bytes),
+      .first_i      (s3_first),
+      .last_i       (s3_last),
+      .window_i     (s3_window_q),
+      .ring_i       (s3_ring_q),
+      .bank_en_i    (s3_bank_enable_q),
+      .compare_i    (compare),
+      .tokens_o     (s3_tokens),
+      .pe_load_o    (pe_load),
+      .pe_choice_o  (pe_choice),
+      .pe_vector_o  (pe_vector),
+      .pe_ptr_o     (pe_ptr)
   );
 
   kz_cam_prio #(
@@ -531,7 +537,10 @@ module kz_cam
   ) u_prio (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .capture_i(s3_lz_q),
+      .bank_en_i(s3_bank_enable_q),
       .load_i   (pe_load),
+      .choice_i (pe_choice),
       .vector_i (pe_vector),
       .ptr_i    (pe_ptr),
       .window_i (s3_window_q),
@@ -555,7 +564,7 @@ module kz_cam
     s3_entry.tokens = s3_tokens;
   end
 
-  assign s3_entry_valid = s3_valid_q && (!s3_lz_q || s3_tokens.match || (s3_tokens.lit != '0));
+  assign s3_entry_valid = s3_valid_q && (!s3_lz_q || (s3_tokens.match != '0) || (s3_tokens.lit != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
