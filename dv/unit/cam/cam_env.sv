@@ -578,6 +578,9 @@ module cam_env #(
         beat_queue.push_back(beat);
       end else begin
         push_pass(beat);
+        if (beat.lane_valid == 2'b01) begin
+          note(reach, $sformatf("one-byte %s beat passed", frame.mode == MODE_RAW ? "RAW" : "TS"));
+        end
       end
     end
 
@@ -1523,6 +1526,40 @@ module cam_env #(
     end_case({"match in the first 3 bytes of a frame", "distance 1 from lane 1"});
   endtask
 
+  // With one stream only, the proof-sized instance takes the modes in turn
+  task automatic open_as(input int unsigned stream, input kz_mode_e mode, input kz_window_e window);
+    if (streams[stream].open && streams[stream].frame.mode != mode) close_frame(stream);
+    if (!streams[stream].open) open_frame(stream, mode, window, FRAME_LIMIT_MAX);
+  endtask
+
+  // RAW and TS records of odd length back to back, between LZSS records of
+  // another stream, so that one-byte beats meet the next record's first beat
+  task automatic case_pass_through(input kz_window_e window);
+    int unsigned  raw = case_stream(21);
+    int unsigned  series = case_stream(22);
+    int unsigned  coded_stream = case_stream(23);
+    byte unsigned bytes[$];
+
+    begin_case($sformatf("RAW and TS beats passed unchanged, window %0d", window_bytes(window)));
+    for (int unsigned record = 0; record < 60; record++) begin
+      open_as(raw, MODE_RAW, window);
+      bytes.delete();
+      random_bytes(bytes, RECORD_MIN + record % 6);
+      send_record(raw, bytes);
+      open_as(series, MODE_TS, window);
+      bytes.delete();
+      random_bytes(bytes, 1 + record % TS_RECORD_BYTES_MAX);
+      send_record(series, bytes);
+      open_as(coded_stream, MODE_LZSS, window);
+      make_content(streams[coded_stream].frame, $urandom_range(40, RECORD_MIN), CONTENT_TEXT, 1'b0, 0,
+                   bytes);
+      send_record(coded_stream, bytes);
+      if (record % 20 == 19) close_all();
+    end
+    close_all();
+    end_case({"one-byte RAW beat passed", "one-byte TS beat passed"});
+  endtask
+
   // The output held low far longer than the queue can cover, with beats
   // offered at the input every cycle
   task automatic case_full_queue();
@@ -1586,6 +1623,7 @@ module cam_env #(
     case_length_limit(WINDOW_128);
     case_record_ends(largest);
     case_frame_start(largest);
+    case_pass_through(largest);
   endtask
 
   // ==========================================================================
