@@ -16,7 +16,7 @@ module cam_env #(
   localparam int unsigned QUEUE_BEATS = 1500;  // beats generated ahead of the link
   localparam int unsigned STALL_CYCLES = 20000;  // no output while tokens are due
   localparam int unsigned IDLE_CYCLES = 100;  // drained to power_idle_o
-  localparam int unsigned ERRORS_MAX = 400;
+  localparam int unsigned ERRORS_MAX = 100_000;
   localparam int unsigned CASE_MESSAGES = 6;  // errors printed per case or phase
   localparam real RATE_TARGET = 1.9;  // LZSS input bytes per cycle at window 512
   localparam real BANK_SHARE_TARGET = 0.25;  // comparators enabled at window 128
@@ -88,7 +88,7 @@ module cam_env #(
     ANNOUNCE_NOISE
   } announce_e;
 
-  // One token of the reference coding
+  // Reference token
   typedef struct {
     int unsigned position;
     int unsigned length;    // 1 for a literal
@@ -108,8 +108,7 @@ module cam_env #(
     int unsigned      copy_distance;  // source distance of the record being copied, 0 for none
   endclass
 
-  // A record item is checked token by token against its reference coding. A
-  // pass item is one beat that must leave unchanged.
+  // Expected output: a record's tokens, or one beat passed as it came
   class item_c;
     bit          is_record;
     kz_beat_t    beat;
@@ -118,7 +117,6 @@ module cam_env #(
     int unsigned length;
     token_t      tokens    [$];
     int unsigned next;
-    string       case_name;
   endclass
 
   typedef struct {
@@ -205,9 +203,7 @@ module cam_env #(
   // ==========================================================================
   // REFERENCE CODING
   // ==========================================================================
-  // Longest run of 3 to 34 equal bytes over every distance 1 to W that stays
-  // in the frame, stopping at the end of the record, nearest first on a tie.
-  // A run below 3 gives a literal.
+  // Longest of 3 to 34 bytes, nearest on a tie, cut at the record end
   function automatic token_t search(input frame_c frame, input int unsigned position,
                                     input int unsigned record_end);
     token_t      token;
@@ -271,7 +267,7 @@ module cam_env #(
     return frame.mode == MODE_TS_LZSS ? "segment" : "record";
   endfunction
 
-  // Index b is a bank boundary, or 0 for the window wrap
+  // Bank boundary or wrap index
   function automatic bit boundary(input int unsigned index);
     return index % BANK_BYTES == 0;
   endfunction
@@ -283,7 +279,7 @@ module cam_env #(
     int unsigned record_end = start + length;
     string       unit = end_name(frame);
 
-    // beats across a bank boundary or the wrap
+    // beats across a boundary
     for (int unsigned offset = 0; offset + 1 < length; offset += 2) begin
       int unsigned index = (start + offset + 1) % window;
       if (boundary(index)) note(keys, $sformatf("beat across index %0d of window %0d", index, window));
@@ -330,6 +326,14 @@ module cam_env #(
                                  (offset + MATCH_MIN) % 2));
           end
         end
+      end
+
+      // A 2-byte failure in lane 0, its failed restart and a record end in
+      // lane 1 give four literals in one cycle
+      if (token.distance == 0 && token.run == 2 && token.position + 4 == record_end
+          && offset % 2 == 0 && number + 3 < tokens.size() && tokens[number+1].distance == 0
+          && tokens[number+2].distance == 0 && tokens[number+3].distance == 0) begin
+        note(keys, $sformatf("four literals after a 2-byte failure at a %s end", unit));
       end
 
       if (token.position + token.length == record_end) begin
@@ -450,7 +454,7 @@ module cam_env #(
     repeat (length) made.push_back(byte'($urandom));
   endfunction
 
-  // Bytes copied from the frame at a distance, after the bytes already made
+  // Copy at a distance
   function automatic void copy_bytes(input frame_c frame, ref byte unsigned made[$],
                                      input int unsigned length, input int unsigned distance);
     byte unsigned copied[$];
@@ -469,7 +473,7 @@ module cam_env #(
     made = {made, copied};
   endfunction
 
-  // Whether a candidate record, put after the frame's bytes, holds a feature
+  // Candidate record check
   function automatic bit holds(input frame_c frame, ref byte unsigned candidate[$],
                                input string key);
     token_t      tokens[$];
@@ -519,7 +523,6 @@ module cam_env #(
     item.is_record = 1'b0;
     item.beat      = beat;
     item.frame     = null;
-    item.case_name = current_case;
     beat_queue.push_back(beat);
     expected.push_back(item);
   endtask
@@ -552,8 +555,7 @@ module cam_env #(
     push_pass(beat);
   endtask
 
-  // A record, or a time-series record's segment, leaves as ceil(n / 2) beats
-  // with the byte at offset i in lane i mod 2.
+  // Record or segment to beats
   task automatic send_data(input int unsigned stream, ref byte unsigned bytes[$]);
     frame_c   frame = streams[stream].frame;
     kz_beat_t beat;
@@ -592,7 +594,6 @@ module cam_env #(
       item.start     = frame.bytes.size();
       item.length    = bytes.size();
       item.next      = 0;
-      item.case_name = current_case;
       frame.bytes    = {frame.bytes, bytes};
       code_record(frame, item.start, item.length, item.tokens);
       record_keys(frame, item.start, item.length, item.tokens, reach);
@@ -847,7 +848,7 @@ module cam_env #(
     return text;
   endfunction
 
-  // Bytes behind the record in window order, for the failure write-up
+  // Frame bytes around a position
   function automatic string window_text(input item_c item, input int unsigned position);
     string text = "";
     int    first = int'(position) - 20;
@@ -989,8 +990,7 @@ module cam_env #(
     end
   endtask
 
-  // A token beat holds one or two tokens of one frame in payload order, and
-  // its second token may start the stream's next record.
+  // Output beat dispatch
   task automatic check_beat(input kz_beat_t got);
     item_c item;
     if (expected.size() == 0) begin
@@ -1119,8 +1119,9 @@ module cam_env #(
   endtask
 
   task automatic run_phase(input phase_t setting);
-    real rate;
-    real share;
+    real         rate;
+    real         share;
+    int unsigned phase_errors = errors;
     phase         = setting;
     current_case  = setting.name;
     case_messages = 0;
@@ -1130,9 +1131,9 @@ module cam_env #(
     bank_count = 1'b0;
     share = bank_cycles == 0 ? 0.0 : real'(bank_sum) / real'(bank_cycles * BANKS);
     rate = real'(in_bytes) / real'(out_last_cycle - in_first_cycle + 1);
-    $display("%s phase %s: %0d bytes in %0d cycles, %.3f B/cycle, %0d input beats held back, %.3f of comparators enabled",
+    $display("%s phase %s: %0d bytes in %0d cycles, %.3f B/cycle, %0d input beats held back, %.3f of comparators enabled, %0d errors",
              NAME, setting.name, in_bytes, out_last_cycle - in_first_cycle + 1, rate, in_waits,
-             share);
+             share, errors - phase_errors);
     if (setting.measure_rate) begin
       $display("%s LZSS input at window 512, %s: %.3f B/cycle, %0d input beats held back after the first (target %.2f B/cycle)",
                NAME, setting.name, rate, in_waits, RATE_TARGET);
@@ -1201,7 +1202,7 @@ module cam_env #(
     return number % STREAM_COUNT;
   endfunction
 
-  // Random records of 4 to 64 bytes until the frame holds at least length bytes
+  // Random filler records
   task automatic fill(input int unsigned stream, input int unsigned length);
     byte unsigned bytes[$];
     while (streams[stream].frame.bytes.size() < length) begin
@@ -1211,8 +1212,7 @@ module cam_env #(
     end
   endtask
 
-  // One-byte last beats of records and segments, ending in a match and in a
-  // literal
+  // One-byte last beats
   task automatic case_one_byte_beats(input kz_window_e window);
     int unsigned  stream = case_stream(3);
     int unsigned  span = window_bytes(window);
@@ -1250,8 +1250,7 @@ module cam_env #(
              });
   endtask
 
-  // Lane 1 matching the byte of lane 0 in the same beat, at the frame start
-  // and later
+  // Distance 1 in each lane
   task automatic case_distance_one(input kz_window_e window);
     int unsigned  stream = case_stream(5);
     byte unsigned bytes[$];
@@ -1283,8 +1282,7 @@ module cam_env #(
              });
   endtask
 
-  // Copies at exactly W starting in each lane, over random bytes that match
-  // nowhere nearer
+  // Distance W in each lane
   task automatic case_distance_window(input kz_window_e window);
     int unsigned  stream = case_stream(7);
     int unsigned  span = window_bytes(window);
@@ -1306,9 +1304,8 @@ module cam_env #(
     end_case({"distance W from lane 0", "distance W from lane 1"});
   endtask
 
-  // A pending 2-byte token that dies, with its second byte in each lane, and
-  // the restart at p-1 that then finds a match, from each lane. The record
-  // "A B C D E" follows "A B x" and, for the restart, "B C D E".
+  // 2-byte failures and restarts at p-1. The record "A B C D E" follows
+  // "A B x" and, for the restart, "B C D E".
   task automatic case_two_byte_failure(input kz_window_e window);
     int unsigned  stream = case_stream(9);
     byte unsigned source[$];
@@ -1317,14 +1314,16 @@ module cam_env #(
         "2-byte failure ending in lane 0",
         "2-byte failure ending in lane 1",
         "restart at p-1 from lane 0",
-        "restart at p-1 from lane 1"
+        "restart at p-1 from lane 1",
+        "four literals after a 2-byte failure at a record end"
     };
 
     begin_case($sformatf("2-byte failure and restart at p-1 in each lane, window %0d",
                          window_bytes(window)));
     open_frame(stream, MODE_LZSS, window, FRAME_LIMIT_MAX);
     foreach (keys[number]) begin
-      bit          restart = number >= 2;
+      bit          restart = number inside {2, 3};
+      bit          short_record = number == 4;
       int unsigned lead = number % 2;
 
       for (int unsigned attempt = 0; attempt < TRIES; attempt++) begin
@@ -1335,17 +1334,19 @@ module cam_env #(
           random_bytes(source, 3);
         end
         bytes.delete();
-        random_bytes(bytes, lead + 1);
+        if (!short_record) random_bytes(bytes, lead + 1);
         bytes.push_back(source[0]);
         bytes.push_back(source[1]);
-        if (restart) begin
+        if (short_record) begin
+          random_bytes(bytes, 2);
+        end else if (restart) begin
           bytes.push_back(source[7]);
           bytes.push_back(source[8]);
           bytes.push_back(source[9]);
         end else begin
           random_bytes(bytes, 3);
         end
-        random_bytes(bytes, 2);
+        if (!short_record) random_bytes(bytes, 2);
         if (holds_after(streams[stream].frame, source, bytes, keys[number])) break;
       end
       send_record(stream, source);
@@ -1355,8 +1356,7 @@ module cam_env #(
     end_case(keys);
   endtask
 
-  // Record Q A x A B C Q A B C of the design review: literal Q at 6, then the
-  // match restarted at 7 reaches 3 bytes at the record end in lane 1.
+  // DR-17 record Q A x A B C Q A B C
   task automatic case_review(input kz_window_e window);
     int unsigned  stream = case_stream(11);
     byte unsigned symbols[$];
@@ -1373,7 +1373,7 @@ module cam_env #(
               symbols[1], symbols[3], symbols[4]};
     send_record(stream, bytes);
 
-    // The reference must give the answer worked out in the review
+    // Literal at 6 and match d 4 len 3 at 7, as the review worked it out
     item = expected[$];
     if (item.tokens.size() != 8 || item.tokens[6].distance != 0 || item.tokens[6].position != 6
         || item.tokens[7].position != 7 || item.tokens[7].distance != 4
@@ -1381,7 +1381,7 @@ module cam_env #(
       fail($sformatf("reference coding of the review's record is%s", record_tokens(item)));
     end
 
-    // The same shape later in the frame, and one byte later in the record
+    // same shape later in the frame and record
     for (int unsigned lead = 0; lead < 2; lead++) begin
       byte unsigned record[$];
       symbols.delete();
@@ -1401,7 +1401,7 @@ module cam_env #(
              });
   endtask
 
-  // Matches stopped at 34 bytes with their last byte in each lane
+  // Length-34 stops in each lane
   task automatic case_length_limit(input kz_window_e window);
     int unsigned  stream = case_stream(13);
     int unsigned  distance = window_bytes(window) < 40 ? window_bytes(window) : 40;
@@ -1421,8 +1421,7 @@ module cam_env #(
     end_case({"length 34 ending in lane 0", "length 34 ending in lane 1"});
   endtask
 
-  // Copies that run on into the next record or segment, so that the match is
-  // cut at the end, which falls in each lane
+  // Record and segment ends in each lane
   task automatic case_record_ends(input kz_window_e window);
     int unsigned  stream = case_stream(15);
     int unsigned  span = window_bytes(window);
@@ -1443,7 +1442,7 @@ module cam_env #(
         bytes = source[cut:length-1];
         send_record(stream, bytes);
 
-        // the end of a record by a literal, in each lane
+        // literal at the end
         bytes.delete();
         random_bytes(bytes, cut);
         send_record(stream, bytes);
@@ -1462,8 +1461,7 @@ module cam_env #(
              });
   endtask
 
-  // Beats across every bank boundary of the window and across the wrap, and
-  // matches whose bytes and sources cross them
+  // Window wrap and bank straddles
   task automatic case_window_wrap(input kz_window_e window);
     int unsigned  stream = case_stream(17);
     int unsigned  span = window_bytes(window);
@@ -1526,14 +1524,13 @@ module cam_env #(
     end_case({"match in the first 3 bytes of a frame", "distance 1 from lane 1"});
   endtask
 
-  // With one stream only, the proof-sized instance takes the modes in turn
+  // Frame of a given mode
   task automatic open_as(input int unsigned stream, input kz_mode_e mode, input kz_window_e window);
     if (streams[stream].open && streams[stream].frame.mode != mode) close_frame(stream);
     if (!streams[stream].open) open_frame(stream, mode, window, FRAME_LIMIT_MAX);
   endtask
 
-  // RAW and TS records of odd length back to back, between LZSS records of
-  // another stream, so that one-byte beats meet the next record's first beat
+  // RAW and TS pass-through
   task automatic case_pass_through(input kz_window_e window);
     int unsigned  raw = case_stream(21);
     int unsigned  series = case_stream(22);
@@ -1560,8 +1557,7 @@ module cam_env #(
     end_case({"one-byte RAW beat passed", "one-byte TS beat passed"});
   endtask
 
-  // The output held low far longer than the queue can cover, with beats
-  // offered at the input every cycle
+  // Full output queue
   task automatic case_full_queue();
     phase_t setting = phase;
     int unsigned waits_before;
@@ -1846,7 +1842,7 @@ module cam_env #(
     rst_n = 1'b1;
     @(posedge clk);
 
-    // directed cases with beats every cycle, then with gaps and stalls
+    // directed cases
     run_cases(steady);
     uneven               = steady;
     uneven.name          = "gaps, stalls and a noisy announce";
@@ -1868,7 +1864,7 @@ module cam_env #(
       run_phase(rate_switching);
     end
 
-    // reset in mid-traffic, then a fresh run
+    // reset in traffic
     phase = mixed;
     fork
       run_generator();
@@ -1884,9 +1880,9 @@ module cam_env #(
     run_phase(mixed);
 
     $display(
-        "%s: %0d cases, %0d frames, %0d tokens (%0d matches, longest %0d, %0d at distance W, %0d nearest of a tie, %0d cut at a record end), %0d beats passed",
+        "%s: %0d cases, %0d frames, %0d tokens (%0d matches, longest %0d, %0d at distance W, %0d nearest of a tie, %0d cut at a record end), %0d beats passed, %0d reset in traffic",
         NAME, cases_run, frames_checked, tokens_checked, matches_checked, match_length_max,
-        matches_at_window, ties_seen, cuts_seen, pass_checked);
+        matches_at_window, ties_seen, cuts_seen, pass_checked, resets);
     foreach (reach[key]) $display("%s reached %s: %0d", NAME, key, reach[key]);
     if (match_length_max != MATCH_MAX || matches_at_window == 0 || ties_seen == 0 || cuts_seen == 0) begin
       fail("a required case was not reached");
