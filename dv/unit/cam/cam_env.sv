@@ -61,6 +61,28 @@ module cam_env #(
       .power_idle_o(power_idle)
   );
 
+  int unsigned choice_failures;
+
+  if (SMALL) begin : g_choice
+    kz_cam_choice_chk #(
+        .BANK_BYTES(BANK_BYTES),
+        .HISTORY   (1024),
+        .SYMBOL_W  (8)
+    ) u_choice_chk (
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .beat_i      (in_beat),
+        .beat_valid_i(in_valid),
+        .beat_ready_o(in_ready),
+        .beat_o      (out_beat),
+        .beat_valid_o(out_valid),
+        .beat_ready_i(out_ready),
+        .failures_o  (choice_failures)
+    );
+  end else begin : g_no_choice
+    assign choice_failures = 0;
+  end
+
   // Output handshake
   out_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid)
@@ -180,7 +202,7 @@ module cam_env #(
   real             one_stream_rate;
   real             switching_rate;
 
-  assign errors_o = errors;
+  assign errors_o = errors + choice_failures;
 
   task automatic fail(input string message);
     errors++;

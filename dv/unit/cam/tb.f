@@ -11,5 +11,6 @@ rtl/kz_cam_out.sv
 rtl/kz_cam.sv
 rtl/sva/kz_fifo_chk.sv
 rtl/sva/kz_cam_chk.sv
+dv/formal/cam/kz_cam_choice_chk.sv
 dv/unit/cam/cam_env.sv
 dv/unit/cam/tb.sv

@@ -29,9 +29,9 @@ module tb;
     wait (full_done === 1'b1 && small_done === 1'b1);
     if (full_errors == 0 && small_errors == 0) begin
       $display(
-          "PASS cam: %0d cases and %0d tokens at full size, %0d cases and %0d tokens at the proof size, LZSS input at window 512 %.3f B/cycle on one stream and %.3f switching",
+          "PASS cam: %0d cases and %0d tokens at full size, %0d cases and %0d tokens at the proof size (%0d through the choice checker), LZSS input at window 512 %.3f B/cycle on one stream and %.3f switching",
           u_full.cases_run, u_full.tokens_checked, u_small.cases_run, u_small.tokens_checked,
-          u_full.one_stream_rate, u_full.switching_rate);
+          u_small.g_choice.u_choice_chk.tokens, u_full.one_stream_rate, u_full.switching_rate);
     end else begin
       $error("FAIL cam: %0d errors at full size, %0d at the proof size", full_errors,
              small_errors);
