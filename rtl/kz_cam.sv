@@ -138,14 +138,14 @@ module kz_cam
   logic        [       INDEX_W:0] s1_ring_sum;  // position after the beat, before the wrap
   logic        [     INDEX_W-1:0] s1_ring_wrapped;
 
-  assign s0_index       = ctx_index(s0_beat_q.stream);
-  assign s1_index       = ctx_index(s1_beat_q.stream);
+  assign s0_index = ctx_index(s0_beat_q.stream);
+  assign s1_index = ctx_index(s1_beat_q.stream);
   assign announce_index = ctx_index(announce_q.stream);
-  assign announce_ctx   = ctx_q[announce_index];
-  assign s1_data        = s1_valid_q && (s1_beat_q.kind == BEAT_DATA);
-  assign s1_lz          = s1_data && is_lzss(s1_ctx.mode);
-  assign s1_new_frame   = (s1_ctx.ring == '0) && !s1_ctx.full;
-  assign s1_ring_last   = INDEX_W'((BANK_BYTES << s1_ctx.window) - 1);
+  assign announce_ctx = ctx_q[announce_index];
+  assign s1_data = s1_valid_q && (s1_beat_q.kind == BEAT_DATA);
+  assign s1_lz = s1_data && is_lzss(s1_ctx.mode);
+  assign s1_new_frame = (s1_ctx.ring == '0) && !s1_ctx.full;
+  assign s1_ring_last = INDEX_W'((BANK_BYTES << s1_ctx.window) - 1);
   assign s1_ring_sum    = (INDEX_W + 1)'(s1_ctx.ring) + (s1_beat_q.lane_valid[1] ? (INDEX_W + 1)'(2) : (INDEX_W + 1)'(1));
   assign s1_ring_wrapped = INDEX_W'(s1_ring_sum - {1'b0, s1_ring_last} - 1'b1);
 
@@ -304,19 +304,19 @@ module kz_cam
   // Lane 0 compares position p and lane 1 position p + 1. Both bytes are
   // written into the window at the end of the stage, at any bank straddle or
   // window wrap.
-  logic                                  s2_valid_q;
-  logic                                  s2_lz_q;
-  kz_cam_beat_t                          s2_beat_q;
-  logic         [   INDEX_W-1:0]         s2_ring_q;
-  kz_window_e                            s2_window_q;
-  logic         [     BANKS-1:0]         bank_enable_q;
-  logic         [     BANKS-1:0]         bank_enable;
-  logic         [     BANKS-1:0]         lane_load;
-  logic                                  active_next;
-  logic         [WINDOW_MAX-1:0]         lane_written;
-  logic         [WINDOW_MAX-1:0]         lane_here;
-  logic         [WINDOW_MAX-1:0]         lane_next;
-  logic         [   INDEX_W-1:0]         s1_ring_next;
+  logic                          s2_valid_q;
+  logic                          s2_lz_q;
+  kz_cam_beat_t                  s2_beat_q;
+  logic         [   INDEX_W-1:0] s2_ring_q;
+  kz_window_e                    s2_window_q;
+  logic         [     BANKS-1:0] bank_enable_q;
+  logic         [     BANKS-1:0] bank_enable;
+  logic         [     BANKS-1:0] lane_load;
+  logic                          active_next;
+  logic         [WINDOW_MAX-1:0] lane_written;
+  logic         [WINDOW_MAX-1:0] lane_here;
+  logic         [WINDOW_MAX-1:0] lane_next;
+  logic         [   INDEX_W-1:0] s1_ring_next;
 
   assign active_next = s1_swap ? shadow : active_q;
 
@@ -364,9 +364,9 @@ module kz_cam
   assign bank_enable = bank_enable_q;
 
   // Window indices of both bytes
-  logic [  INDEX_W-1:0]                s2_last;
-  logic [    LANES-1:0][INDEX_W-1:0]   s2_index;
-  logic [    LANES-1:0]                s2_write;
+  logic [INDEX_W-1:0]              s2_last;
+  logic [  LANES-1:0][INDEX_W-1:0] s2_index;
+  logic [  LANES-1:0]              s2_write;
 
   assign s2_last     = INDEX_W'((BANK_BYTES << s2_window_q) - 1);
   assign s2_index[0] = s2_ring_q;
@@ -377,13 +377,13 @@ module kz_cam
   // ==========================================================================
   // BANKS AND HISTORY
   // ==========================================================================
-  logic [       BANKS-1:0][LANES-1:0][BANK_BYTES-1:0] bank_compare;
-  logic [       BANKS-1:0][     LANES-1:0]            bank_ring_wr;
-  logic [       BANKS-1:0]                            hist_load_wr;
-  logic [       BANKS-1:0][ HIST_WORD_W-1:0]          hist_load_word;
-  logic [       BANKS-1:0][8*HIST_BYTES-1:0]          hist_load_data;
+  logic [BANKS-1:0][       LANES-1:0][BANK_BYTES-1:0] bank_compare;
+  logic [BANKS-1:0][       LANES-1:0]                 bank_ring_wr;
+  logic [BANKS-1:0]                                   hist_load_wr;
+  logic [BANKS-1:0][ HIST_WORD_W-1:0]                 hist_load_word;
+  logic [BANKS-1:0][8*HIST_BYTES-1:0]                 hist_load_data;
   logic                                               hist_idle;
-  logic [       LANES-1:0][7:0]                       s1_bytes;
+  logic [LANES-1:0][             7:0]                 s1_bytes;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_byte
     assign s1_bytes[lane] = s1_beat_q.lane[lane].data;
@@ -404,22 +404,22 @@ module kz_cam
         .BANK_BYTES(BANK_BYTES),
         .HIST_BYTES(HIST_BYTES)
     ) u_bank (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .lane_load_i   (lane_load[bank]),
-        .lane_byte_i   (s1_bytes),
-        .lane_set_i    (active_next),
-        .lane_written_i(lane_written[bank*BANK_BYTES+:BANK_BYTES]),
-        .lane_here_i   (lane_here[bank*BANK_BYTES+:BANK_BYTES]),
-        .lane_next_i   (lane_next[bank*BANK_BYTES+:BANK_BYTES]),
-        .compare_en_i  (bank_enable[bank]),
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .lane_load_i    (lane_load[bank]),
+        .lane_byte_i    (s1_bytes),
+        .lane_set_i     (active_next),
+        .lane_written_i (lane_written[bank*BANK_BYTES+:BANK_BYTES]),
+        .lane_here_i    (lane_here[bank*BANK_BYTES+:BANK_BYTES]),
+        .lane_next_i    (lane_next[bank*BANK_BYTES+:BANK_BYTES]),
+        .compare_en_i   (bank_enable[bank]),
         .compare_clear_i(s2_lz_q && !bank_enable[bank]),
-        .compare_o     (bank_compare[bank]),
-        .ring_wr_i     (bank_ring_wr[bank]),
-        .load_wr_i     (hist_load_wr[bank]),
-        .load_set_i    (load_set),
-        .load_word_i   (hist_load_word[bank]),
-        .load_data_i   (hist_load_data[bank])
+        .compare_o      (bank_compare[bank]),
+        .ring_wr_i      (bank_ring_wr[bank]),
+        .load_wr_i      (hist_load_wr[bank]),
+        .load_set_i     (load_set),
+        .load_word_i    (hist_load_word[bank]),
+        .load_data_i    (hist_load_data[bank])
     );
   end
 
@@ -457,13 +457,13 @@ module kz_cam
   // ==========================================================================
   // DECISION STAGE AND PRIORITY ENCODER
   // ==========================================================================
-  logic                               s3_valid_q;
-  logic                               s3_lz_q;
-  kz_cam_beat_t                       s3_beat_q;
-  logic           [      INDEX_W-1:0] s3_ring_q;
-  kz_window_e                         s3_window_q;
-  logic           [        BANKS-1:0] s3_bank_enable_q;
-  logic           [LANES-1:0][WINDOW_MAX-1:0] compare;
+  logic                                       s3_valid_q;
+  logic                                       s3_lz_q;
+  kz_cam_beat_t                               s3_beat_q;
+  logic         [INDEX_W-1:0]                 s3_ring_q;
+  kz_window_e                                 s3_window_q;
+  logic         [  BANKS-1:0]                 s3_bank_enable_q;
+  logic         [  LANES-1:0][WINDOW_MAX-1:0] compare;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -495,15 +495,15 @@ module kz_cam
     end
   end
 
-  kz_cam_tokens_t                             s3_tokens;
-  logic                                       pe_load;
-  logic                                       pe_choice;
-  logic           [LANES-1:0][WINDOW_MAX-1:0] pe_vector;
-  logic           [LANES-1:0][   INDEX_W-1:0] pe_ptr;
-  logic           [               DIST_W-1:0] dist_m1;
-  logic           [                LANES-1:0] s3_first;
-  logic           [                LANES-1:0] s3_last;
-  logic           [                LANES-1:0][7:0] s3_bytes;
+  kz_cam_tokens_t                              s3_tokens;
+  logic                                        pe_load;
+  logic                                        pe_choice;
+  logic           [ LANES-1:0][WINDOW_MAX-1:0] pe_vector;
+  logic           [ LANES-1:0][   INDEX_W-1:0] pe_ptr;
+  logic           [DIST_W-1:0]                 dist_m1;
+  logic           [ LANES-1:0]                 s3_first;
+  logic           [ LANES-1:0]                 s3_last;
+  logic           [ LANES-1:0][           7:0] s3_bytes;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_s3_lane
     assign s3_first[lane] = s3_beat_q.lane[lane].rec_first;
@@ -597,13 +597,13 @@ module kz_cam
   // ==========================================================================
   // OUTPUT QUEUE
   // ==========================================================================
-  kz_cam_entry_t [       LANES-1:0] out_head;
-  logic          [       LANES-1:0] out_head_valid;
-  logic                             out_valid;
-  logic                             out_info;
-  logic                             info_valid;
-  logic          [INFO_COUNT_W-1:0] info_count;
-  kz_frame_info_t                   info_head;
+  kz_cam_entry_t  [       LANES-1:0] out_head;
+  logic           [       LANES-1:0] out_head_valid;
+  logic                              out_valid;
+  logic                              out_info;
+  logic                              info_valid;
+  logic           [INFO_COUNT_W-1:0] info_count;
+  kz_frame_info_t                    info_head;
 
   kz_cam_out #(
       .DEPTH(OUT_DEPTH)

@@ -8,25 +8,25 @@ module kz_cam_bank
         BANK_BYTES / HIST_BYTES
     ) : 1
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // compare lanes, loaded in the cycle before the bank compares
-    input  logic                               lane_load_i,
-    input  logic       [LANES-1:0][       7:0] lane_byte_i,
-    input  logic                               lane_set_i,
-    input  logic       [BANK_BYTES-1:0]        lane_written_i,  // written before lane 0
-    input  logic       [BANK_BYTES-1:0]        lane_here_i,     // index of lane 0
-    input  logic       [BANK_BYTES-1:0]        lane_next_i,     // index of lane 1
-    input  logic                               compare_en_i,
-    input  logic                               compare_clear_i,  // a beat compares without this bank
-    output logic       [LANES-1:0][BANK_BYTES-1:0] compare_o,
+    input logic lane_load_i,
+    input logic [LANES-1:0][7:0] lane_byte_i,
+    input logic lane_set_i,
+    input logic [BANK_BYTES-1:0] lane_written_i,  // written before lane 0
+    input logic [BANK_BYTES-1:0] lane_here_i,  // index of lane 0
+    input logic [BANK_BYTES-1:0] lane_next_i,  // index of lane 1
+    input logic compare_en_i,
+    input logic compare_clear_i,  // a beat compares without this bank
+    output logic [LANES-1:0][BANK_BYTES-1:0] compare_o,
     // window writes of the compared bytes
-    input  logic       [LANES-1:0]             ring_wr_i,
+    input logic [LANES-1:0] ring_wr_i,
     // history word loaded into the shadow set
-    input  logic                               load_wr_i,
-    input  logic                               load_set_i,
-    input  logic       [HIST_WORD_W-1:0]       load_word_i,
-    input  logic       [8*HIST_BYTES-1:0]      load_data_i
+    input logic load_wr_i,
+    input logic load_set_i,
+    input logic [HIST_WORD_W-1:0] load_word_i,
+    input logic [8*HIST_BYTES-1:0] load_data_i
 );
 
   localparam int unsigned SETS = 2;
@@ -120,9 +120,9 @@ module kz_cam_bank
   // Lane 1 sees lane 0's byte at lane 0's index, which is written only at
   // the end of this cycle. Only bytes written before a lane can start a
   // match, and lane 1's mask is one longer.
-  logic [     LANES-1:0][BANK_BYTES-1:0] compare_d;
-  logic [     LANES-1:0][BANK_BYTES-1:0] compare_q;
-  logic                                  compare_clk;
+  logic [LANES-1:0][BANK_BYTES-1:0] compare_d;
+  logic [LANES-1:0][BANK_BYTES-1:0] compare_q;
+  logic                             compare_clk;
 
   for (genvar index = 0; index < BANK_BYTES; index++) begin : g_compare
     logic [7:0] window_byte;

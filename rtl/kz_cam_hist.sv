@@ -57,24 +57,24 @@ module kz_cam_hist
   // ==========================================================================
   // PARTIAL WORD
   // ==========================================================================
-  logic [ HIST_BYTES-1:0][7:0] acc_data_q;
-  logic [ HIST_BYTES-1:0]      acc_mask_q;
-  logic [      CTX_W-1:0]      acc_stream_q;
-  logic [     BANK_W-1:0]      acc_bank_q;
-  logic [HIST_WORD_W-1:0]      acc_word_q;
+  logic [ HIST_BYTES-1:0][              7:0] acc_data_q;
+  logic [ HIST_BYTES-1:0]                    acc_mask_q;
+  logic [      CTX_W-1:0]                    acc_stream_q;
+  logic [     BANK_W-1:0]                    acc_bank_q;
+  logic [HIST_WORD_W-1:0]                    acc_word_q;
 
-  logic [     LANES-1:0][     BANK_W-1:0] byte_bank;
-  logic [     LANES-1:0][HIST_WORD_W-1:0] byte_word;
-  logic [     LANES-1:0][   WORD_OFFSET_W-1:0] byte_offset;
-  logic [     LANES-1:0]                  byte_closes;  // last byte of its word
+  logic [      LANES-1:0][       BANK_W-1:0] byte_bank;
+  logic [      LANES-1:0][  HIST_WORD_W-1:0] byte_word;
+  logic [      LANES-1:0][WORD_OFFSET_W-1:0] byte_offset;
+  logic [      LANES-1:0]                    byte_closes;  // last byte of its word
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_byte
     assign byte_bank[lane] = BANK_W'(byte_index_i[lane] >> BANK_INDEX_W);
-    assign byte_word[lane] = HIST_WORD_W'((byte_index_i[lane] & INDEX_W'(BANK_BYTES - 1))
-                                          >> $clog2(HIST_BYTES));
+    assign byte_word[lane] = HIST_WORD_W'((byte_index_i[lane] & INDEX_W'(BANK_BYTES - 1)) >> $clog2(
+        HIST_BYTES
+    ));
     assign byte_offset[lane] = WORD_OFFSET_W'(byte_index_i[lane] & INDEX_W'(HIST_BYTES - 1));
-    assign byte_closes[lane] = byte_valid_i[lane]
-                            && (32'(byte_offset[lane]) == HIST_BYTES - 1);
+    assign byte_closes[lane] = byte_valid_i[lane] && (32'(byte_offset[lane]) == HIST_BYTES - 1);
   end
 
   // A word is written when its last byte arrives, and a partial word when the
@@ -82,16 +82,16 @@ module kz_cam_hist
   // write. The bytes below were written before, so they are not masked in.
   // Lane 0 can close a word while lane 1 opens the next one, and a flush in
   // the same cycle then writes that one too.
-  logic [HIST_BYTES-1:0][7:0] acc_data_d;
-  logic [HIST_BYTES-1:0]      acc_mask_d;
-  logic [     CTX_W-1:0]      acc_stream_d;
-  logic [    BANK_W-1:0]      acc_bank_d;
-  logic [HIST_WORD_W-1:0]     acc_word_d;
-  logic                       closed_valid;
-  logic [    BANK_W-1:0]      closed_bank;
-  kz_cam_hist_write_t         closed;
-  logic                       flushed_valid;
-  kz_cam_hist_write_t         flushed;
+  logic               [ HIST_BYTES-1:0][7:0] acc_data_d;
+  logic               [ HIST_BYTES-1:0]      acc_mask_d;
+  logic               [      CTX_W-1:0]      acc_stream_d;
+  logic               [     BANK_W-1:0]      acc_bank_d;
+  logic               [HIST_WORD_W-1:0]      acc_word_d;
+  logic                                      closed_valid;
+  logic               [     BANK_W-1:0]      closed_bank;
+  kz_cam_hist_write_t                        closed;
+  logic                                      flushed_valid;
+  kz_cam_hist_write_t                        flushed;
 
   always_comb begin
     acc_data_d   = acc_data_q;
@@ -159,11 +159,11 @@ module kz_cam_hist
   // bank only while it has no write waiting, so a read never overtakes a
   // write. A flush adds up to two writes, so it waits until no bank holds
   // more than one.
-  logic [BANKS-1:0]                                          ram_write;
-  logic [BANKS-1:0]                                          ram_read;
-  logic [BANKS-1:0][SLOTS_PER_BANK-1:0]                      slot_valid_q;
-  kz_cam_hist_write_t [BANKS-1:0][SLOTS_PER_BANK-1:0]        slot_q;
-  logic [BANKS-1:0]                                          bank_ready;
+  logic               [BANKS-1:0]                     ram_write;
+  logic               [BANKS-1:0]                     ram_read;
+  logic               [BANKS-1:0][SLOTS_PER_BANK-1:0] slot_valid_q;
+  kz_cam_hist_write_t [BANKS-1:0][SLOTS_PER_BANK-1:0] slot_q;
+  logic               [BANKS-1:0]                     bank_ready;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_slots
     logic [SLOTS_PER_BANK-1:0] valid_d;

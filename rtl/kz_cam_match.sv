@@ -7,22 +7,22 @@ module kz_cam_match
     parameter int unsigned WINDOW_MAX = BANKS * BANK_BYTES,
     parameter int unsigned INDEX_W = $clog2(WINDOW_MAX)
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       valid_i,
-    input  logic                                       lane1_valid_i,
-    input  logic           [     LANES-1:0][      7:0] byte_i,
-    input  logic           [     LANES-1:0]            first_i,
-    input  logic           [     LANES-1:0]            last_i,
-    input  kz_window_e                                 window_i,
-    input  logic           [   INDEX_W-1:0]            ring_i,        // index of lane 0
-    input  logic           [     BANKS-1:0]            bank_en_i,
-    input  logic           [     LANES-1:0][WINDOW_MAX-1:0] compare_i,
-    output kz_cam_tokens_t                             tokens_o,
-    output logic                                       pe_load_o,
-    output logic                                       pe_choice_o,  // the match ends in lane 1
-    output logic           [     LANES-1:0][WINDOW_MAX-1:0] pe_vector_o,
-    output logic           [     LANES-1:0][   INDEX_W-1:0] pe_ptr_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         valid_i,
+    input  logic                                         lane1_valid_i,
+    input  logic           [  LANES-1:0][           7:0] byte_i,
+    input  logic           [  LANES-1:0]                 first_i,
+    input  logic           [  LANES-1:0]                 last_i,
+    input  kz_window_e                                   window_i,
+    input  logic           [INDEX_W-1:0]                 ring_i,         // index of lane 0
+    input  logic           [  BANKS-1:0]                 bank_en_i,
+    input  logic           [  LANES-1:0][WINDOW_MAX-1:0] compare_i,
+    output kz_cam_tokens_t                               tokens_o,
+    output logic                                         pe_load_o,
+    output logic                                         pe_choice_o,    // the match ends in lane 1
+    output logic           [  LANES-1:0][WINDOW_MAX-1:0] pe_vector_o,
+    output logic           [  LANES-1:0][   INDEX_W-1:0] pe_ptr_o
 );
 
   localparam logic [LEN_FULL_W-1:0] LEN_MAX = LEN_FULL_W'(MATCH_MAX);
@@ -39,9 +39,9 @@ module kz_cam_match
   // ==========================================================================
   // Compare registers of banks outside the window hold zeros, so no window
   // mask is needed here.
-  logic [   INDEX_W-1:0] window_last;
-  logic [   INDEX_W-1:0] ring_before;
-  logic [   INDEX_W-1:0] ring_after;
+  logic [INDEX_W-1:0] window_last;
+  logic [INDEX_W-1:0] ring_before;
+  logic [INDEX_W-1:0] ring_after;
 
   assign window_last = INDEX_W'((BANK_BYTES << window_i) - 1);
   assign ring_before = (ring_i - 1'b1) & window_last;
@@ -59,16 +59,16 @@ module kz_cam_match
   // Every outcome of lane 0 is carried through lane 1 in parallel, so lane 1
   // waits on lane 0's decision only at the final select.
   logic [WINDOW_MAX-1:0] alive_q;  // pending token through the byte before
-  logic [WINDOW_MAX-1:0] kept_q;   // compare vector of the byte before
-  logic [LEN_FULL_W-1:0] len_q;    // bytes of the pending token, zero when none
+  logic [WINDOW_MAX-1:0] kept_q;  // compare vector of the byte before
+  logic [LEN_FULL_W-1:0] len_q;  // bytes of the pending token, zero when none
   logic                  token_first_q;
 
   logic [WINDOW_MAX-1:0] compare0;
   logic [WINDOW_MAX-1:0] compare1;
-  logic [WINDOW_MAX-1:0] run0;      // V0c
+  logic [WINDOW_MAX-1:0] run0;  // V0c
   logic [WINDOW_MAX-1:0] restart0;  // V0r
-  logic [WINDOW_MAX-1:0] run1;      // X1
-  logic [WINDOW_MAX-1:0] fresh1;    // X2
+  logic [WINDOW_MAX-1:0] run1;  // X1
+  logic [WINDOW_MAX-1:0] fresh1;  // X2
   logic [WINDOW_MAX-1:0] restart1;  // X3
 
   assign compare0 = compare_i[0];
@@ -122,8 +122,8 @@ module kz_cam_match
   logic          [LEN_FULL_W-1:0] len_d;
   logic                           token_first_d;
   kz_cam_found_e                  found;
-  logic          [     7:0]       byte_m2_q;
-  logic          [     7:0]       byte_m1_q;
+  logic          [           7:0] byte_m2_q;
+  logic          [           7:0] byte_m1_q;
   logic                           first_m2_q;
   logic                           first_m1_q;
 
@@ -159,8 +159,8 @@ module kz_cam_match
           tokens_o.len_m3[0]      = LEN_W'(len0 + 1'b1 - LEN_MIN);
           tokens_o.match_first[0] = token_first_q;
           tokens_o.match_last[0]  = last_i[0];
-          found                = FOUND_RUN;
-          pe_load_o            = 1'b1;
+          found                   = FOUND_RUN;
+          pe_load_o               = 1'b1;
         end else begin
           tokens_o.lit[AT_P_M1] = 1'b1;
           tokens_o.lit[AT_P]    = 1'b1;
@@ -174,8 +174,8 @@ module kz_cam_match
       tokens_o.match[0]       = 1'b1;
       tokens_o.len_m3[0]      = LEN_W'(len0 - LEN_MIN);
       tokens_o.match_first[0] = token_first_q;
-      found                = FOUND_ALIVE;
-      pe_load_o            = 1'b1;
+      found                   = FOUND_ALIVE;
+      pe_load_o               = 1'b1;
       if (last_i[0]) begin
         tokens_o.lit[AT_P] = 1'b1;
       end else begin
@@ -227,8 +227,8 @@ module kz_cam_match
             tokens_o.len_m3[1]      = LEN_W'(len1 + 1'b1 - LEN_MIN);
             tokens_o.match_first[1] = first1;
             tokens_o.match_last[1]  = last_i[1];
-            found                = (token0 == TOKEN_RUN) ? FOUND_RUN1 : FOUND_RESTART1;
-            pe_load_o            = 1'b1;
+            found                   = (token0 == TOKEN_RUN) ? FOUND_RUN1 : FOUND_RESTART1;
+            pe_load_o               = 1'b1;
           end else begin
             tokens_o.lit[AT_P]    = 1'b1;
             tokens_o.lit[AT_P_P1] = 1'b1;
@@ -246,8 +246,8 @@ module kz_cam_match
         tokens_o.match[1]       = 1'b1;
         tokens_o.len_m3[1]      = LEN_W'(len1 - LEN_MIN);
         tokens_o.match_first[1] = first1;
-        found                = FOUND_RUN;
-        pe_load_o            = 1'b1;
+        found                   = FOUND_RUN;
+        pe_load_o               = 1'b1;
         if (last_i[1]) begin
           tokens_o.lit[AT_P_P1] = 1'b1;
         end else begin

@@ -73,7 +73,7 @@ module kz_cam_out
   end
 
   // Present sources are packed into consecutive slots in their order.
-  kz_cam_entry_t [SLOTS-1:0] slot_entry;
+  kz_cam_entry_t [ SLOTS-1:0] slot_entry;
   logic          [STEP_W-1:0] slot_count;
 
   always_comb begin
@@ -90,7 +90,7 @@ module kz_cam_out
   // ==========================================================================
   // QUEUE
   // ==========================================================================
-  kz_cam_entry_t                 mem_q      [DEPTH];
+  kz_cam_entry_t               mem_q                                         [DEPTH];
   logic          [  PTR_W-1:0] wr_ptr_q;
   logic          [  PTR_W-1:0] rd_ptr_q;
   logic          [  PTR_W-1:0] rd_next;
@@ -110,17 +110,17 @@ module kz_cam_out
 
   // Two entries leave together only as two bytes or tokens of one frame. A
   // beat that waits keeps its lanes, even when a second entry arrives.
-  assign rd_next         = ptr_add(rd_ptr_q, STEP_W'(1));
-  assign head_o[0]       = mem_q[rd_ptr_q];
-  assign head_o[1]       = mem_q[rd_next];
+  assign rd_next = ptr_add(rd_ptr_q, STEP_W'(1));
+  assign head_o[0] = mem_q[rd_ptr_q];
+  assign head_o[1] = mem_q[rd_next];
   assign pair_ready      = (count_q >= COUNT_W'(2)) && (head_o[0].kind == BEAT_DATA)
                         && (head_o[1].kind == BEAT_DATA) && (head_o[0].stream == head_o[1].stream);
-  assign pair            = held_q ? held_pair_q : pair_ready;
+  assign pair = held_q ? held_pair_q : pair_ready;
   assign head_valid_o[0] = count_q != '0;
   assign head_valid_o[1] = pair;
-  assign beat_valid_o    = head_valid_o[0];
-  assign pop_count       = (beat_valid_o && beat_ready_i) ? (pair ? STEP_W'(2) : STEP_W'(1)) : '0;
-  assign count_o         = count_q;
+  assign beat_valid_o = head_valid_o[0];
+  assign pop_count = (beat_valid_o && beat_ready_i) ? (pair ? STEP_W'(2) : STEP_W'(1)) : '0;
+  assign count_o = count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

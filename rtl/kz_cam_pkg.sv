@@ -21,14 +21,14 @@ package kz_cam_pkg;
   // literal at p - 2 comes first, then lane 0's match, lane 1's match and
   // the other literals.
   typedef struct packed {
-    logic [LANES-1:0]             match;
-    logic [LANES-1:0][LEN_W-1:0]  len_m3;
-    logic [LANES-1:0]             match_first;
-    logic [LANES-1:0]             match_last;
-    logic [SLOTS-1:0]             lit;
-    logic [SLOTS-1:0][7:0]        lit_byte;
-    logic [SLOTS-1:0]             lit_first;
-    logic [SLOTS-1:0]             lit_last;
+    logic [LANES-1:0]            match;
+    logic [LANES-1:0][LEN_W-1:0] len_m3;
+    logic [LANES-1:0]            match_first;
+    logic [LANES-1:0]            match_last;
+    logic [SLOTS-1:0]            lit;
+    logic [SLOTS-1:0][7:0]       lit_byte;
+    logic [SLOTS-1:0]            lit_first;
+    logic [SLOTS-1:0]            lit_last;
   } kz_cam_tokens_t;
 
   // One byte or token inside the CAM
@@ -44,12 +44,12 @@ package kz_cam_pkg;
   // Beat inside the CAM. The frame facts of OPEN and CLOSE wait in a queue of
   // their own, and an OPEN keeps only its mode and window here.
   typedef struct packed {
-    kz_beat_kind_e                   kind;
-    logic [STREAM_W-1:0]             stream;
-    kz_mode_e                        mode;
-    kz_window_e                      window;
-    logic [LANES-1:0]                lane_valid;
-    kz_cam_lane_t [LANES-1:0]        lane;
+    kz_beat_kind_e            kind;
+    logic [STREAM_W-1:0]      stream;
+    kz_mode_e                 mode;
+    kz_window_e               window;
+    logic [LANES-1:0]         lane_valid;
+    kz_cam_lane_t [LANES-1:0] lane;
   } kz_cam_beat_t;
 
   // Entry of the output queue: an OPEN or CLOSE, or one byte or token

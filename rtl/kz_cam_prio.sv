@@ -7,16 +7,16 @@ module kz_cam_prio
     parameter int unsigned WINDOW_MAX = BANKS * BANK_BYTES,
     parameter int unsigned INDEX_W = $clog2(WINDOW_MAX)
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                                 capture_i,  // every beat of the decision stage
-    input  logic       [     BANKS-1:0]            bank_en_i,
-    input  logic                                 load_i,     // the beat decided a match
-    input  logic                                 choice_i,
-    input  logic       [     LANES-1:0][WINDOW_MAX-1:0] vector_i,
-    input  logic       [     LANES-1:0][   INDEX_W-1:0] ptr_i,
-    input  kz_window_e                           window_i,
-    output logic       [    DIST_W-1:0] dist_m1_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    capture_i,  // every beat of the decision stage
+    input  logic       [ BANKS-1:0]                 bank_en_i,
+    input  logic                                    load_i,     // the beat decided a match
+    input  logic                                    choice_i,
+    input  logic       [ LANES-1:0][WINDOW_MAX-1:0] vector_i,
+    input  logic       [ LANES-1:0][   INDEX_W-1:0] ptr_i,
+    input  kz_window_e                              window_i,
+    output logic       [DIST_W-1:0]                 dist_m1_o
 );
 
   localparam int unsigned GROUP = (BANK_BYTES > 16) ? 16 : BANK_BYTES;

@@ -5,45 +5,45 @@ module kz_cam_chk
     parameter int unsigned BANK_BYTES = 128,
     parameter int unsigned OUT_DEPTH  = 20
 ) (
-    input logic                                                          clk_i,
+    input logic                                                                 clk_i,
     // The reset is sampled by disable iff here and is asynchronous in the design.
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                                          rst_ni,
+    input logic                                                                 rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input kz_beat_t                                                      beat_i,
-    input logic                                                          beat_valid_i,
-    input logic                                                          beat_ready_o,
-    input kz_beat_t                                                      beat_o,
-    input logic                                                          beat_valid_o,
-    input logic                                                          beat_ready_i,
-    input logic                                                          power_idle_o,
-    input logic       [                    3:0]                          bank_enable,
-    input logic       [                    3:0]                          lane_load,
-    input logic                                                          s2_lz_q,
-    input kz_window_e                                                    s2_window_q,
-    input logic       [                    1:0]                          set_valid_q,
-    input logic       [                    1:0][STREAM_W-1:0]            set_stream_q,
-    input logic                                                          s2_set,
-    input logic       [           STREAM_W-1:0]                          s2_stream,
-    input logic                                                          load_set,
-    input logic       [                    3:0]                          hist_load_wr,
-    input logic                                                          s1_swap,
-    input logic                                                          s1_new_frame,
-    input logic                                                          shadow_hit,
-    input logic                                                          load_done,
-    input logic       [$clog2(OUT_DEPTH+1)-1:0]                          out_count,
-    input logic       [                    2:0]                          out_push,
-    input logic       [                    1:0]                          out_pop,
-    input logic                                                          bundle_valid,
-    input logic       [                    1:0]                          bundle_match,
-    input logic       [                    3:0]                          ram_read,
-    input logic       [                    3:0]                          ram_write,
-    input logic       [                    3:0][                   1:0] hist_slot_valid,
-    input logic       [                    3:0][                   1:0] hist_push,
-    input logic       [                    3:0][ 1:0][BANK_BYTES-1:0]    bank_compare,
-    input logic       [                    3:0][ 1:0][             7:0] bank_lane_byte,
-    input logic       [                    3:0][BANK_BYTES-1:0]          bank_lane_written,
-    input logic       [                    3:0][BANK_BYTES-1:0]          bank_lane_here
+    input kz_beat_t                                                             beat_i,
+    input logic                                                                 beat_valid_i,
+    input logic                                                                 beat_ready_o,
+    input kz_beat_t                                                             beat_o,
+    input logic                                                                 beat_valid_o,
+    input logic                                                                 beat_ready_i,
+    input logic                                                                 power_idle_o,
+    input logic       [                    3:0]                                 bank_enable,
+    input logic       [                    3:0]                                 lane_load,
+    input logic                                                                 s2_lz_q,
+    input kz_window_e                                                           s2_window_q,
+    input logic       [                    1:0]                                 set_valid_q,
+    input logic       [                    1:0][  STREAM_W-1:0]                 set_stream_q,
+    input logic                                                                 s2_set,
+    input logic       [           STREAM_W-1:0]                                 s2_stream,
+    input logic                                                                 load_set,
+    input logic       [                    3:0]                                 hist_load_wr,
+    input logic                                                                 s1_swap,
+    input logic                                                                 s1_new_frame,
+    input logic                                                                 shadow_hit,
+    input logic                                                                 load_done,
+    input logic       [$clog2(OUT_DEPTH+1)-1:0]                                 out_count,
+    input logic       [                    2:0]                                 out_push,
+    input logic       [                    1:0]                                 out_pop,
+    input logic                                                                 bundle_valid,
+    input logic       [                    1:0]                                 bundle_match,
+    input logic       [                    3:0]                                 ram_read,
+    input logic       [                    3:0]                                 ram_write,
+    input logic       [                    3:0][           1:0]                 hist_slot_valid,
+    input logic       [                    3:0][           1:0]                 hist_push,
+    input logic       [                    3:0][           1:0][BANK_BYTES-1:0] bank_compare,
+    input logic       [                    3:0][           1:0][           7:0] bank_lane_byte,
+    input logic       [                    3:0][BANK_BYTES-1:0]                 bank_lane_written,
+    input logic       [                    3:0][BANK_BYTES-1:0]                 bank_lane_here
 );
 
   localparam int unsigned BANKS = 4;
@@ -108,7 +108,10 @@ module kz_cam_chk
   a_in_short_last :
   assert property (take_in && (beat_i.kind == BEAT_DATA) |->
                    beat_i.lane[0].rec_last == (beat_i.lane_valid == 2'b01))
-  else $error("kz_cam: one-byte beat that does not end its record, or a record end in lane 0 of a full beat");
+  else
+    $error(
+        "kz_cam: one-byte beat that does not end its record, or a record end in lane 0 of a full beat"
+    );
 
   a_in_first_lane0 :
   assert property (take_in && (beat_i.kind == BEAT_DATA) |-> !beat_i.lane[1].rec_first)
@@ -165,9 +168,9 @@ module kz_cam_chk
     logic [31:0]         bytes_before;
   } kz_cam_chk_pass_t;
 
-  logic             [             7:0] in_byte_q     [TRACK_DEPTH];
-  kz_cam_chk_pass_t                    pass_q        [TRACK_DEPTH];
-  logic             [RECORD_LEN_W-1:0] segment_len_q [TRACK_DEPTH];
+  logic             [             7:0] in_byte_q    [TRACK_DEPTH];
+  kz_cam_chk_pass_t                    pass_q       [TRACK_DEPTH];
+  logic             [RECORD_LEN_W-1:0] segment_len_q[TRACK_DEPTH];
   logic             [            31:0] bytes_in_q;
   logic             [            31:0] pass_wr_q;
   logic             [            31:0] segment_wr_q;
@@ -223,27 +226,11 @@ module kz_cam_chk
   kz_mode_e   [     STREAMS-1:0]       mode_out_q;
   kz_window_e [     STREAMS-1:0]       window_out_q;
   logic       [     STREAMS-1:0][12:0] position_out_q;
-  logic       [             7:0]       history_q     [STREAMS][HISTORY];
+  logic       [             7:0]       history_q      [STREAMS][HISTORY];
 
   logic                                out_token;
   logic       [            12:0]       position;
   logic       [             9:0]       window_bytes;
-
-  // per lane, in order
-  logic       [             1:0]       lane_live;
-  logic       [             1:0][31:0] lane_pass_rd;
-  logic       [             1:0][31:0] lane_bytes_out;
-  logic       [             1:0][31:0] lane_segment_rd;
-  logic       [             1:0][RECORD_LEN_W-1:0] lane_segment_out;
-  logic       [             1:0][12:0] lane_position;
-  logic       [             1:0][ 5:0] token_bytes;
-  logic       [             1:0][RECORD_LEN_W-1:0] segment_after;
-  logic       [             1:0]       segment_known;
-  logic       [             1:0][RECORD_LEN_W-1:0] segment_len;
-  logic       [             1:0]       pass_present;
-  kz_cam_chk_pass_t [        1:0]      pass_head;
-  logic       [             1:0]       literal_wrong;
-  logic       [             1:0]       match_wrong;
 
   assign out_token    = (beat_o.kind == BEAT_DATA) && is_lzss(mode_out_q[beat_o.stream]);
   assign position     = position_out_q[beat_o.stream];
@@ -256,141 +243,163 @@ module kz_cam_chk
     if (source >= first) begin
       return in_byte_q[TRACK_W'(bytes_out_q+32'(source-first))];
     end
-    return history_q[stream][32'(source) & (HISTORY - 1)];
+    return history_q[stream][32'(source)&(HISTORY-1)];
   endfunction
 
-  always_comb begin
-    lane_pass_rd[0]     = pass_rd_q;
-    lane_bytes_out[0]   = bytes_out_q;
-    lane_segment_rd[0]  = segment_rd_q;
-    lane_segment_out[0] = segment_out_q;
-    lane_position[0]    = position;
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      lane_live[lane]     = take_out && beat_o.lane_valid[lane];
-      token_bytes[lane]   = beat_o.lane[lane].is_match ? 6'(beat_o.lane[lane].len_m3) + 6'd3 : 6'd1;
-      segment_after[lane] = lane_segment_out[lane] + RECORD_LEN_W'(token_bytes[lane]);
-      // While the segment is still coming in, its bytes so far bound the token.
-      segment_known[lane] = lane_segment_rd[lane] != segment_wr_q;
-      segment_len[lane]   = segment_known[lane] ? segment_len_q[TRACK_W'(lane_segment_rd[lane])]
-                                                : segment_in_q;
-      pass_present[lane]  = lane_pass_rd[lane] != pass_wr_q;
-      pass_head[lane]     = pass_q[TRACK_W'(lane_pass_rd[lane])];
+  // Each lane of an output beat starts from the state that the lane before
+  // it leaves, so two tokens of one beat are checked in order.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    logic                                live;
+    logic             [            31:0] pass_rd;
+    logic             [            31:0] bytes_out;
+    logic             [            31:0] segment_rd;
+    logic             [RECORD_LEN_W-1:0] segment_out;
+    logic             [            12:0] lane_position;
+    logic             [            31:0] pass_rd_next;
+    logic             [            31:0] bytes_out_next;
+    logic             [            31:0] segment_rd_next;
+    logic             [RECORD_LEN_W-1:0] segment_out_next;
+    logic             [            12:0] position_next;
+    logic             [             5:0] token_bytes;
+    logic             [RECORD_LEN_W-1:0] segment_after;
+    logic                                segment_known;
+    logic             [RECORD_LEN_W-1:0] segment_len;
+    logic                                pass_present;
+    // Only lane 0 can meet an OPEN or CLOSE, so lane 1 reads no frame facts.
+    /* verilator lint_off UNUSEDSIGNAL */
+    kz_cam_chk_pass_t                    pass_head;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic                                literal_wrong;
+    logic                                match_wrong;
+    kz_lane_t                            token;
 
-      literal_wrong[lane] = !beat_o.lane[lane].is_match
-          && (beat_o.lane[lane].data != in_byte_q[TRACK_W'(lane_bytes_out[lane])]);
-      match_wrong[lane] = 1'b0;
-      if (beat_o.lane[lane].is_match) begin
+    if (lane == 0) begin : g_start
+      assign pass_rd       = pass_rd_q;
+      assign bytes_out     = bytes_out_q;
+      assign segment_rd    = segment_rd_q;
+      assign segment_out   = segment_out_q;
+      assign lane_position = position;
+    end else begin : g_start
+      assign pass_rd       = g_lane[lane-1].pass_rd_next;
+      assign bytes_out     = g_lane[lane-1].bytes_out_next;
+      assign segment_rd    = g_lane[lane-1].segment_rd_next;
+      assign segment_out   = g_lane[lane-1].segment_out_next;
+      assign lane_position = g_lane[lane-1].position_next;
+    end
+
+    assign live          = take_out && beat_o.lane_valid[lane];
+    assign token         = beat_o.lane[lane];
+    assign token_bytes   = token.is_match ? 6'(token.len_m3) + 6'd3 : 6'd1;
+    assign segment_after = segment_out + RECORD_LEN_W'(token_bytes);
+    // While the segment is still coming in, its bytes so far bound the token.
+    assign segment_known = segment_rd != segment_wr_q;
+    assign segment_len   = segment_known ? segment_len_q[TRACK_W'(segment_rd)] : segment_in_q;
+    assign pass_present  = pass_rd != pass_wr_q;
+    assign pass_head     = pass_q[TRACK_W'(pass_rd)];
+    assign literal_wrong = !token.is_match && (token.data != in_byte_q[TRACK_W'(bytes_out)]);
+
+    always_comb begin
+      match_wrong = 1'b0;
+      if (token.is_match) begin
         for (int unsigned offset = 0; offset < 34; offset++) begin
-          if (offset < 32'(token_bytes[lane])) begin
-            if (in_byte_q[TRACK_W'(lane_bytes_out[lane]+offset)] != frame_byte(
-                    lane_position[lane] + 13'(offset) - 13'(beat_o.lane[lane].dist_m1) - 13'd1,
-                    position,
-                    beat_o.stream
-                )) begin
-              match_wrong[lane] = 1'b1;
-            end
-          end
-        end
-      end
-
-      if (lane == 0) begin
-        lane_pass_rd[1]     = lane_pass_rd[0] + ((out_token || !lane_live[0]) ? 32'd0 : 32'd1);
-        lane_bytes_out[1]   = lane_bytes_out[0] + ((out_token && lane_live[0]) ?
-                                                   32'(token_bytes[0]) : 32'd0);
-        lane_position[1]    = lane_position[0] + ((out_token && lane_live[0]) ?
-                                                  13'(token_bytes[0]) : 13'd0);
-        lane_segment_rd[1]  = lane_segment_rd[0];
-        lane_segment_out[1] = lane_segment_out[0];
-        if (out_token && lane_live[0]) begin
-          if (beat_o.lane[0].rec_last) begin
-            lane_segment_rd[1]  = lane_segment_rd[0] + 1'b1;
-            lane_segment_out[1] = '0;
-          end else begin
-            lane_segment_out[1] = segment_after[0];
+          if ((offset < 32'(token_bytes)) && (in_byte_q[TRACK_W'(bytes_out+offset)] != frame_byte(
+                  lane_position + 13'(offset) - 13'(token.dist_m1) - 13'd1, position, beat_o.stream
+              ))) begin
+            match_wrong = 1'b1;
           end
         end
       end
     end
-  end
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_lane_check
+    always_comb begin
+      pass_rd_next     = pass_rd;
+      bytes_out_next   = bytes_out;
+      segment_rd_next  = segment_rd;
+      segment_out_next = segment_out;
+      position_next    = lane_position;
+      if (live && !out_token) begin
+        pass_rd_next = pass_rd + 1'b1;
+      end
+      if (live && out_token) begin
+        bytes_out_next   = bytes_out + 32'(token_bytes);
+        position_next    = lane_position + 13'(token_bytes);
+        segment_rd_next  = token.rec_last ? segment_rd + 1'b1 : segment_rd;
+        segment_out_next = token.rec_last ? '0 : segment_after;
+      end
+    end
+
     a_pass_in_order :
-    assert property (lane_live[lane] && !out_token |-> pass_present[lane]
-                     && (beat_o.stream == pass_head[lane].stream)
-                     && (beat_o.lane[lane] == pass_head[lane].lane))
+    assert property (live && !out_token |-> pass_present && (beat_o.stream == pass_head.stream)
+                     && (token == pass_head.lane))
     else $error("kz_cam: passing byte changed, out of order or never came in");
 
     a_no_token_lost :
-    assert property (lane_live[lane] && !out_token |-> lane_bytes_out[lane] == pass_head[lane].bytes_before)
+    assert property (live && !out_token |-> bytes_out == pass_head.bytes_before)
     else
       $error(
           "kz_cam: tokens cover %0d bytes before a passing byte, %0d came in",
-          lane_bytes_out[lane],
-          pass_head[lane].bytes_before
+          bytes_out,
+          pass_head.bytes_before
       );
 
     a_token_first :
-    assert property (lane_live[lane] && out_token |-> beat_o.lane[lane].rec_first
-                     == (lane_segment_out[lane] == '0))
+    assert property (live && out_token |-> token.rec_first == (segment_out == '0))
     else $error("kz_cam: token rec_first does not mark a segment start");
 
     a_token_in_segment :
-    assert property (lane_live[lane] && out_token |-> segment_after[lane] <= segment_len[lane])
+    assert property (live && out_token |-> segment_after <= segment_len)
     else $error("kz_cam: token runs past its segment end");
 
     a_token_last :
-    assert property (lane_live[lane] && out_token |-> beat_o.lane[lane].rec_last
-                     == (segment_known[lane] && (segment_after[lane] == segment_len[lane])))
+    assert property (live && out_token |-> token.rec_last
+                     == (segment_known && (segment_after == segment_len)))
     else $error("kz_cam: token rec_last does not mark a segment end");
 
     a_token_covers :
-    assert property (lane_live[lane] && out_token |-> lane_bytes_out[lane] + 32'(token_bytes[lane])
-                     <= bytes_in_q)
+    assert property (live && out_token |-> bytes_out + 32'(token_bytes) <= bytes_in_q)
     else $error("kz_cam: token covers bytes that never came in");
 
     a_literal_byte :
-    assert property (lane_live[lane] && out_token |-> !literal_wrong[lane])
-    else $error("kz_cam: literal %02h is not the input byte in its place", beat_o.lane[lane].data);
+    assert property (live && out_token |-> !literal_wrong)
+    else $error("kz_cam: literal %02h is not the input byte in its place", token.data);
 
     a_match_bytes :
-    assert property (lane_live[lane] && out_token |-> !match_wrong[lane])
+    assert property (live && out_token |-> !match_wrong)
     else
       $error(
           "kz_cam: match of distance %0d and length %0d does not repeat the window",
-          beat_o.lane[lane].dist_m1 + 1,
-          beat_o.lane[lane].len_m3 + 3
+          token.dist_m1 + 1,
+          token.len_m3 + 3
       );
 
     a_literal_clean :
-    assert property (lane_live[lane] && out_token && !beat_o.lane[lane].is_match
-                     |-> beat_o.lane[lane].dist_m1 == '0 && beat_o.lane[lane].len_m3 == '0)
+    assert property (live && out_token && !token.is_match |-> token.dist_m1 == '0
+                     && token.len_m3 == '0)
     else $error("kz_cam: literal with match fields");
 
     a_match_clean :
-    assert property (lane_live[lane] && out_token && beat_o.lane[lane].is_match
-                     |-> beat_o.lane[lane].data == '0)
+    assert property (live && out_token && token.is_match |-> token.data == '0)
     else $error("kz_cam: match with literal data");
 
     a_distance_window :
-    assert property (lane_live[lane] && out_token && beat_o.lane[lane].is_match
-                     |-> 10'(beat_o.lane[lane].dist_m1) < window_bytes)
-    else $error("kz_cam: distance %0d over the window", beat_o.lane[lane].dist_m1 + 1);
+    assert property (live && out_token && token.is_match |-> 10'(token.dist_m1) < window_bytes)
+    else $error("kz_cam: distance %0d over the window", token.dist_m1 + 1);
 
     a_distance_position :
-    assert property (lane_live[lane] && out_token && beat_o.lane[lane].is_match
-                     |-> 13'(beat_o.lane[lane].dist_m1) < lane_position[lane])
+    assert property (live && out_token && token.is_match |-> 13'(token.dist_m1) < lane_position)
     else
       $error(
           "kz_cam: distance %0d reaches before the frame at position %0d",
-          beat_o.lane[lane].dist_m1 + 1,
-          lane_position[lane]
+          token.dist_m1 + 1,
+          lane_position
       );
   end
 
   // OPEN and CLOSE leave alone and carry their frame facts.
   a_info_in_order :
-  assert property (take_out && (beat_o.kind != BEAT_DATA) |-> pass_present[0]
-                   && (beat_o.kind == pass_head[0].kind) && (beat_o.info == pass_head[0].info))
+  assert property (take_out && (beat_o.kind != BEAT_DATA) |-> g_lane[0].pass_present
+                   && (beat_o.kind == g_lane[0].pass_head.kind)
+                   && (beat_o.info == g_lane[0].pass_head.info))
   else $error("kz_cam: OPEN or CLOSE changed, out of order or never came in");
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -403,34 +412,38 @@ module kz_cam_chk
       window_out_q   <= '{default: WINDOW_128};
       position_out_q <= '0;
     end else if (take_out) begin
+      pass_rd_q     <= g_lane[1].pass_rd_next + ((beat_o.kind != BEAT_DATA) ? 32'd1 : 32'd0);
+      segment_rd_q  <= g_lane[1].segment_rd_next;
+      bytes_out_q   <= g_lane[1].bytes_out_next;
+      segment_out_q <= g_lane[1].segment_out_next;
       if (out_token) begin
-        for (int unsigned lane = 0; lane < 2; lane++) begin
-          if (beat_o.lane_valid[lane]) begin
-            for (int unsigned offset = 0; offset < 34; offset++) begin
-              if (offset < 32'(token_bytes[lane])) begin
-                history_q[beat_o.stream][32'(lane_position[lane]+13'(offset)) & (HISTORY - 1)] <=
-                    in_byte_q[TRACK_W'(lane_bytes_out[lane]+offset)];
-              end
-            end
+        position_out_q[beat_o.stream] <= g_lane[1].position_next;
+      end
+      if (beat_o.kind == BEAT_OPEN) begin
+        mode_out_q[beat_o.stream]     <= beat_o.info.mode;
+        window_out_q[beat_o.stream]   <= beat_o.info.window;
+        position_out_q[beat_o.stream] <= '0;
+      end
+    end
+  end
+
+  // Frame bytes of every stream, as the tokens cover them
+  always_ff @(posedge clk_i) begin
+    if (take_out && out_token) begin
+      if (beat_o.lane_valid[0]) begin
+        for (int unsigned offset = 0; offset < 34; offset++) begin
+          if (offset < 32'(g_lane[0].token_bytes)) begin
+            history_q[beat_o.stream][32'(g_lane[0].lane_position+13'(offset))&(HISTORY-1)] <=
+                in_byte_q[TRACK_W'(g_lane[0].bytes_out+offset)];
           end
         end
-        if (beat_o.lane_valid[1]) begin
-          bytes_out_q                   <= lane_bytes_out[1] + 32'(token_bytes[1]);
-          position_out_q[beat_o.stream] <= lane_position[1] + 13'(token_bytes[1]);
-          segment_rd_q  <= lane_segment_rd[1] + (beat_o.lane[1].rec_last ? 32'd1 : 32'd0);
-          segment_out_q <= beat_o.lane[1].rec_last ? '0 : segment_after[1];
-        end else begin
-          bytes_out_q                   <= lane_bytes_out[1];
-          position_out_q[beat_o.stream] <= lane_position[1];
-          segment_rd_q                  <= lane_segment_rd[1];
-          segment_out_q                 <= lane_segment_out[1];
-        end
-      end else begin
-        pass_rd_q <= pass_rd_q + (beat_o.lane_valid[1] ? 32'd2 : 32'd1);
-        if (beat_o.kind == BEAT_OPEN) begin
-          mode_out_q[beat_o.stream]     <= beat_o.info.mode;
-          window_out_q[beat_o.stream]   <= beat_o.info.window;
-          position_out_q[beat_o.stream] <= '0;
+      end
+      if (beat_o.lane_valid[1]) begin
+        for (int unsigned offset = 0; offset < 34; offset++) begin
+          if (offset < 32'(g_lane[1].token_bytes)) begin
+            history_q[beat_o.stream][32'(g_lane[1].lane_position+13'(offset))&(HISTORY-1)] <=
+                in_byte_q[TRACK_W'(g_lane[1].bytes_out+offset)];
+          end
         end
       end
     end
@@ -453,8 +466,11 @@ module kz_cam_chk
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_hist_slots
     a_hist_no_overflow :
-    assert property (32'($countones(hist_slot_valid[bank])) - 32'(hist_slot_valid[bank][0])
-                     + 32'($countones(hist_push[bank])) <= 2)
+    assert property (32'($countones(
+        hist_slot_valid[bank]
+    )) - 32'(hist_slot_valid[bank][0]) + 32'($countones(
+        hist_push[bank]
+    )) <= 2)
     else $error("kz_cam: history write slots of bank %0d overflow", bank);
   end
 
@@ -482,13 +498,23 @@ module kz_cam_chk
   // that compares without the bank.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_gated
     a_gated_lanes_still :
-    assert property (!bank_enable[bank] |-> $stable(bank_lane_byte[bank])
-                     && $stable(bank_lane_written[bank]) && $stable(bank_lane_here[bank]))
+    assert property (!bank_enable[bank] |-> $stable(
+        bank_lane_byte[bank]
+    ) && $stable(
+        bank_lane_written[bank]
+    ) && $stable(
+        bank_lane_here[bank]
+    ))
     else $error("kz_cam: comparator inputs of gated bank %0d moved", bank);
 
     a_gated_compare_still :
-    assert property (!$past(bank_enable[bank]) |-> $stable(bank_compare[bank])
-                     || (($past(s2_lz_q)) && (bank_compare[bank] == '0)))
+    assert property (!$past(
+        bank_enable[bank]
+    ) |-> $stable(
+        bank_compare[bank]
+    ) || (($past(
+        s2_lz_q
+    )) && (bank_compare[bank] == '0)))
     else $error("kz_cam: compare registers of gated bank %0d moved", bank);
 
     a_outside_compare_clear :
@@ -522,45 +548,49 @@ bind kz_cam kz_cam_chk #(
     .BANK_BYTES(BANK_BYTES),
     .OUT_DEPTH (OUT_DEPTH)
 ) u_cam_chk (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .beat_i           (beat_i),
-    .beat_valid_i     (beat_valid_i),
-    .beat_ready_o     (beat_ready_o),
-    .beat_o           (beat_o),
-    .beat_valid_o     (beat_valid_o),
-    .beat_ready_i     (beat_ready_i),
-    .power_idle_o     (power_idle_o),
-    .bank_enable      (bank_enable),
-    .lane_load        (lane_load),
-    .s2_lz_q          (s2_lz_q),
-    .s2_window_q      (s2_window_q),
-    .set_valid_q      (set_valid_q),
-    .set_stream_q     (set_stream_q),
-    .s2_set           (g_bank[0].u_bank.lane_set_q),
-    .s2_stream        (s2_beat_q.stream),
-    .load_set         (load_set),
-    .hist_load_wr     (hist_load_wr),
-    .s1_swap          (s1_swap),
-    .s1_new_frame     (s1_new_frame),
-    .shadow_hit       (shadow_hit),
-    .load_done        (load_done),
-    .out_count        (out_count),
-    .out_push         (u_out.slot_count),
-    .out_pop          (u_out.pop_count[1:0]),
-    .bundle_valid     (s3_lz_q),
-    .bundle_match     (s3_tokens.match),
-    .ram_read         (u_hist.ram_read),
-    .ram_write        (u_hist.ram_write),
-    .hist_slot_valid  (u_hist.slot_valid_q),
-    .hist_push        ({
-      u_hist.g_slots[3].push_flushed, u_hist.g_slots[3].push_closed,
-      u_hist.g_slots[2].push_flushed, u_hist.g_slots[2].push_closed,
-      u_hist.g_slots[1].push_flushed, u_hist.g_slots[1].push_closed,
-      u_hist.g_slots[0].push_flushed, u_hist.g_slots[0].push_closed
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .beat_i(beat_i),
+    .beat_valid_i(beat_valid_i),
+    .beat_ready_o(beat_ready_o),
+    .beat_o(beat_o),
+    .beat_valid_o(beat_valid_o),
+    .beat_ready_i(beat_ready_i),
+    .power_idle_o(power_idle_o),
+    .bank_enable(bank_enable),
+    .lane_load(lane_load),
+    .s2_lz_q(s2_lz_q),
+    .s2_window_q(s2_window_q),
+    .set_valid_q(set_valid_q),
+    .set_stream_q(set_stream_q),
+    .s2_set(g_bank[0].u_bank.lane_set_q),
+    .s2_stream(s2_beat_q.stream),
+    .load_set(load_set),
+    .hist_load_wr(hist_load_wr),
+    .s1_swap(s1_swap),
+    .s1_new_frame(s1_new_frame),
+    .shadow_hit(shadow_hit),
+    .load_done(load_done),
+    .out_count(out_count),
+    .out_push(u_out.slot_count),
+    .out_pop(u_out.pop_count[1:0]),
+    .bundle_valid(s3_lz_q),
+    .bundle_match(s3_tokens.match),
+    .ram_read(u_hist.ram_read),
+    .ram_write(u_hist.ram_write),
+    .hist_slot_valid(u_hist.slot_valid_q),
+    .hist_push({
+      u_hist.g_slots[3].push_flushed,
+      u_hist.g_slots[3].push_closed,
+      u_hist.g_slots[2].push_flushed,
+      u_hist.g_slots[2].push_closed,
+      u_hist.g_slots[1].push_flushed,
+      u_hist.g_slots[1].push_closed,
+      u_hist.g_slots[0].push_flushed,
+      u_hist.g_slots[0].push_closed
     }),
-    .bank_compare     (bank_compare),
-    .bank_lane_byte   ({
+    .bank_compare(bank_compare),
+    .bank_lane_byte({
       g_bank[3].u_bank.lane_byte_q,
       g_bank[2].u_bank.lane_byte_q,
       g_bank[1].u_bank.lane_byte_q,
@@ -572,7 +602,7 @@ bind kz_cam kz_cam_chk #(
       g_bank[1].u_bank.lane_written_q,
       g_bank[0].u_bank.lane_written_q
     }),
-    .bank_lane_here   ({
+    .bank_lane_here({
       g_bank[3].u_bank.lane_here_q,
       g_bank[2].u_bank.lane_here_q,
       g_bank[1].u_bank.lane_here_q,
