@@ -57,35 +57,95 @@ module kz_cam_match
   // CANDIDATE VECTORS
   // ==========================================================================
   // Every outcome of lane 0 is carried through lane 1 in parallel, so lane 1
-  // waits on lane 0's decision only at the final select.
-  logic [WINDOW_MAX-1:0] alive_q;  // pending token through the byte before
-  logic [WINDOW_MAX-1:0] kept_q;  // compare vector of the byte before
-  logic [LEN_FULL_W-1:0] len_q;  // bytes of the pending token, zero when none
-  logic                  token_first_q;
+  // waits on lane 0's decision only at the final select. The running vector
+  // V is not selected at the end of the cycle: X1, X2, X3 and E1 are all
+  // kept, and the registered choice picks one of them here. The ORs that
+  // the decisions need are formed from every kept vector in parallel and
+  // picked by the choice as single bits, so neither the 512-bit select nor
+  // its fan-out is in the loop.
+  typedef enum logic [1:0] {
+    NEXT_RUN,
+    NEXT_FRESH,
+    NEXT_RESTART,
+    NEXT_COMPARE
+  } kz_cam_next_e;
 
-  logic [WINDOW_MAX-1:0] compare0;
-  logic [WINDOW_MAX-1:0] compare1;
-  logic [WINDOW_MAX-1:0] run0;  // V0c
-  logic [WINDOW_MAX-1:0] restart0;  // V0r
-  logic [WINDOW_MAX-1:0] run1;  // X1
-  logic [WINDOW_MAX-1:0] fresh1;  // X2
-  logic [WINDOW_MAX-1:0] restart1;  // X3
+  logic         [WINDOW_MAX-1:0] held_run_q;  // X1 of the beat before
+  logic         [WINDOW_MAX-1:0] held_fresh_q;  // X2 of the beat before
+  logic         [WINDOW_MAX-1:0] held_restart_q;  // X3 of the beat before
+  logic         [WINDOW_MAX-1:0] kept_q;  // E1 of the beat before
+  kz_cam_next_e                  next_q;  // which of them is V
+  logic         [LEN_FULL_W-1:0] len_q;  // bytes of the pending token, zero when none
+  logic                          token_first_q;
+
+  logic         [WINDOW_MAX-1:0] compare0;
+  logic         [WINDOW_MAX-1:0] compare1;
+  logic         [WINDOW_MAX-1:0] alive;  // V
+  logic         [WINDOW_MAX-1:0] run0;  // V0c
+  logic         [WINDOW_MAX-1:0] restart0;  // V0r
+  logic         [WINDOW_MAX-1:0] run1;  // X1
+  logic         [WINDOW_MAX-1:0] fresh1;  // X2
+  logic         [WINDOW_MAX-1:0] restart1;  // X3
 
   assign compare0 = compare_i[0];
   assign compare1 = compare_i[1];
-  assign run0     = advance(alive_q, window_last) & compare0;
+
+  always_comb begin
+    unique case (next_q)
+      NEXT_RUN:     alive = held_run_q;
+      NEXT_FRESH:   alive = held_fresh_q;
+      NEXT_RESTART: alive = held_restart_q;
+      default:      alive = kept_q;
+    endcase
+  end
+
+  assign run0     = advance(alive, window_last) & compare0;
   assign restart0 = advance(kept_q, window_last) & compare0;
   assign run1     = advance(run0, window_last) & compare1;
   assign fresh1   = advance(compare0, window_last) & compare1;
   assign restart1 = advance(restart0, window_last) & compare1;
+
+  // The same vectors for each kept V, for their ORs only
+  logic [WINDOW_MAX-1:0] run0_of_run;
+  logic [WINDOW_MAX-1:0] run0_of_fresh;
+  logic [WINDOW_MAX-1:0] run0_of_restart;
+  logic [WINDOW_MAX-1:0] run1_of_run;
+  logic [WINDOW_MAX-1:0] run1_of_fresh;
+  logic [WINDOW_MAX-1:0] run1_of_restart;
+
+  assign run0_of_run     = advance(held_run_q, window_last) & compare0;
+  assign run0_of_fresh   = advance(held_fresh_q, window_last) & compare0;
+  assign run0_of_restart = advance(held_restart_q, window_last) & compare0;
+  assign run1_of_run     = advance(run0_of_run, window_last) & compare1;
+  assign run1_of_fresh   = advance(run0_of_fresh, window_last) & compare1;
+  assign run1_of_restart = advance(run0_of_restart, window_last) & compare1;
 
   logic run0_any;
   logic run1_any;
   logic fresh1_any;
   logic restart1_any;
 
-  assign run0_any     = |run0;
-  assign run1_any     = |run1;
+  always_comb begin
+    unique case (next_q)
+      NEXT_RUN: begin
+        run0_any = |run0_of_run;
+        run1_any = |run1_of_run;
+      end
+      NEXT_FRESH: begin
+        run0_any = |run0_of_fresh;
+        run1_any = |run1_of_fresh;
+      end
+      NEXT_RESTART: begin
+        run0_any = |run0_of_restart;
+        run1_any = |run1_of_restart;
+      end
+      default: begin
+        run0_any = |restart0;
+        run1_any = |restart1;
+      end
+    endcase
+  end
+
   assign fresh1_any   = |fresh1;
   assign restart1_any = |restart1;
 
@@ -98,13 +158,6 @@ module kz_cam_match
     TOKEN_RESTART,  // restarted at p - 1
     TOKEN_FRESH     // started at p
   } kz_cam_token_e;
-
-  typedef enum logic [1:0] {
-    NEXT_RUN,
-    NEXT_FRESH,
-    NEXT_RESTART,
-    NEXT_COMPARE
-  } kz_cam_next_e;
 
   typedef enum logic [1:0] {
     FOUND_ALIVE,
@@ -292,7 +345,7 @@ module kz_cam_match
   // flop instead of a 512-bit select. A match that ends in lane 0 or dies in
   // lane 1 comes from V or V0c, one that stops in lane 1 from X1 or X3. The
   // pointer is the index of the match's last byte.
-  assign pe_vector_o[0] = run0_any ? run0 : alive_q;
+  assign pe_vector_o[0] = run0_any ? run0 : alive;
   assign pe_vector_o[1] = run0_any ? run1 : restart1;
   assign pe_ptr_o[0]    = run0_any ? ring_i : ring_before;
   assign pe_ptr_o[1]    = ring_after;
@@ -301,23 +354,14 @@ module kz_cam_match
   // ==========================================================================
   // STATE
   // ==========================================================================
-  logic [WINDOW_MAX-1:0] alive_d;
-
-  always_comb begin
-    unique case (next_sel)
-      NEXT_RUN:     alive_d = run1;
-      NEXT_FRESH:   alive_d = fresh1;
-      NEXT_RESTART: alive_d = restart1;
-      default:      alive_d = compare1;
-    endcase
-  end
-
-  // Slices of banks outside the window keep their old bits, which the window
-  // mask hides.
+  // Slices of banks outside the window keep their old bits, which no
+  // compare vector lets through.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_vector
     logic                  vector_en;
     logic                  vector_clk;
-    logic [BANK_BYTES-1:0] alive_slice_q;
+    logic [BANK_BYTES-1:0] run_slice_q;
+    logic [BANK_BYTES-1:0] fresh_slice_q;
+    logic [BANK_BYTES-1:0] restart_slice_q;
     logic [BANK_BYTES-1:0] kept_slice_q;
 
     assign vector_en = valid_i && bank_en_i[bank];
@@ -331,20 +375,27 @@ module kz_cam_match
 
     always_ff @(posedge vector_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        alive_slice_q <= '0;
-        kept_slice_q  <= '0;
+        run_slice_q     <= '0;
+        fresh_slice_q   <= '0;
+        restart_slice_q <= '0;
+        kept_slice_q    <= '0;
       end else if (vector_en) begin
-        alive_slice_q <= alive_d[bank*BANK_BYTES+:BANK_BYTES];
-        kept_slice_q  <= compare1[bank*BANK_BYTES+:BANK_BYTES];
+        run_slice_q     <= run1[bank*BANK_BYTES+:BANK_BYTES];
+        fresh_slice_q   <= fresh1[bank*BANK_BYTES+:BANK_BYTES];
+        restart_slice_q <= restart1[bank*BANK_BYTES+:BANK_BYTES];
+        kept_slice_q    <= compare1[bank*BANK_BYTES+:BANK_BYTES];
       end
     end
 
-    assign alive_q[bank*BANK_BYTES+:BANK_BYTES] = alive_slice_q;
-    assign kept_q[bank*BANK_BYTES+:BANK_BYTES]  = kept_slice_q;
+    assign held_run_q[bank*BANK_BYTES+:BANK_BYTES]     = run_slice_q;
+    assign held_fresh_q[bank*BANK_BYTES+:BANK_BYTES]   = fresh_slice_q;
+    assign held_restart_q[bank*BANK_BYTES+:BANK_BYTES] = restart_slice_q;
+    assign kept_q[bank*BANK_BYTES+:BANK_BYTES]         = kept_slice_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      next_q        <= NEXT_COMPARE;
       len_q         <= '0;
       token_first_q <= 1'b0;
       byte_m2_q     <= '0;
@@ -352,6 +403,7 @@ module kz_cam_match
       first_m2_q    <= 1'b0;
       first_m1_q    <= 1'b0;
     end else if (valid_i) begin
+      next_q        <= next_sel;
       len_q         <= len_d;
       token_first_q <= token_first_d;
       byte_m2_q     <= byte_i[0];
