@@ -1546,6 +1546,37 @@ module cam_env #(
     end_case({"match in the first 3 bytes of a frame", "distance 1 from lane 1"});
   endtask
 
+  // Window sets across stream switches. Each record copies its own stream's
+  // frame at W, which only the loaded set can match.
+  task automatic case_switch_copies(input kz_window_e window, input announce_e announce_mode);
+    int unsigned  span = window_bytes(window);
+    int unsigned  count = STREAM_COUNT < 4 ? STREAM_COUNT : 4;
+    byte unsigned bytes[$];
+    announce_e    kept = phase.announce_mode;
+
+    phase.announce_mode = announce_mode;
+    begin_case($sformatf("stream switch every record with copies at W, window %0d, %s", span,
+                         announce_mode == ANNOUNCE_ON ? "announced" : announce_mode == ANNOUNCE_OFF ?
+                         "no announce" : "announce noise"));
+    for (int unsigned index = 0; index < count; index++) begin
+      open_frame(case_stream(25 + index), MODE_LZSS, window, FRAME_LIMIT_MAX);
+    end
+    for (int unsigned record = 0; record < 12 * count; record++) begin
+      int unsigned stream = case_stream(25 + record % count);
+      bytes.delete();
+      if (streams[stream].frame.bytes.size() < span + RATE_RECORD) begin
+        random_bytes(bytes, RATE_RECORD);
+      end else begin
+        random_bytes(bytes, record / count % 2);
+        copy_bytes(streams[stream].frame, bytes, RATE_RECORD - bytes.size(), span);
+      end
+      send_record(stream, bytes);
+    end
+    close_all();
+    end_case({"distance W from lane 0", "distance W from lane 1"});
+    phase.announce_mode = kept;
+  endtask
+
   // Frame of a given mode
   task automatic open_as(input int unsigned stream, input kz_mode_e mode, input kz_window_e window);
     if (streams[stream].open && streams[stream].frame.mode != mode) close_frame(stream);
@@ -1642,6 +1673,9 @@ module cam_env #(
     case_record_ends(largest);
     case_frame_start(largest);
     case_pass_through(largest);
+    case_switch_copies(largest, ANNOUNCE_ON);
+    case_switch_copies(largest, ANNOUNCE_OFF);
+    case_switch_copies(largest, ANNOUNCE_NOISE);
   endtask
 
   // ==========================================================================
