@@ -1284,10 +1284,13 @@ module cam_env #(
     repeat (7) bytes.push_back(symbol);
     send_record(stream, bytes);
 
-    bytes.delete();
-    random_bytes(bytes, 1);
-    symbol = byte'($urandom);
-    repeat (6) bytes.push_back(symbol);
+    for (int unsigned attempt = 0; attempt < TRIES; attempt++) begin
+      bytes.delete();
+      random_bytes(bytes, 1);
+      symbol = byte'($urandom);
+      repeat (6) bytes.push_back(symbol);
+      if (holds(streams[stream].frame, bytes, "distance 1 from lane 0")) break;
+    end
     send_record(stream, bytes);
 
     for (int unsigned length = 4; length <= 9; length++) begin
@@ -1406,14 +1409,21 @@ module cam_env #(
     // same shape later in the frame and record
     for (int unsigned lead = 0; lead < 2; lead++) begin
       byte unsigned record[$];
-      symbols.delete();
-      while (symbols.size() < 5) begin
-        byte unsigned symbol = byte'($urandom);
-        if (!(symbol inside {symbols})) symbols.push_back(symbol);
+      for (int unsigned attempt = 0; attempt < TRIES; attempt++) begin
+        symbols.delete();
+        while (symbols.size() < 5) begin
+          byte unsigned symbol = byte'($urandom);
+          if (!(symbol inside {symbols})) symbols.push_back(symbol);
+        end
+        record.delete();
+        random_bytes(record, lead);
+        record = {record, symbols[0], symbols[1], symbols[2], symbols[1], symbols[3], symbols[4],
+                  symbols[0], symbols[1], symbols[3], symbols[4]};
+        if (holds(streams[stream].frame, record, $sformatf(
+                  "restart reaching 3 bytes at a record end in lane %0d", 1 - lead))) begin
+          break;
+        end
       end
-      random_bytes(record, lead);
-      record = {record, symbols[0], symbols[1], symbols[2], symbols[1], symbols[3], symbols[4],
-                symbols[0], symbols[1], symbols[3], symbols[4]};
       send_record(stream, record);
     end
     close_frame(stream);
@@ -1434,9 +1444,12 @@ module cam_env #(
     random_bytes(bytes, distance);
     send_record(stream, bytes);
     for (int unsigned lead = 0; lead < 2; lead++) begin
-      bytes.delete();
-      random_bytes(bytes, lead);
-      copy_bytes(streams[stream].frame, bytes, 2 * MATCH_MAX + 10, distance);
+      for (int unsigned attempt = 0; attempt < TRIES; attempt++) begin
+        bytes.delete();
+        random_bytes(bytes, lead);
+        copy_bytes(streams[stream].frame, bytes, 2 * MATCH_MAX + 10, distance);
+        if (holds(streams[stream].frame, bytes, $sformatf("length 34 ending in lane %0d", 1 - lead))) break;
+      end
       send_record(stream, bytes);
     end
     close_frame(stream);
@@ -1465,8 +1478,15 @@ module cam_env #(
         send_record(stream, bytes);
 
         // literal at the end
-        bytes.delete();
-        random_bytes(bytes, cut);
+        for (int unsigned attempt = 0; attempt < TRIES; attempt++) begin
+          bytes.delete();
+          random_bytes(bytes, cut);
+          if (holds(streams[stream].frame, bytes, $sformatf("%s end in lane %0d by a literal",
+                                                            segments ? "segment" : "record",
+                                                            (cut - 1) % 2))) begin
+            break;
+          end
+        end
         send_record(stream, bytes);
       end
       close_frame(stream);
