@@ -30,9 +30,9 @@ module kz_cam
   // A beat moves into the compare stage only while the queue has room for
   // the tokens of every beat from there to the queue, two each, and for two
   // more that a pending token can leave as literals.
-  localparam int unsigned OUT_DEPTH = 20;
+  localparam int unsigned OUT_DEPTH = 24;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned OUT_RESERVE = 12;
+  localparam int unsigned OUT_RESERVE = 14;
   localparam int unsigned INFO_DEPTH = 8;  // OPEN and CLOSE beats in flight
   localparam int unsigned INFO_COUNT_W = $clog2(INFO_DEPTH + 1);
 
@@ -556,6 +556,8 @@ module kz_cam
   kz_cam_stage_t d1_q;
   logic          d2_valid_q;
   kz_cam_stage_t d2_q;
+  logic          d3_valid_q;
+  kz_cam_stage_t d3_q;
 
   always_comb begin
     s3_entry        = '0;
@@ -570,9 +572,11 @@ module kz_cam
     if (!rst_ni) begin
       d1_valid_q <= 1'b0;
       d2_valid_q <= 1'b0;
+      d3_valid_q <= 1'b0;
     end else begin
       d1_valid_q <= s3_entry_valid;
       d2_valid_q <= d1_valid_q;
+      d3_valid_q <= d2_valid_q;
     end
   end
 
@@ -594,24 +598,31 @@ module kz_cam
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d3_q <= '0;
+    end else if (d2_valid_q) begin
+      d3_q <= d2_q;
+    end
+  end
+
   // ==========================================================================
   // OUTPUT QUEUE
   // ==========================================================================
-  kz_cam_entry_t  [       LANES-1:0] out_head;
-  logic           [       LANES-1:0] out_head_valid;
-  logic                              out_valid;
-  logic                              out_info;
-  logic                              info_valid;
-  logic           [INFO_COUNT_W-1:0] info_count;
-  kz_frame_info_t                    info_head;
+  kz_cam_entry_t  [LANES-1:0] out_head;
+  logic           [LANES-1:0] out_head_valid;
+  logic                       out_valid;
+  logic                       out_info;
+  logic                       info_valid;
+  kz_frame_info_t             info_head;
 
   kz_cam_out #(
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .valid_i     (d2_valid_q),
-      .entry_i     (d2_q),
+      .valid_i     (d3_valid_q),
+      .entry_i     (d3_q),
       .dist_m1_i   (dist_m1),
       .head_o      (out_head),
       .head_valid_o(out_head_valid),
@@ -627,20 +638,51 @@ module kz_cam
   // beside the pipeline and join them at the output.
   assign out_info = out_head[0].kind != BEAT_DATA;
 
-  kz_fifo #(
-      .WIDTH($bits(kz_frame_info_t)),
-      .DEPTH(INFO_DEPTH)
-  ) u_info (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s0_take && (beat_i.kind != BEAT_DATA)),
-      .in_ready_o (info_ready),
-      .in_data_i  (beat_i.info),
-      .out_valid_o(info_valid),
-      .out_ready_i(out_valid && beat_ready_i && out_info),
-      .out_data_o (info_head),
-      .count_o    (info_count)
-  );
+  // An offered OPEN or CLOSE is written into the free entry at the write
+  // pointer whether it is taken or not, and only the pointer waits for the
+  // handshake. This keeps the input ready off the entries' enables.
+  localparam int unsigned INFO_PTR_W = $clog2(INFO_DEPTH);
+
+  kz_frame_info_t                    info_q       [INFO_DEPTH];
+  logic           [  INFO_PTR_W-1:0] info_wr_q;
+  logic           [  INFO_PTR_W-1:0] info_rd_q;
+  logic           [INFO_COUNT_W-1:0] info_count_q;
+  logic                              info_offer;
+  logic                              info_push;
+  logic                              info_pop;
+
+  assign info_offer = beat_valid_i && (beat_i.kind != BEAT_DATA) && info_ready;
+  assign info_push  = s0_take && (beat_i.kind != BEAT_DATA);
+  assign info_pop   = out_valid && beat_ready_i && out_info;
+  assign info_ready = info_count_q != INFO_COUNT_W'(INFO_DEPTH);
+  assign info_valid = info_count_q != '0;
+  assign info_head  = info_q[info_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_wr_q    <= '0;
+      info_rd_q    <= '0;
+      info_count_q <= '0;
+    end else begin
+      if (info_push) begin
+        info_wr_q <= info_wr_q + 1'b1;
+      end
+      if (info_pop) begin
+        info_rd_q <= info_rd_q + 1'b1;
+      end
+      if (info_push != info_pop) begin
+        info_count_q <= info_push ? info_count_q + 1'b1 : info_count_q - 1'b1;
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < INFO_DEPTH; entry++) begin : g_info
+    always_ff @(posedge clk_i) begin
+      if (info_offer && (info_wr_q == INFO_PTR_W'(entry))) begin
+        info_q[entry] <= beat_i.info;
+      end
+    end
+  end
 
   always_comb begin
     beat_o        = '0;
@@ -665,10 +707,7 @@ module kz_cam
 
   assign beat_valid_o = out_valid;
 
-  logic unused_info_count;
-  assign unused_info_count = ^info_count;
-
   assign power_idle_o = !s0_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !d1_valid_q
-                     && !d2_valid_q && (out_count == '0) && hist_idle && !info_valid;
+                     && !d2_valid_q && !d3_valid_q && (out_count == '0) && hist_idle && !info_valid;
 
 endmodule

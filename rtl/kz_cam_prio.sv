@@ -190,6 +190,27 @@ module kz_cam_prio
   assign index     = (near_any_q != '0) ? {near_group, near_bit_q[near_group]}
                                         : {far_group, far_bit_q[far_group]};
   assign dist_m1 = (stage2_ptr_q - index - 1'b1) & stage2_last_q;
-  assign dist_m1_o = DIST_W'(dist_m1);
+
+  // The distance is registered, so that the output queue takes it from a flop.
+  logic              stage2_load_q;
+  logic [DIST_W-1:0] dist_m1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_load_q <= 1'b0;
+    end else begin
+      stage2_load_q <= stage1_load_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dist_m1_q <= '0;
+    end else if (stage2_load_q) begin
+      dist_m1_q <= DIST_W'(dist_m1);
+    end
+  end
+
+  assign dist_m1_o = dist_m1_q;
 
 endmodule
