@@ -33,6 +33,7 @@ module kz_cam_out
       source[index]        = '0;
       source[index].kind   = BEAT_DATA;
       source[index].stream = entry_i.beat.stream;
+      source[index].token  = !entry_i.passes;
     end
 
     source_valid[0]          = entry_i.tokens.lit[0];
@@ -60,8 +61,9 @@ module kz_cam_out
     if (entry_i.passes) begin
       source_valid = '0;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        source[lane].kind = entry_i.beat.kind;
-        source[lane].lane = entry_i.beat.lane[lane];
+        source[lane].kind   = entry_i.beat.kind;
+        source[lane].lane   = entry_i.beat.lane[lane];
+        source[lane].joined = lane == 1;
       end
       source_valid[0] = 1'b1;
       source_valid[1] = (entry_i.beat.kind == BEAT_DATA) && entry_i.beat.lane_valid[1];
@@ -108,13 +110,15 @@ module kz_cam_out
     return (sum >= (PTR_W + 1)'(DEPTH)) ? PTR_W'(sum - (PTR_W + 1)'(DEPTH)) : PTR_W'(sum);
   endfunction
 
-  // Two entries leave together only as two bytes or tokens of one frame. A
-  // beat that waits keeps its lanes, even when a second entry arrives.
+  // Two entries leave together only as two tokens of one frame or as the
+  // two bytes of one passing beat. A beat that waits keeps its lanes, even
+  // when a second entry arrives.
   assign rd_next = ptr_add(rd_ptr_q, STEP_W'(1));
   assign head_o[0] = mem_q[rd_ptr_q];
   assign head_o[1] = mem_q[rd_next];
   assign pair_ready      = (count_q >= COUNT_W'(2)) && (head_o[0].kind == BEAT_DATA)
-                        && (head_o[1].kind == BEAT_DATA) && (head_o[0].stream == head_o[1].stream);
+                        && (head_o[1].kind == BEAT_DATA) && (head_o[0].stream == head_o[1].stream)
+                        && ((head_o[0].token && head_o[1].token) || head_o[1].joined);
   assign pair = held_q ? held_pair_q : pair_ready;
   assign head_valid_o[0] = count_q != '0;
   assign head_valid_o[1] = pair;

@@ -52,10 +52,14 @@ package kz_cam_pkg;
     kz_cam_lane_t [LANES-1:0] lane;
   } kz_cam_beat_t;
 
-  // Entry of the output queue: an OPEN or CLOSE, or one byte or token
+  // Entry of the output queue: an OPEN or CLOSE, or one byte or token.
+  // Tokens leave in pairs of one stream, and passing bytes leave in the
+  // beats they came in.
   typedef struct packed {
     kz_beat_kind_e       kind;
     logic [STREAM_W-1:0] stream;
+    logic                token;
+    logic                joined;  // lane 1 of a passing beat
     kz_cam_lane_t        lane;
   } kz_cam_entry_t;
 
