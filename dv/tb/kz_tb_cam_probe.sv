@@ -53,7 +53,7 @@ module kz_tb_cam_probe #(
   record_end_lane_cg      record_end_lane = new();
   queue_full_cg           queue_full = new();
 
-  kz_mode_e stream_mode[STREAMS];
+  kz_mode_e stream_mode[kz_pkg::STREAMS];
 
   initial stream_mode = '{default: MODE_RAW};
 
