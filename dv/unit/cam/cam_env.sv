@@ -286,7 +286,8 @@ module cam_env #(
   endfunction
 
   function automatic string end_name(input frame_c frame);
-    return frame.mode == MODE_TS_LZSS ? "segment" : "record";
+    if (frame.mode == MODE_TS_LZSS) return "segment";
+    return "record";
   endfunction
 
   // Bank boundary or wrap index
@@ -312,7 +313,9 @@ module cam_env #(
       int unsigned offset = token.position - start;
       int unsigned first_lane = offset % 2;
       int unsigned last_lane = (offset + token.length - 1) % 2;
-      string       kind = token.distance != 0 ? "match" : "literal";
+      string       kind = "literal";
+
+      if (token.distance != 0) kind = "match";
 
       if (token.distance != 0) begin
         note(keys, $sformatf("match ending in lane %0d", last_lane));
@@ -603,7 +606,9 @@ module cam_env #(
       end else begin
         push_pass(beat);
         if (beat.lane_valid == 2'b01) begin
-          note(reach, $sformatf("one-byte %s beat passed", frame.mode == MODE_RAW ? "RAW" : "TS"));
+          string mode_name = "TS";
+          if (frame.mode == MODE_RAW) mode_name = "RAW";
+          note(reach, $sformatf("one-byte %s beat passed", mode_name));
         end
       end
     end
@@ -877,7 +882,9 @@ module cam_env #(
     if (first < 0) first = 0;
     for (int index = first; index < item.frame.bytes.size() && index < position + MATCH_MAX + 2;
          index++) begin
-      text = {text, $sformatf("%s%02h", index == position ? " [" : " ", item.frame.bytes[index])};
+      string mark = " ";
+      if (index == position) mark = " [";
+      text = {text, $sformatf("%s%02h", mark, item.frame.bytes[index])};
     end
     return $sformatf("frame bytes %0d..:%s", first, text);
   endfunction
@@ -1482,7 +1489,7 @@ module cam_env #(
           bytes.delete();
           random_bytes(bytes, cut);
           if (holds(streams[stream].frame, bytes, $sformatf("%s end in lane %0d by a literal",
-                                                            segments ? "segment" : "record",
+                                                            end_name(streams[stream].frame),
                                                             (cut - 1) % 2))) begin
             break;
           end
@@ -1573,11 +1580,13 @@ module cam_env #(
     int unsigned  count = STREAM_COUNT < 4 ? STREAM_COUNT : 4;
     byte unsigned bytes[$];
     announce_e    kept = phase.announce_mode;
+    string        how;
 
     phase.announce_mode = announce_mode;
-    begin_case($sformatf("stream switch every record with copies at W, window %0d, %s", span,
-                         announce_mode == ANNOUNCE_ON ? "announced" : announce_mode == ANNOUNCE_OFF ?
-                         "no announce" : "announce noise"));
+    if (announce_mode == ANNOUNCE_ON) how = "announced";
+    else if (announce_mode == ANNOUNCE_OFF) how = "no announce";
+    else how = "announce noise";
+    begin_case($sformatf("stream switch every record with copies at W, window %0d, %s", span, how));
     for (int unsigned index = 0; index < count; index++) begin
       open_frame(case_stream(25 + index), MODE_LZSS, window, FRAME_LIMIT_MAX);
     end
