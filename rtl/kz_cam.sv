@@ -194,7 +194,7 @@ module kz_cam
   // WINDOW SETS
   // ==========================================================================
   // The active set serves the stream being coded and the shadow set holds or
-  // loads another stream's history. A stream's first byte in the match stage
+  // loads another stream's history. A stream's first beat in the compare stage
   // swaps them. A frame at position 0 takes the shadow set without a load.
   logic [       SETS-1:0]               set_valid_q;
   logic [       SETS-1:0][STREAM_W-1:0] set_stream_q;
