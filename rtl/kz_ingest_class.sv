@@ -13,6 +13,8 @@ module kz_ingest_class
 
     input  logic                   buf_class_head_valid_i,
     input  kz_ingest_desc_t        buf_class_head_i,
+    input  logic                   buf_class_next_valid_i,
+    input  kz_ingest_desc_t        buf_class_next_i,
     input  logic                   buf_class_overflow_i,
     output logic                   class_buf_pop_o,
     output logic                   class_buf_drop_o,
@@ -87,22 +89,6 @@ module kz_ingest_class
   } kz_class_state_e;
 
   // ==========================================================================
-  // HELPERS
-  // ==========================================================================
-  function automatic logic length_ok(input kz_mode_e mode, input logic [RECORD_LEN_W-1:0] len);
-    if (mode == MODE_TS || mode == MODE_TS_LZSS) begin
-      return len == RECORD_LEN_W'(RECORD_TS);
-    end
-    return (len >= RECORD_LEN_W'(RECORD_MIN)) && (len <= RECORD_LEN_W'(RECORD_MAX));
-  endfunction
-
-  function automatic logic [FRAME_PAGES_W-1:0] pages_of(input logic [WC_W-1:0] wc);
-    logic [WC_W:0] rounded;
-    rounded = {1'b0, wc} + (WC_W + 1)'(PAGE_BYTES - 1);
-    return FRAME_PAGES_W'(rounded >> $clog2(PAGE_BYTES));
-  endfunction
-
-  // ==========================================================================
   // PER-STREAM STATE
   // ==========================================================================
   logic            [ STREAMS-1:0] open_map;
@@ -112,6 +98,7 @@ module kz_ingest_class
   logic                           stream_open;
   logic            [   SEQ_W-1:0] next_seq;
   kz_mode_e                       head_mode;
+  kz_mode_e                       next_mode;
   logic            [   SEQ_W-1:0] close_seq;
   kz_mode_e                       close_mode;
   kz_window_e                     close_window;
@@ -131,10 +118,20 @@ module kz_ingest_class
   logic                           ctx_we;
   logic            [STREAM_W-1:0] ctx_addr;
   kz_ingest_ctx_t                 ctx_wdata;
+  kz_ingest_ctx_t                 ctx_ram_wdata;
   kz_ingest_ctx_t                 ctx_rdata;
+  kz_ingest_ctx_t                 ctx_load;
   kz_ingest_ctx_t                 ctx_q;
   logic                           ctx_en;
   kz_ingest_ctx_t                 close_ctx;
+
+  // Context of a dispatch whose RAM write waits a cycle for the read of the
+  // next record
+  logic                           follow;
+  logic                           wb_valid_q;
+  logic            [STREAM_W-1:0] wb_stream_q;
+  kz_ingest_ctx_t                 wb_ctx_q;
+  logic                           forward_q;
 
   kz_ram_1p #(
       .DEPTH(STREAMS),
@@ -144,7 +141,7 @@ module kz_ingest_class
       .cs_i   (ctx_cs),
       .we_i   (ctx_we),
       .addr_i (ctx_addr),
-      .wdata_i(ctx_wdata),
+      .wdata_i(ctx_ram_wdata),
       .wmask_i('1),
       .rdata_o(ctx_rdata)
   );
@@ -155,11 +152,16 @@ module kz_ingest_class
   assign ctx_en    = state_q == ST_LOAD;
   assign close_ctx = (state_q == ST_CLOSE) ? ctx_rdata : ctx_q;
 
+  // A record of the same stream read behind a dispatch got the context from
+  // before the dispatch's write, so it takes the written context from the
+  // register
+  assign ctx_load  = forward_q ? wb_ctx_q : ctx_rdata;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_q <= '0;
     end else if (ctx_en) begin
-      ctx_q <= ctx_rdata;
+      ctx_q <= ctx_load;
     end
   end
 
@@ -170,6 +172,7 @@ module kz_ingest_class
   kz_mode_e                       rec_mode_q;
   logic                           rec_en;
   logic            [STREAM_W-1:0] stream;
+  kz_mode_e                       select_mode;
   logic            [STREAM_W-1:0] target_q;
   logic            [STREAM_W-1:0] target_d;
   logic                           target_en;
@@ -177,135 +180,54 @@ module kz_ingest_class
   assign stream = rec_q.stream;
 
   // Plan of the pending dispatch, kept while the record waits for space
-  logic                               plan_open_q;
-  logic           [             31:0] plan_ts_q;
-  logic           [    RAW_LEN_W-1:0] plan_raw_q;
-  logic           [         WC_W-1:0] plan_wc_q;
-  logic           [FRAME_PAGES_W-1:0] plan_resv_q;
-  logic           [FRAME_PAGES_W-1:0] plan_need_q;
-  kz_mode_e                           plan_mode_q;
-  kz_window_e                         plan_window_q;
-  logic                               plan_en;
-  logic                               ts_read_set;
+  logic                                plan_open_q;
+  logic            [             31:0] plan_ts_q;
+  logic            [    RAW_LEN_W-1:0] plan_raw_q;
+  logic            [         WC_W-1:0] plan_wc_q;
+  logic            [FRAME_PAGES_W-1:0] plan_resv_q;
+  logic            [FRAME_PAGES_W-1:0] plan_need_q;
+  kz_mode_e                            plan_mode_q;
+  kz_window_e                          plan_window_q;
+  logic                                plan_en;
+  logic                                ts_read_set;
+
+  logic                                resv_valid_q;
+  logic            [FRAME_PAGES_W-1:0] resv_pages_q;
 
   // ==========================================================================
   // EVALUATION
   // ==========================================================================
-  // Every sum and check of the record is worked out in ST_LOAD, from the
-  // context read data and the stream's settings, and registered. ST_EVAL then
-  // decides from flops, because its decision fans out to the buffer, the
-  // work queue and the context RAM. The frame settings and the limit are
-  // therefore sampled a cycle before the decision.
-  logic           [    RAW_LEN_W-1:0] load_raw;
-  logic           [         WC_W-1:0] load_worst;
-  logic           [         WC_W-1:0] load_wc;
-  logic           [      RAW_LEN_W:0] limit_left;
-  logic                               load_limit_ok;
-  logic           [           WC_W:0] round_add;
-  logic                               round_carry;
-  logic           [FRAME_PAGES_W-1:0] resv_low;
-  logic           [FRAME_PAGES_W-1:0] resv_high;
-  logic           [FRAME_PAGES_W-1:0] load_resv;
-  logic                               load_space_ok;
-  kz_stream_cfg_t                     load_cfg;
-  logic           [         WC_W-1:0] load_open_wc;
+  // Every sum and check of the record is worked out in ST_LOAD and
+  // registered. ST_EVAL then decides from flops, because its decision fans
+  // out to the buffer, the work queue and the context RAM. The frame
+  // settings and the limit are therefore sampled a cycle before the decision.
+  kz_ingest_eval_t                     eval_q;
+  logic                                eval_fits;
 
-  logic                               eval_fits;
-  logic                               eval_open_q;
-  logic                               eval_limit_ok_q;
-  logic           [    RAW_LEN_W-1:0] eval_raw_q;
-  logic           [         WC_W-1:0] eval_wc_q;
-  logic           [FRAME_PAGES_W-1:0] eval_resv_q;
-  logic           [FRAME_PAGES_W-1:0] eval_need_q;
-  logic                               eval_mode_bad_q;
-  logic                               eval_space_ok_q;
-  logic                               new_enable_q;
-  kz_mode_e                           new_mode_q;
-  kz_window_e                         new_window_q;
-  logic           [         WC_W-1:0] open_wc_q;
-  logic           [FRAME_PAGES_W-1:0] open_resv_q;
-  logic                               open_mode_bad_q;
+  // A record loaded right behind a dispatch sees the hot tier's count before
+  // that dispatch's reservation, which is taken off here.
+  logic            [ PAGE_COUNT_W-1:0] avail_pages;
 
-  assign load_raw = ctx_rdata.raw_len + RAW_LEN_W'(rec_q.len);
-  assign load_worst = WC_W'(record_worst_bytes(rec_mode_q, rec_q.len));
-  assign load_wc = ctx_rdata.wc + load_worst;
-  assign load_cfg = stream_cfg_i[stream];
-  assign load_open_wc = WC_W'(WC_OPEN) + WC_W'(record_worst_bytes(load_cfg.mode, rec_q.len));
+  assign avail_pages = hot_avail_pages_i - (resv_valid_q ? PAGE_COUNT_W'(resv_pages_q) : '0);
 
-  // The late read data meet the frame limit in a compare only, against the
-  // limit less the record.
-  assign limit_left    = {1'b0, cfg_i.frame_limit} - (RAW_LEN_W + 1)'(rec_q.len);
-  assign load_limit_ok = !limit_left[RAW_LEN_W] && ({1'b0, ctx_rdata.raw_len} <= limit_left);
-
-  // pages_of(load_wc) with the rounding moved to the record's side. The read
-  // data's page bits are added to the record's, once with and once without
-  // the carry of the byte bits, which only picks.
-  assign round_add   = (WC_W + 1)'(load_worst) + (WC_W + 1)'(PAGE_BYTES - 1);
-  assign round_carry = 1'(({1'b0, ctx_rdata.wc[7:0]} + {1'b0, round_add[7:0]}) >> 8);
-  assign resv_low    = FRAME_PAGES_W'(ctx_rdata.wc[WC_W-1:8]) + FRAME_PAGES_W'(round_add[WC_W:8]);
-  assign resv_high   = resv_low + 1'b1;
-  assign load_resv   = round_carry ? resv_high : resv_low;
-
-  // Room for the new reservation. An open frame always holds the whole pages
-  // of its worst-case count, so the new pages come to the record's page bits
-  // plus the carry less one if the count has a partial page. The available
-  // pages less the record's page bits are formed beside the read, and the
-  // read data only pick one of three tests. Only this unit's reservations
-  // lower the available pages, and the last one shows in the count by now,
-  // so the answer still holds in ST_EVAL.
-  logic [PAGE_COUNT_W:0] avail_left;  // signed
-  logic                  partial_page;
-
-  assign avail_left = {1'b0, hot_avail_pages_i} - (PAGE_COUNT_W + 1)'(round_add[WC_W:8]);
-  assign partial_page = ctx_rdata.wc[7:0] != '0;
-  assign load_space_ok = (round_carry == partial_page) ? !avail_left[PAGE_COUNT_W]
-                       : round_carry ? (!avail_left[PAGE_COUNT_W] && avail_left != '0)
-                                     : (!avail_left[PAGE_COUNT_W] || avail_left == '1);
-
-  // Record appended to its stream's open frame
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eval_open_q     <= 1'b0;
-      eval_limit_ok_q <= 1'b0;
-      eval_raw_q      <= '0;
-      eval_wc_q       <= '0;
-      eval_resv_q     <= '0;
-      eval_need_q     <= '0;
-      eval_mode_bad_q <= 1'b0;
-      eval_space_ok_q <= 1'b0;
-    end else if (ctx_en) begin
-      eval_open_q     <= stream_open;
-      eval_limit_ok_q <= load_limit_ok;
-      eval_raw_q      <= load_raw;
-      eval_wc_q       <= load_wc;
-      eval_resv_q     <= load_resv;
-      eval_need_q     <= round_carry ? resv_high - ctx_rdata.resv : resv_low - ctx_rdata.resv;
-      eval_mode_bad_q <= !length_ok(rec_mode_q, rec_q.len);
-      eval_space_ok_q <= load_space_ok;
-    end
-  end
-
-  // Record opening a new frame with the stream's settings
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      new_enable_q    <= 1'b0;
-      new_mode_q      <= MODE_RAW;
-      new_window_q    <= WINDOW_128;
-      open_wc_q       <= '0;
-      open_resv_q     <= '0;
-      open_mode_bad_q <= 1'b0;
-    end else if (ctx_en) begin
-      new_enable_q    <= load_cfg.enable;
-      new_mode_q      <= load_cfg.mode;
-      new_window_q    <= load_cfg.window;
-      open_wc_q       <= load_open_wc;
-      open_resv_q     <= pages_of(load_open_wc);
-      open_mode_bad_q <= !length_ok(load_cfg.mode, rec_q.len);
-    end
-  end
+  kz_ingest_eval u_eval (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .cfg_frame_limit_i       (cfg_i.frame_limit),
+      .class_eval_load_i       (ctx_en),
+      .class_eval_ctx_i        (ctx_rdata),
+      .class_eval_wb_ctx_i     (wb_ctx_q),
+      .class_eval_forward_i    (forward_q),
+      .class_eval_len_i        (rec_q.len),
+      .class_eval_mode_i       (rec_mode_q),
+      .class_eval_open_i       (stream_open),
+      .class_eval_cfg_i        (stream_cfg_i[stream]),
+      .class_eval_avail_pages_i(avail_pages),
+      .eval_class_o            (eval_q)
+  );
 
   // The stream's frame cannot open or close between ST_LOAD and ST_EVAL
-  assign eval_fits = eval_open_q && eval_limit_ok_q;
+  assign eval_fits = eval_q.open && eval_q.limit_ok;
 
   // ==========================================================================
   // SPACE AND PRESSURE
@@ -334,23 +256,26 @@ module kz_ingest_class
   logic          [       WAIT_W-1:0] retry_d;
   logic                              retry_en;
 
-  assign eval_space_ok = eval_space_ok_q;
-  assign space_ok      = (plan_need_q == '0) || (hot_avail_pages_i >= PAGE_COUNT_W'(plan_need_q));
+  assign eval_space_ok = eval_q.space_ok;
+  assign space_ok      = (plan_need_q == '0) || (avail_pages >= PAGE_COUNT_W'(plan_need_q));
 
   // A waiting record is dispatched a cycle after the space shows, from a
   // flop, which keeps the hot tier's count out of the frame open. Only this
   // unit's reservations lower the available pages, so the space is still
-  // there.
+  // there. The first test is made with the tier answer, so an open with room
+  // dispatches in its first ST_RESERVE cycle.
   logic space_ok_q;
   logic space_ok_en;
+  logic space_test;
 
-  assign space_ok_en = (state_q == ST_RESERVE) || space_ok_q;
+  assign space_test  = (state_q == ST_RESERVE) || (state_q == ST_CHECK_RSP);
+  assign space_ok_en = space_test || space_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       space_ok_q <= 1'b0;
     end else if (space_ok_en) begin
-      space_ok_q <= (state_q == ST_RESERVE) && (state_d == ST_RESERVE) && space_ok;
+      space_ok_q <= space_test && (state_d == ST_RESERVE) && space_ok;
     end
   end
 
@@ -372,6 +297,7 @@ module kz_ingest_class
   // STATE MACHINE
   // ==========================================================================
   logic select_close;
+  logic eval_room;
   logic select_record;
   logic check_grant;
   logic entry_free;
@@ -382,6 +308,14 @@ module kz_ingest_class
   logic entry_wait;
 
   assign select_close = (state_q == ST_SELECT) && open_pend_any && out_class_ready_i;
+
+  // A dispatch in ST_EVAL or ST_RESERVE reads the context of the record
+  // behind it in the same cycle, so records of one frame pass every two
+  // cycles. ST_SELECT checked the work queue for the head record only, so
+  // ST_EVAL checks it again.
+  assign eval_room = (state_q == ST_EVAL) && out_class_ready_i;
+  assign follow = ((eval_room && eval_fits && !eval_q.mode_bad && eval_space_ok) || reserve_commit)
+                && buf_class_next_valid_i && !open_pend_any;
   assign select_record = (state_q == ST_SELECT) && !open_pend_any && out_class_ready_i
                        && buf_class_head_valid_i;
   assign check_grant = tier_check_valid_o && tier_check_ready_i;
@@ -411,7 +345,7 @@ module kz_ingest_class
   logic           close_now;
   logic           eval_close;
 
-  assign eval_close = (state_q == ST_EVAL) && eval_open_q && !eval_limit_ok_q;
+  assign eval_close = eval_room && eval_q.open && !eval_q.limit_ok;
   assign close_now  = eval_close || (state_q == ST_CLOSE);
 
   always_comb begin
@@ -452,8 +386,6 @@ module kz_ingest_class
           state_next   = ST_CLOSE;
         end else if (select_record) begin
           rec_en = 1'b1;
-          target_en = 1'b1;
-          target_d = buf_class_head_i.stream;
           ctx_cs = 1'b1;
           ctx_addr = buf_class_head_i.stream;
           state_next = ST_LOAD;
@@ -465,37 +397,48 @@ module kz_ingest_class
       end
 
       ST_LOAD: begin
+        target_en  = 1'b1;
+        target_d   = stream;
         state_next = ST_EVAL;
       end
 
       // Context of the record's stream is in ctx_q
       ST_EVAL: begin
-        plan_en = 1'b1;
+        // A record started behind a dispatch may find the work queue full.
+        // It then starts again from ST_SELECT, which gives the head back to
+        // drop oldest while the beat path is held.
         state_next = ST_SELECT;
-        if (eval_fits) begin
-          if (eval_mode_bad_q) begin
+        if (out_class_ready_i) begin
+          plan_en = 1'b1;
+          if (eval_fits) begin
+            if (eval_q.mode_bad) begin
+              class_buf_drop_o  = 1'b1;
+              class_drop_mode_o = 1'b1;
+            end else if (eval_space_ok) begin
+              commit      = 1'b1;
+              commit_open = 1'b0;
+              commit_raw  = eval_q.raw;
+              commit_wc   = eval_q.wc;
+              commit_resv = eval_q.resv;
+              commit_need = eval_q.need;
+              commit_ts   = ctx_q.first_ts;
+              if (follow) begin
+                rec_en     = 1'b1;
+                state_next = ST_LOAD;
+              end
+            end else begin
+              state_next = ST_RESERVE;
+            end
+          end else if (!eval_q.new_enable) begin
+            class_buf_drop_o      = 1'b1;
+            class_drop_disabled_o = 1'b1;
+          end else if (eval_q.new_mode_bad) begin
             class_buf_drop_o  = 1'b1;
             class_drop_mode_o = 1'b1;
-          end else if (eval_space_ok) begin
-            commit      = 1'b1;
-            commit_open = 1'b0;
-            commit_raw  = eval_raw_q;
-            commit_wc   = eval_wc_q;
-            commit_resv = eval_resv_q;
-            commit_need = eval_need_q;
-            commit_ts   = ctx_q.first_ts;
           end else begin
-            state_next = ST_RESERVE;
+            ts_read_set = 1'b1;
+            state_next  = ST_CHECK_REQ;
           end
-        end else if (!new_enable_q) begin
-          class_buf_drop_o      = 1'b1;
-          class_drop_disabled_o = 1'b1;
-        end else if (open_mode_bad_q) begin
-          class_buf_drop_o  = 1'b1;
-          class_drop_mode_o = 1'b1;
-        end else begin
-          ts_read_set = 1'b1;
-          state_next  = ST_CHECK_REQ;
         end
       end
 
@@ -540,6 +483,10 @@ module kz_ingest_class
         end else if (space_ok_q && out_class_ready_i) begin
           commit = 1'b1;
           state_next = ST_SELECT;
+          if (follow) begin
+            rec_en     = 1'b1;
+            state_next = ST_LOAD;
+          end
         end else if (pressure_close) begin
           target_en = 1'b1;
           target_d  = lowest64(pressure_cand);
@@ -554,10 +501,22 @@ module kz_ingest_class
       end
     endcase
 
-    if (commit) begin
+    // The read for the next record takes the port, and the dispatch's write
+    // goes in ST_LOAD, where the port is free
+    if (follow) begin
+      ctx_cs   = 1'b1;
+      ctx_addr = buf_class_next_i.stream;
+    end else if (commit) begin
       ctx_cs   = 1'b1;
       ctx_we   = 1'b1;
       ctx_addr = stream;
+    end
+    if (wb_valid_q) begin
+      ctx_cs   = 1'b1;
+      ctx_we   = 1'b1;
+      ctx_addr = wb_stream_q;
+    end
+    if (commit) begin
       if (commit_open) begin
         drain_valid = 1'b1;
         drain_idx   = frame_idx(stream, next_seq + 1'b1);
@@ -578,18 +537,37 @@ module kz_ingest_class
     ctx_wdata.resv     = commit_resv;
   end
 
+  assign ctx_ram_wdata = wb_valid_q ? wb_ctx_q : ctx_wdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      forward_q  <= 1'b0;
+    end else if (follow || wb_valid_q) begin
+      wb_valid_q <= follow;
+      forward_q  <= follow && (buf_class_next_i.stream == stream);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_stream_q <= '0;
+      wb_ctx_q    <= '0;
+    end else if (follow) begin
+      wb_stream_q <= stream;
+      wb_ctx_q    <= ctx_wdata;
+    end
+  end
+
   assign tier_check_idx_o = frame_idx(stream, next_seq);
   assign class_buf_pop_o  = commit;
 
   // Reservations, drains and the urgent flag leave through registers. A
-  // reservation then reaches the hot tier's count one cycle later, which is
-  // still before the next dispatch can read the available pages.
-  logic                              resv_valid_q;
-  logic          [FRAME_PAGES_W-1:0] resv_pages_q;
-  logic                              drain_valid_q;
-  kz_frame_idx_t                     drain_idx_q;
-  logic                              urgent_q;
-  logic                              urgent_d;
+  // reservation then reaches the hot tier's count one cycle later.
+  logic          drain_valid_q;
+  kz_frame_idx_t drain_idx_q;
+  logic          urgent_q;
+  logic          urgent_d;
 
   assign urgent_d = (state_q == ST_RESERVE) && !space_ok;
 
@@ -661,14 +639,25 @@ module kz_ingest_class
   end
 
   // The mode of the stream's open frame is taken with the record. No frame
-  // opens between this and the evaluation.
+  // opens between this and the evaluation. The modes of the head and of the
+  // record behind it are both looked up, so that the late start of the
+  // second record only picks one. A record started behind the open of its
+  // own stream takes the new frame's mode, which the stream table shows only
+  // from the next cycle.
+  always_comb begin
+    select_mode = head_mode;
+    if (follow) begin
+      select_mode = (open_commit && (buf_class_next_i.stream == stream)) ? plan_mode_q : next_mode;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_q      <= '0;
       rec_mode_q <= MODE_RAW;
     end else if (rec_en) begin
-      rec_q      <= buf_class_head_i;
-      rec_mode_q <= head_mode;
+      rec_q      <= follow ? buf_class_next_i : buf_class_head_i;
+      rec_mode_q <= select_mode;
     end
   end
 
@@ -745,17 +734,17 @@ module kz_ingest_class
     end else if (plan_en) begin
       plan_open_q <= !eval_fits;
       if (eval_fits) begin
-        plan_raw_q  <= eval_raw_q;
-        plan_wc_q   <= eval_wc_q;
-        plan_resv_q <= eval_resv_q;
-        plan_need_q <= eval_need_q;
+        plan_raw_q  <= eval_q.raw;
+        plan_wc_q   <= eval_q.wc;
+        plan_resv_q <= eval_q.resv;
+        plan_need_q <= eval_q.need;
       end else begin
         plan_raw_q    <= RAW_LEN_W'(rec_q.len);
-        plan_wc_q     <= open_wc_q;
-        plan_resv_q   <= open_resv_q;
-        plan_need_q   <= open_resv_q;
-        plan_mode_q   <= new_mode_q;
-        plan_window_q <= new_window_q;
+        plan_wc_q     <= eval_q.new_wc;
+        plan_resv_q   <= eval_q.new_resv;
+        plan_need_q   <= eval_q.new_resv;
+        plan_mode_q   <= eval_q.new_mode;
+        plan_window_q <= eval_q.new_window;
       end
     end
   end
@@ -767,9 +756,9 @@ module kz_ingest_class
   logic                streams_busy;
   logic                streams_wake;
 
-  // The target also takes the stream of every record, so that a limit close
-  // finds it there too and the sequence lookup for the work queue starts
-  // from a register and not from the state.
+  // The target takes the stream of every record as it is loaded, so that a
+  // limit close finds it there too and the sequence lookup for the work
+  // queue starts from a register and not from the state.
   assign close_stream = target_q;
 
   kz_ingest_streams u_streams (
@@ -786,11 +775,13 @@ module kz_ingest_class
       .class_streams_stream_i      (stream),
       .class_streams_close_stream_i(close_stream),
       .class_streams_head_stream_i (buf_class_head_i.stream),
+      .class_streams_next_stream_i (buf_class_next_i.stream),
       .class_streams_mode_i        (plan_mode_q),
       .class_streams_window_i      (plan_window_q),
       .streams_class_open_o        (stream_open),
       .streams_class_next_seq_o    (next_seq),
       .streams_class_head_mode_o   (head_mode),
+      .streams_class_next_mode_o   (next_mode),
       .streams_class_close_seq_o   (close_seq),
       .streams_class_close_mode_o  (close_mode),
       .streams_class_close_window_o(close_window),

@@ -17,47 +17,83 @@ module kz_ts_enc
 
   localparam int unsigned JOB_DEPTH = 4;  // behind the head register
   localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned REC_HELD_W = 8 * (RECORD_TS - 1);
+  localparam int unsigned REC_BEATS = RECORD_TS / LANES;
+  localparam int unsigned REC_BEAT_W = $clog2(REC_BEATS);
+  localparam int unsigned BEAT_BYTES_W = 8 * LANES;
+  localparam int unsigned REC_HELD_W = BEAT_BYTES_W * (REC_BEATS - 1);
+
+  // ==========================================================================
+  // INPUT REGISTER
+  // ==========================================================================
+  // The beat is registered before the stream lookup, because the lookup
+  // decides the job queue's write enable, whose fan-out left too little
+  // slack behind the port's input delay.
+  logic     in_valid_q;
+  kz_beat_t in_beat_q;
+  logic     in_load;
+  logic     beat_take;
+  logic     job_ready;
+
+  assign beat_ready_o = !in_valid_q || job_ready;
+  assign in_load      = beat_valid_i && beat_ready_o;
+  assign beat_take    = in_valid_q && job_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else if (in_load || beat_take) begin
+      in_valid_q <= in_load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_beat_q <= '0;
+    end else if (in_load) begin
+      in_beat_q <= beat_i;
+    end
+  end
 
   // ==========================================================================
   // INPUT STAGE
   // ==========================================================================
-  // TS DATA bytes gather into a record. Every other beat is a job of its own.
-  logic       [   STREAMS-1:0] ts_open_q;
-  logic       [   STREAMS-1:0] pass_open_q;  // frame open in RAW or LZSS mode
-  logic       [           2:0] rec_pos_q;
-  logic       [REC_HELD_W-1:0] rec_bytes_q;
-  logic       [  STREAM_W-1:0] rec_stream_q;
-  logic                        beat_take;
-  logic                        beat_ts;
-  logic                        beat_rec_byte;
-  logic       [           2:0] rec_pos;
-  logic                        job_push;
-  logic                        job_ready;
-  kz_ts_job_t                  job_in;
+  // A time-series record arrives as four full beats and is one job once its
+  // last beat is in. Every other beat is a job of its own.
+  logic       [     STREAMS-1:0] ts_open_q;
+  logic       [     STREAMS-1:0] pass_open_q;  // frame open in RAW or LZSS mode
+  logic       [  REC_BEAT_W-1:0] rec_beat_q;
+  logic       [  REC_HELD_W-1:0] rec_bytes_q;
+  logic       [    STREAM_W-1:0] rec_stream_q;
+  logic                          beat_ts;
+  logic                          beat_rec;
+  logic                          beat_rec_end;
+  logic       [  REC_BEAT_W-1:0] rec_beat;
+  logic       [BEAT_BYTES_W-1:0] beat_bytes;
+  logic                          job_push;
+  kz_ts_job_t                    job_in;
 
   always_comb begin
-    unique case (beat_i.kind)
-      BEAT_OPEN: beat_ts = beat_i.info.mode == MODE_TS || beat_i.info.mode == MODE_TS_LZSS;
-      default:   beat_ts = ts_open_q[beat_i.stream];
+    unique case (in_beat_q.kind)
+      BEAT_OPEN: beat_ts = in_beat_q.info.mode == MODE_TS || in_beat_q.info.mode == MODE_TS_LZSS;
+      default:   beat_ts = ts_open_q[in_beat_q.stream];
     endcase
   end
 
-  assign beat_ready_o  = job_ready;
-  assign beat_take     = beat_valid_i && beat_ready_o;
-  assign beat_rec_byte = beat_ts && beat_i.kind == BEAT_DATA;
-  assign rec_pos       = beat_i.rec_first ? '0 : rec_pos_q;
-  assign job_push      = beat_take && !(beat_rec_byte && !beat_i.rec_last);
+  assign beat_rec     = beat_ts && in_beat_q.kind == BEAT_DATA;
+  assign beat_rec_end = in_beat_q.lane[LANES-1].rec_last;
+  assign rec_beat     = in_beat_q.lane[0].rec_first ? '0 : rec_beat_q;
+  assign beat_bytes   = {in_beat_q.lane[1].data, in_beat_q.lane[0].data};
+  assign job_push     = beat_take && !(beat_rec && !beat_rec_end);
 
   always_comb begin
     job_in      = '0;
-    job_in.beat = beat_i;
+    job_in.beat = in_beat_q;
     job_in.t    = rec_bytes_q[31:0];
-    job_in.v    = {beat_i.data, rec_bytes_q[REC_HELD_W-1:32]};
+    job_in.v    = {beat_bytes, rec_bytes_q[REC_HELD_W-1:32]};
     if (!beat_ts) begin
       job_in.kind = JOB_PASS;
     end else begin
-      unique case (beat_i.kind)
+      unique case (in_beat_q.kind)
         BEAT_OPEN:  job_in.kind = JOB_OPEN;
         BEAT_CLOSE: job_in.kind = JOB_CLOSE;
         default:    job_in.kind = JOB_REC;
@@ -68,42 +104,42 @@ module kz_ts_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ts_open_q <= '0;
-    end else if (beat_take && beat_i.kind != BEAT_DATA) begin
-      ts_open_q[beat_i.stream] <= beat_i.kind == BEAT_OPEN && beat_ts;
+    end else if (beat_take && in_beat_q.kind != BEAT_DATA) begin
+      ts_open_q[in_beat_q.stream] <= in_beat_q.kind == BEAT_OPEN && beat_ts;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_open_q <= '0;
-    end else if (beat_take && beat_i.kind != BEAT_DATA) begin
-      pass_open_q[beat_i.stream] <= beat_i.kind == BEAT_OPEN && !beat_ts;
+    end else if (beat_take && in_beat_q.kind != BEAT_DATA) begin
+      pass_open_q[in_beat_q.stream] <= in_beat_q.kind == BEAT_OPEN && !beat_ts;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_pos_q <= '0;
-    end else if (beat_take && beat_rec_byte) begin
-      rec_pos_q <= beat_i.rec_last ? '0 : rec_pos + 1'b1;
+      rec_beat_q <= '0;
+    end else if (beat_take && beat_rec) begin
+      rec_beat_q <= beat_rec_end ? '0 : rec_beat + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_stream_q <= '0;
-    end else if (beat_take && beat_rec_byte) begin
-      rec_stream_q <= beat_i.stream;
+    end else if (beat_take && beat_rec) begin
+      rec_stream_q <= in_beat_q.stream;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_bytes_q <= '0;
-    end else if (beat_take && beat_rec_byte && !beat_i.rec_last) begin
-      for (int unsigned i = 0; i < RECORD_TS - 1; i++) begin
-        if (rec_pos == 3'(i)) begin
-          rec_bytes_q[8*i+:8] <= beat_i.data;
+    end else if (beat_take && beat_rec && !beat_rec_end) begin
+      for (int unsigned i = 0; i < REC_BEATS - 1; i++) begin
+        if (rec_beat == REC_BEAT_W'(i)) begin
+          rec_bytes_q[BEAT_BYTES_W*i+:BEAT_BYTES_W] <= beat_bytes;
         end
       end
     end
@@ -233,7 +269,7 @@ module kz_ts_enc
       next_working    = ctx_stream_q == queue_head.beat.stream;
       next_prefetched = pf_stream == queue_head.beat.stream;
     end else begin
-      next_valid      = rec_pos_q != '0;
+      next_valid      = rec_beat_q != '0;
       next_stream     = rec_stream_q;
       next_working    = ctx_stream_q == rec_stream_q;
       next_prefetched = pf_stream == rec_stream_q;
@@ -244,18 +280,60 @@ module kz_ts_enc
   assign swap      = swap_want && pf_full && next_prefetched && !x_ts && !c_ts;
   assign demand    = swap_want && !(pf_full && next_prefetched);
 
-  // A stream whose open frame is RAW or LZSS needs no context, so its
-  // announce is not followed and the prefetch register stays free for the
-  // next time-series stream.
-  kz_announce_t announce_ts;
+  // The prefetch follows the nearest job of another stream behind the one
+  // that is next in line, looking in this order at the queue's head, the
+  // record being gathered, the input register, the port and the announce.
+  // At four beats a record the announce already names a record two or more
+  // behind the working one, and following it alone filled the prefetch
+  // register too early. A stream whose open frame is RAW or LZSS needs no
+  // context, so its announce is not followed.
+  logic         queue_other;
+  logic         gather_other;
+  logic         arrive_other;
+  logic         port_ts;
+  logic         port_other;
+  kz_announce_t prefetch_next;
 
-  assign announce_ts.valid  = announce_i.valid && !pass_open_q[announce_i.stream];
-  assign announce_ts.stream = announce_i.stream;
+  assign queue_other = head_valid_q && queue_valid && queue_head.kind != JOB_PASS
+                    && !(ctx_valid_q && ctx_stream_q == queue_head.beat.stream);
+  assign gather_other = rec_beat_q != '0 && !(ctx_valid_q && ctx_stream_q == rec_stream_q);
+  assign arrive_other = in_valid_q && beat_ts
+                     && (in_beat_q.kind != BEAT_DATA || in_beat_q.lane[0].rec_first)
+                     && !(ctx_valid_q && ctx_stream_q == in_beat_q.stream);
+
+  always_comb begin
+    unique case (beat_i.kind)
+      BEAT_OPEN: port_ts = beat_i.info.mode == MODE_TS || beat_i.info.mode == MODE_TS_LZSS;
+      BEAT_DATA: port_ts = beat_i.lane[0].rec_first && ts_open_q[beat_i.stream];
+      default:   port_ts = ts_open_q[beat_i.stream];
+    endcase
+  end
+
+  assign port_other = beat_valid_i && port_ts && !(ctx_valid_q && ctx_stream_q == beat_i.stream);
+
+  always_comb begin
+    if (queue_other) begin
+      prefetch_next.valid  = 1'b1;
+      prefetch_next.stream = queue_head.beat.stream;
+    end else if (gather_other) begin
+      prefetch_next.valid  = 1'b1;
+      prefetch_next.stream = rec_stream_q;
+    end else if (arrive_other) begin
+      prefetch_next.valid  = 1'b1;
+      prefetch_next.stream = in_beat_q.stream;
+    end else if (port_other) begin
+      prefetch_next.valid  = 1'b1;
+      prefetch_next.stream = beat_i.stream;
+    end else begin
+      prefetch_next.valid  = announce_i.valid && !pass_open_q[announce_i.stream];
+      prefetch_next.stream = announce_i.stream;
+    end
+  end
 
   kz_ts_enc_ctx u_ctx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .announce_i     (announce_ts),
+      .announce_i     (prefetch_next),
       .work_valid_i   (ctx_valid_q),
       .work_stream_i  (ctx_stream_q),
       .work_ctx_i     (ctx_q),
@@ -292,50 +370,84 @@ module kz_ts_enc
   // The four sums of a record are split at bit 16. The low halves are added
   // a cycle ahead, from the queue head as it moves into the head register,
   // and the issue cycle adds only the high halves, so no 32-bit carry chain
-  // runs in one cycle. The residual t - ref - delta takes a carry-save step
-  // first. When the context changes under a waiting record, its halves are
-  // added again from the head register, in the cycle that a record waits
-  // after a swap or after the record before it anyway.
-  typedef struct packed {
-    logic [16:0] r;
-    logic [16:0] d;
-    logic [16:0] gap;
-    logic [16:0] grid;
-  } low_t;
+  // runs in one cycle. When the state moves under a waiting record, its
+  // halves are added again from the head register, in the cycle that a
+  // record waits after the record before it anyway.
+  //
+  // A record that waits for its prefetched context (at the head, or at the
+  // queue's head when the head is empty) has its halves added from that
+  // context as well. They count once the swap is made, so the record issues
+  // in the cycle after its swap and a stream switch costs no cycle. The
+  // context is chosen from registers and the late swap only marks the halves
+  // good. Both sets of sums are registered and picked in the issue stage,
+  // because synthesis moved a select in front of the registers into the
+  // adders' inputs.
+  logic              low_src_head;  // head register, else the queue's head
+  logic              low_src_pf;  // prefetched context, for the next record
+  logic              low_pf_head;
+  logic              low_pf_queue;
+  logic       [15:0] swap_t_in;
+  logic       [15:0] swap_v_in;
+  logic              low_from_head;  // halves of the waiting record are stale
+  logic       [15:0] low_t_in;
+  logic       [15:0] low_v_in;
+  kz_ts_low_t        low_work;
+  kz_ts_low_t        low_swap;
+  kz_ts_low_t        low_q;
+  kz_ts_low_t        low_pf_q;
+  logic              low_use_pf_q;
+  kz_ts_low_t        low_chosen;
+  logic              low_en;
+  logic              low_ok_q;
+  logic              low_ok_d;
+  logic              state_moved;
 
-  logic        low_from_head;  // halves of the waiting record are stale
-  logic [15:0] low_t_in;
-  logic [15:0] low_v_in;
-  logic [15:0] r_sum;  // carry-save terms of t - ref - delta
-  logic [15:0] r_carry;
-  low_t        low_d;
-  low_t        low_q;
-  logic        low_en;
-  logic        low_ok_q;
-  logic        low_ok_d;
-  logic        ctx_moved;
+  // A record at the head with good halves is replaced only by a pop, and one
+  // that waits for a swap takes the prefetched sums, so the source is chosen
+  // from registers alone.
+  assign low_src_head = head_valid_q && head_q.kind == JOB_REC && !low_ok_q;
+  assign low_pf_head = head_q.kind == JOB_REC && !head_hit && pf_stream == head_q.beat.stream;
+  assign low_pf_queue = queue_valid && queue_head.kind == JOB_REC
+                     && !(ctx_valid_q && ctx_stream_q == queue_head.beat.stream)
+                     && pf_stream == queue_head.beat.stream;
+  assign low_src_pf = pf_full && (head_valid_q ? low_pf_head : low_pf_queue);
+  assign low_from_head = head_valid_q && head_q.kind == JOB_REC && (!low_ok_q || swap);
+  assign low_t_in = low_src_head ? head_q.t[15:0] : queue_head.t[15:0];
+  assign low_v_in = low_src_head ? head_q.v[15:0] : queue_head.v[15:0];
 
-  assign low_from_head = head_valid_q && head_q.kind == JOB_REC && !low_ok_q;
-  assign low_t_in = low_from_head ? head_q.t[15:0] : queue_head.t[15:0];
-  assign low_v_in = low_from_head ? head_q.v[15:0] : queue_head.v[15:0];
+  assign low_work = low_halves(
+      low_t_in,
+      low_v_in,
+      ctx_q.ref_t[15:0],
+      ctx_q.delta[15:0],
+      ctx_q.prev_t[15:0],
+      ctx_q.prev_v[15:0]
+  );
+  assign swap_t_in = head_valid_q ? head_q.t[15:0] : queue_head.t[15:0];
+  assign swap_v_in = head_valid_q ? head_q.v[15:0] : queue_head.v[15:0];
+  assign low_swap = low_halves(
+      swap_t_in,
+      swap_v_in,
+      pf_ctx.ref_t[15:0],
+      pf_ctx.delta[15:0],
+      pf_ctx.prev_t[15:0],
+      pf_ctx.prev_v[15:0]
+  );
 
-  assign r_sum = low_t_in ^ ~ctx_q.ref_t[15:0] ^ ~ctx_q.delta[15:0];
-  assign r_carry = {
-    (low_t_in[14:0] & ~ctx_q.ref_t[14:0]) | (low_t_in[14:0] & ~ctx_q.delta[14:0])
-                  | (~ctx_q.ref_t[14:0] & ~ctx_q.delta[14:0]),
-    1'b1
-  };
-
-  assign low_d.r = {1'b0, r_sum} + {1'b0, r_carry} + 17'd1;
-  assign low_d.d = {1'b0, low_v_in} + {1'b0, ~ctx_q.prev_v[15:0]} + 17'd1;
-  assign low_d.gap = {1'b0, low_t_in} + {1'b0, ~ctx_q.prev_t[15:0]} + 17'd1;
-  assign low_d.grid = {1'b0, ctx_q.ref_t[15:0]} + {1'b0, ctx_q.delta[15:0]};
-
-  // A record at the head cannot issue while its halves are stale, so no pop
-  // meets a pass from the head register.
-  assign ctx_moved = swap || (x_fire && x_q.kind == JOB_REC);
+  // A record at the head cannot issue while its halves are stale or in a
+  // swap cycle, so no pop meets a pass from the head register. A swap never
+  // meets a state update, because it waits for the code stage to drain. A
+  // swap for a record always has the prefetched context chosen.
+  assign state_moved = x_fire && x_q.kind == JOB_REC;
   assign low_en = low_from_head || queue_pop;
-  assign low_ok_d = !ctx_moved && (low_en || (low_ok_q && head_valid_q && !issue));
+
+  always_comb begin
+    if (low_src_pf) begin
+      low_ok_d = swap;
+    end else begin
+      low_ok_d = !state_moved && !swap && (low_en || (low_ok_q && head_valid_q && !issue));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,11 +459,23 @@ module kz_ts_enc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_q <= '0;
+      low_q        <= '0;
+      low_use_pf_q <= 1'b0;
     end else if (low_en) begin
-      low_q <= low_d;
+      low_q        <= low_work;
+      low_use_pf_q <= low_src_pf;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_pf_q <= '0;
+    end else if (low_en && low_src_pf) begin
+      low_pf_q <= low_swap;
+    end
+  end
+
+  assign low_chosen = low_use_pf_q ? low_pf_q : low_q;
 
   // ==========================================================================
   // ISSUE AND RESIDUAL STAGE
@@ -388,10 +512,10 @@ module kz_ts_enc
   assign head_carry = (head_q.t[30:15] & ~ctx_q.ref_t[30:15]) | (head_q.t[30:15] & ~ctx_q.delta[30:15])
                     | (~ctx_q.ref_t[30:15] & ~ctx_q.delta[30:15]);
 
-  assign r_high = head_sum + head_carry + 16'(low_q.r[16]);
-  assign d_high = head_q.v[31:16] + ~ctx_q.prev_v[31:16] + 16'(low_q.d[16]);
-  assign gap_high = head_q.t[31:16] + ~ctx_q.prev_t[31:16] + 16'(low_q.gap[16]);
-  assign grid_high = ctx_q.ref_t[31:16] + ctx_q.delta[31:16] + 16'(low_q.grid[16]);
+  assign r_high = head_sum + head_carry + 16'(low_chosen.r[16]);
+  assign d_high = head_q.v[31:16] + ~ctx_q.prev_v[31:16] + 16'(low_chosen.d[16]);
+  assign gap_high = head_q.t[31:16] + ~ctx_q.prev_t[31:16] + 16'(low_chosen.gap[16]);
+  assign grid_high = ctx_q.ref_t[31:16] + ctx_q.delta[31:16] + 16'(low_chosen.grid[16]);
 
   // The first record of a frame meets ref = first_ts - delta and prev_v = 0,
   // so its residual is zero and its value difference is the value.
@@ -401,10 +525,10 @@ module kz_ts_enc
     x_d.beat = head_q.beat;
     x_d.t    = head_q.t;
     x_d.v    = head_q.v;
-    x_d.r    = ctx_q.first ? '0 : {r_high, low_q.r[15:0]};
-    x_d.d    = ctx_q.first ? head_q.v : {d_high, low_q.d[15:0]};
-    x_d.gap  = {gap_high, low_q.gap[15:0]};
-    x_d.grid = {grid_high, low_q.grid[15:0]};
+    x_d.r    = ctx_q.first ? '0 : {r_high, low_chosen.r[15:0]};
+    x_d.d    = ctx_q.first ? head_q.v : {d_high, low_chosen.d[15:0]};
+    x_d.gap  = {gap_high, low_chosen.gap[15:0]};
+    x_d.grid = {grid_high, low_chosen.grid[15:0]};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -623,7 +747,7 @@ module kz_ts_enc
   // ==========================================================================
   // POWER
   // ==========================================================================
-  assign power_idle_o = job_count == '0 && !head_valid_q && !x_valid_q && !c_valid_q && out_idle
-                     && rec_pos_q == '0 && !pf_busy;
+  assign power_idle_o = !in_valid_q && job_count == '0 && !head_valid_q && !x_valid_q && !c_valid_q
+                     && out_idle && rec_beat_q == '0 && !pf_busy;
 
 endmodule

@@ -3,39 +3,50 @@ module kz_ingest_chk
   import kz_pkg::*;
   import kz_ingest_pkg::*;
 (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic                              init_done_i,
-    input logic                              port_block_i,
-    input logic                              s_axis_tvalid_i,
-    input logic                              s_axis_tready_o,
-    input kz_beat_t                          beat_o,
-    input logic                              beat_valid_o,
-    input logic                              beat_ready_i,
-    input logic                              tier_check_valid_o,
-    input kz_frame_idx_t                     tier_check_idx_o,
-    input logic                              tier_check_ready_i,
-    input logic                              hot_resv_valid_o,
-    input logic          [ PAGE_COUNT_W-1:0] hot_avail_pages_i,
-    input logic          [FRAME_PAGES_W-1:0] hot_resv_pages_o,
-    input kz_count_t                         count_o,
-    input kz_irq_t                           irq_o,
-    input logic                              power_idle_o,
-    input logic                              power_wake_o,
-    input kz_cmd_e                           cmd_op,
-    input logic                              status_req_valid_i,
-    input logic                              power_flush_i,
-    input logic                              tier_check_rsp_valid_i,
-    input logic                              migrate_urgent_o,
-    input logic                              migrate_drain_valid_o,
-    input logic                              status_rsp_valid_o,
-    input logic          [             31:0] epoch_left,
-    input logic                              epoch_end,
-    input logic          [              2:0] class_state,
-    input logic                              class_ctx_load,
-    input logic                              class_stream_open,
-    input logic          [         WC_W-1:0] class_ctx_wc,
-    input logic          [FRAME_PAGES_W-1:0] class_ctx_resv,
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                init_done_i,
+    input logic                                port_block_i,
+    input logic                                s_axis_tvalid_i,
+    input logic                                s_axis_tready_o,
+    input kz_beat_t                            beat_o,
+    input logic                                beat_valid_o,
+    input logic                                beat_ready_i,
+    input logic                                tier_check_valid_o,
+    input kz_frame_idx_t                       tier_check_idx_o,
+    input logic                                tier_check_ready_i,
+    input logic                                hot_resv_valid_o,
+    input logic            [ PAGE_COUNT_W-1:0] hot_avail_pages_i,
+    input logic            [FRAME_PAGES_W-1:0] hot_resv_pages_o,
+    input kz_count_t                           count_o,
+    input kz_irq_t                             irq_o,
+    input logic                                power_idle_o,
+    input logic                                power_wake_o,
+    input kz_cmd_e                             cmd_op,
+    input logic                                status_req_valid_i,
+    input logic                                power_flush_i,
+    input logic                                tier_check_rsp_valid_i,
+    input logic                                migrate_urgent_o,
+    input logic                                migrate_drain_valid_o,
+    input logic                                status_rsp_valid_o,
+    input logic            [             31:0] epoch_left,
+    input logic                                epoch_end,
+    input logic            [              2:0] class_state,
+    input logic                                class_ctx_load,
+    input logic                                class_stream_open,
+    input logic            [         WC_W-1:0] class_ctx_wc,
+    input logic            [FRAME_PAGES_W-1:0] class_ctx_resv,
+    input kz_ingest_ctx_t                      class_ctx,
+    input logic                                class_close,
+    input kz_ingest_ctx_t                      class_close_ctx,
+    input logic            [     STREAM_W-1:0] class_close_stream,
+    input kz_ingest_desc_t                     class_record,
+    input logic                                class_commit,
+    input logic            [     STREAM_W-1:0] class_commit_stream,
+    input kz_ingest_ctx_t                      class_commit_ctx,
+    input logic                                class_follow,
+    input logic                                buf_class_next_valid,
+    input kz_ingest_desc_t                     buf_class_next,
 
     input logic                                         rx_buf_alloc_valid,
     input logic                                         buf_rx_alloc_ready,
@@ -87,6 +98,47 @@ module kz_ingest_chk
         class_ctx_resv,
         class_ctx_wc
     );
+
+  // A shadow of each stream's context, written at every dispatch, checks
+  // the context that a record loads, also when it comes from the write
+  // register behind an append, and the context that a close reads.
+  kz_ingest_ctx_t ctx_shadow_q[STREAMS];
+
+  always_ff @(posedge clk_i) begin
+    if (class_commit) begin
+      ctx_shadow_q[class_commit_stream] <= class_commit_ctx;
+    end
+  end
+
+  a_ctx_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_ctx_load && class_stream_open |-> class_ctx == ctx_shadow_q[class_record.stream])
+  else $error("kz_ingest: stream %0d loaded a stale frame context", class_record.stream);
+
+  a_ctx_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_close |-> class_close_ctx == ctx_shadow_q[class_close_stream])
+  else $error("kz_ingest: close of stream %0d read a stale frame context", class_close_stream);
+
+  // The record in the classifier is the head of the queue from its load on.
+  // A record started behind a dispatch is the one after the head.
+  a_record_is_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_ctx_load |-> buf_class_head_valid && class_record == buf_class_head)
+  else $error("kz_ingest: classifier record is not the head record");
+
+  a_follow_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_follow |-> class_commit && buf_class_next_valid && class_buf_pop
+                     ##1 class_record == $past(
+      buf_class_next
+  ))
+  else $error("kz_ingest: record started behind a cycle that does not dispatch");
+
+  a_head_refilled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    buf_class_next_valid && !buf_class_head_valid |=> buf_class_head_valid)
+  else $error("kz_ingest: head register left empty with records in the descriptor queue");
 
   // ==========================================================================
   // PORT RULES
@@ -421,8 +473,12 @@ module kz_ingest_chk
   logic                in_record_q;
   logic [STREAM_W-1:0] record_stream_q;
   logic                beat_taken;
+  logic                beat_first;
+  logic                beat_last;
 
   assign beat_taken = beat_valid_o && beat_ready_i;
+  assign beat_first = beat_o.lane[0].rec_first;
+  assign beat_last  = beat_o.lane[0].rec_last || beat_o.lane[1].rec_last;
 
   a_open_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -446,19 +502,53 @@ module kz_ingest_chk
 
   a_record_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_taken && in_record_q |-> beat_o.kind == BEAT_DATA && !beat_o.rec_first
+    beat_taken && in_record_q |-> beat_o.kind == BEAT_DATA && !beat_first
                                   && beat_o.stream == record_stream_q)
   else $error("kz_ingest: record of stream %0d interrupted", record_stream_q);
 
   a_record_starts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_taken && !in_record_q && beat_o.kind == BEAT_DATA |-> beat_o.rec_first)
+    beat_taken && !in_record_q && beat_o.kind == BEAT_DATA |-> beat_first)
   else $error("kz_ingest: DATA beat outside a record");
 
   a_beat_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_valid_o |-> beat_o.kind inside {BEAT_DATA, BEAT_OPEN, BEAT_CLOSE} && !beat_o.is_match)
-  else $error("kz_ingest: beat of an unknown kind");
+    beat_valid_o |-> beat_o.kind inside {BEAT_DATA, BEAT_OPEN, BEAT_CLOSE}
+                     && !beat_o.lane[0].is_match && !beat_o.lane[1].is_match)
+  else $error("kz_ingest: beat of an unknown kind or with a token");
+
+  // ==========================================================================
+  // LANES
+  // ==========================================================================
+  a_lanes_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_o |-> (beat_o.kind == BEAT_DATA) ? beat_o.lane_valid inside {2'b01, 2'b11}
+                                                 : beat_o.lane_valid == '0)
+  else $error("kz_ingest: %s beat with lane_valid %02b", beat_o.kind.name(), beat_o.lane_valid);
+
+  // A record starts in lane 0 and every beat before its last holds two
+  // bytes, so a record ending in lane 0 leaves lane 1 empty and no beat
+  // holds bytes of two records.
+  a_first_in_lane0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_o |-> !beat_o.lane[1].rec_first)
+  else $error("kz_ingest: record starts in lane 1");
+
+  a_one_byte_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_o && beat_o.kind == BEAT_DATA |-> (beat_o.lane_valid == 2'b01)
+                                                 == beat_o.lane[0].rec_last)
+  else $error("kz_ingest: one-byte beat inside a record, or a record end in lane 0 of a full beat");
+
+  a_last_on_filled_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_o && beat_o.lane[1].rec_last |-> beat_o.lane_valid == 2'b11)
+  else $error("kz_ingest: rec_last in an empty lane 1");
+
+  a_empty_lane_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_o && !beat_o.lane_valid[1] |-> beat_o.lane[1] == '0)
+  else $error("kz_ingest: empty lane 1 not zero");
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -473,7 +563,7 @@ module kz_ingest_chk
         open_q[beat_o.stream] <= 1'b0;
       end
       if (beat_o.kind == BEAT_DATA) begin
-        in_record_q     <= !beat_o.rec_last;
+        in_record_q     <= !beat_last;
         record_stream_q <= beat_o.stream;
       end
     end
@@ -518,8 +608,19 @@ bind kz_ingest kz_ingest_chk u_ingest_chk (
     .class_state           (u_class.state_q),
     .class_ctx_load        (u_class.ctx_en),
     .class_stream_open     (u_class.stream_open),
-    .class_ctx_wc          (u_class.ctx_rdata.wc),
-    .class_ctx_resv        (u_class.ctx_rdata.resv),
+    .class_ctx_wc          (u_class.ctx_load.wc),
+    .class_ctx_resv        (u_class.ctx_load.resv),
+    .class_ctx             (u_class.ctx_load),
+    .class_close           (u_class.close_now),
+    .class_close_ctx       (u_class.close_ctx),
+    .class_close_stream    (u_class.close_stream),
+    .class_record          (u_class.rec_q),
+    .class_commit          (u_class.commit),
+    .class_commit_stream   (u_class.stream),
+    .class_commit_ctx      (u_class.ctx_wdata),
+    .class_follow          (u_class.follow),
+    .buf_class_next_valid  (buf_class_next_valid),
+    .buf_class_next        (buf_class_next),
     .rx_buf_alloc_valid    (rx_buf_alloc_valid),
     .buf_rx_alloc_ready    (buf_rx_alloc_ready),
     .buf_rx_alloc_chunk    (buf_rx_alloc_chunk),

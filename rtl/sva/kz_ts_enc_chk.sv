@@ -15,8 +15,15 @@ module kz_ts_enc_chk
     input logic                        beat_valid_o,
     input logic                        beat_ready_i,
     input logic                        power_idle_o,
+    input logic                        in_valid_q,
+    input kz_beat_t                    in_beat_q,
+    input logic                        beat_take,
     input logic         [ STREAMS-1:0] ts_open_q,
-    input logic         [         2:0] rec_pos_q,
+    input logic         [         1:0] rec_beat_q,
+    input logic         [STREAM_W-1:0] rec_stream_q,
+    input logic                        queue_valid,
+    input kz_ts_job_e                  queue_kind,
+    input logic         [STREAM_W-1:0] queue_stream,
     input logic                        ctx_valid_q,
     input logic         [STREAM_W-1:0] ctx_stream_q,
     input logic         [         2:0] ctx_pend_count,
@@ -116,7 +123,7 @@ module kz_ts_enc_chk
   logic                      out_pass_data;
   logic                      out_ts_open;
 
-  assign in_pass_data  = in_fire && beat_i.kind == BEAT_DATA && !ts_open_q[beat_i.stream];
+  assign in_pass_data  = beat_take && in_beat_q.kind == BEAT_DATA && !ts_open_q[in_beat_q.stream];
   assign out_pass_data = out_fire && beat_o.kind == BEAT_DATA && !out_ts_q[beat_o.stream];
   assign out_ts_open   = beat_o.info.mode == MODE_TS || beat_o.info.mode == MODE_TS_LZSS;
 
@@ -164,15 +171,105 @@ module kz_ts_enc_chk
   assert property (power_idle_o |-> !beat_valid_o)
   else $error("kz_ts_enc: idle while a beat is offered");
 
-  a_record_length :
-  assert property (in_fire && beat_i.kind == BEAT_DATA && ts_open_q[beat_i.stream]
-                   |-> beat_i.rec_last == ((beat_i.rec_first ? 3'd0 : rec_pos_q) == 3'd7))
-  else $error("kz_ts_enc: time-series record of stream %0d is not 8 bytes", beat_i.stream);
+  a_record_beats :
+  assert property (beat_take && in_beat_q.kind == BEAT_DATA && ts_open_q[in_beat_q.stream]
+                   |-> in_beat_q.lane_valid == 2'b11 && in_beat_q.lane[1].rec_last
+                   == ((in_beat_q.lane[0].rec_first ? 2'd0 : rec_beat_q) == 2'd3))
+  else
+    $error("kz_ts_enc: time-series record of stream %0d is not four full beats", in_beat_q.stream);
 
   a_coded_marks :
   assert property (out_fire && beat_o.kind == BEAT_DATA && out_ts_q[beat_o.stream]
-                   |-> beat_o.info == '0 && !beat_o.is_match)
+                   |-> beat_o.info == '0 && !beat_o.lane[0].is_match && !beat_o.lane[1].is_match
+                   && beat_o.lane[0].dist_m1 == '0 && beat_o.lane[1].dist_m1 == '0
+                   && beat_o.lane[0].len_m3 == '0 && beat_o.lane[1].len_m3 == '0
+                   && (beat_o.lane_valid[1] || beat_o.lane[1] == '0))
   else $error("kz_ts_enc: coded byte with frame or token fields");
+
+  // ==========================================================================
+  // TWO-LANE LINK RULES
+  // ==========================================================================
+  // A record or segment is a run of DATA beats of one stream with nothing
+  // between them. Only its last beat may fill lane 0 alone.
+  logic                in_inside_q;
+  logic                out_inside_q;
+  logic [STREAM_W-1:0] in_stream_q;
+  logic [STREAM_W-1:0] out_stream_q;
+  logic [         3:0] out_seg_bytes_q;  // coded bytes of the segment so far
+  logic                in_ends;
+  logic                out_ends;
+  logic [         3:0] out_seg_bytes;
+
+  assign in_ends = beat_i.lane_valid[1] ? beat_i.lane[1].rec_last : beat_i.lane[0].rec_last;
+  assign out_ends = beat_o.lane_valid[1] ? beat_o.lane[1].rec_last : beat_o.lane[0].rec_last;
+  assign out_seg_bytes = (beat_o.lane[0].rec_first ? 4'd0 : out_seg_bytes_q)
+                       + (beat_o.lane_valid[1] ? 4'd2 : 4'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_inside_q     <= 1'b0;
+      out_inside_q    <= 1'b0;
+      in_stream_q     <= '0;
+      out_stream_q    <= '0;
+      out_seg_bytes_q <= '0;
+    end else begin
+      if (in_fire && beat_i.kind == BEAT_DATA) begin
+        in_inside_q <= !in_ends;
+        in_stream_q <= beat_i.stream;
+      end
+      if (out_fire && beat_o.kind == BEAT_DATA) begin
+        out_inside_q    <= !out_ends;
+        out_stream_q    <= beat_o.stream;
+        out_seg_bytes_q <= out_seg_bytes;
+      end
+    end
+  end
+
+  a_in_lanes :
+  assert property (in_fire |-> (beat_i.kind == BEAT_DATA) ? beat_i.lane_valid inside {2'b01, 2'b11}
+                   : beat_i.lane_valid == 2'b00)
+  else $error("kz_ts_enc: input lane_valid %b on a %s beat", beat_i.lane_valid, beat_i.kind.name());
+
+  a_in_marks :
+  assert property (in_fire && beat_i.kind == BEAT_DATA
+                   |-> beat_i.lane[0].rec_first == !in_inside_q
+                   && (beat_i.lane_valid[1] ? !beat_i.lane[1].rec_first && !beat_i.lane[0].rec_last
+                       : beat_i.lane[0].rec_last))
+  else $error("kz_ts_enc: input beat of stream %0d breaks the record marks", beat_i.stream);
+
+  a_in_record_whole :
+  assert property (in_fire && in_inside_q |-> beat_i.kind == BEAT_DATA
+                   && beat_i.stream == in_stream_q)
+  else $error("kz_ts_enc: input record of stream %0d interrupted", in_stream_q);
+
+  a_out_lanes :
+  assert property (out_fire |-> (beat_o.kind == BEAT_DATA) ? beat_o.lane_valid inside {2'b01, 2'b11}
+                   : beat_o.lane_valid == 2'b00)
+  else
+    $error("kz_ts_enc: output lane_valid %b on a %s beat", beat_o.lane_valid, beat_o.kind.name());
+
+  a_out_marks :
+  assert property (out_fire && beat_o.kind == BEAT_DATA
+                   |-> beat_o.lane[0].rec_first == !out_inside_q
+                   && (beat_o.lane_valid[1] ? !beat_o.lane[1].rec_first && !beat_o.lane[0].rec_last
+                       : beat_o.lane[0].rec_last))
+  else
+    $error(
+        "kz_ts_enc: output beat of stream %0d breaks the record or segment marks", beat_o.stream
+    );
+
+  a_out_record_whole :
+  assert property (out_fire && out_inside_q |-> beat_o.kind == BEAT_DATA
+                   && beat_o.stream == out_stream_q)
+  else $error("kz_ts_enc: output record or segment of stream %0d interrupted", out_stream_q);
+
+  a_segment_length :
+  assert property (out_fire && beat_o.kind == BEAT_DATA && out_ts_q[beat_o.stream]
+                   |-> out_seg_bytes <= 4'(TS_RECORD_BYTES_MAX))
+  else
+    $error(
+        "kz_ts_enc: segment of stream %0d longer than %0d bytes", beat_o.stream, TS_RECORD_BYTES_MAX
+    );
 
   // ==========================================================================
   // WORKING CONTEXT AND FORWARDING
@@ -256,8 +353,8 @@ module kz_ts_enc_chk
   end
 
   a_reset_empty :
-  assert property (!started_q |-> !ctx_valid_q && !pf_full && !pf_read_q && !x_valid_q
-                   && !c_valid_q && rec_pos_q == '0 && ts_open_q == '0 && written_q == '0
+  assert property (!started_q |-> !in_valid_q && !ctx_valid_q && !pf_full && !pf_read_q && !x_valid_q
+                   && !c_valid_q && rec_beat_q == '0 && ts_open_q == '0 && written_q == '0
                    && ctx_pend_count == '0 && !low_ok_q && power_idle_o)
   else $error("kz_ts_enc: state held across reset");
 
@@ -272,12 +369,31 @@ module kz_ts_enc_chk
   assert property (ram_read |-> !(ctx_valid_q && ram_read_stream == ctx_stream_q))
   else $error("kz_ts_enc: stale RAM copy of the working stream read");
 
+  // A prefetch reads the job at the queue's head, the record being gathered,
+  // a time-series record, OPEN or CLOSE in the input register or at the port,
+  // or an announced stream that has no pass-through frame open.
+  logic prefetch_known;
+
+  assign prefetch_known = queue_valid && queue_kind != JOB_PASS && ram_read_stream == queue_stream
+                       || rec_beat_q != '0 && ram_read_stream == rec_stream_q
+                       || in_valid_q && ram_read_stream == in_beat_q.stream
+                          && (in_beat_q.kind == BEAT_DATA ? in_beat_q.lane[0].rec_first
+                              && ts_open_q[in_beat_q.stream] : in_beat_q.kind == BEAT_OPEN
+                              && in_beat_q.info.mode inside {MODE_TS, MODE_TS_LZSS}
+                              || in_beat_q.kind == BEAT_CLOSE && ts_open_q[in_beat_q.stream])
+                       || beat_valid_i && ram_read_stream == beat_i.stream
+                          && (beat_i.kind == BEAT_DATA ? beat_i.lane[0].rec_first
+                              && ts_open_q[beat_i.stream] : beat_i.kind == BEAT_OPEN
+                              && beat_i.info.mode inside {MODE_TS, MODE_TS_LZSS}
+                              || beat_i.kind == BEAT_CLOSE && ts_open_q[beat_i.stream])
+                       || announce_i.valid && ram_read_stream == announce_i.stream
+                          && !pass_open_q[ram_read_stream];
+
   a_prefetch_announced :
-  assert property (ram_read && !ram_demand |-> announce_i.valid && !pass_open_q[ram_read_stream]
-                   && ram_read_stream == announce_i.stream)
+  assert property (ram_read && !ram_demand |-> prefetch_known)
   else
     $error(
-        "kz_ts_enc: prefetch of stream %0d that was not announced or has a pass-through frame",
+        "kz_ts_enc: prefetch of stream %0d that is neither queued, arriving nor announced",
         ram_read_stream
     );
 
@@ -301,8 +417,15 @@ bind kz_ts_enc kz_ts_enc_chk u_ts_enc_chk (
     .beat_valid_o    (beat_valid_o),
     .beat_ready_i    (beat_ready_i),
     .power_idle_o    (power_idle_o),
+    .in_valid_q      (in_valid_q),
+    .in_beat_q       (in_beat_q),
+    .beat_take       (beat_take),
     .ts_open_q       (ts_open_q),
-    .rec_pos_q       (rec_pos_q),
+    .rec_beat_q      (rec_beat_q),
+    .rec_stream_q    (rec_stream_q),
+    .queue_valid     (queue_valid),
+    .queue_kind      (queue_head.kind),
+    .queue_stream    (queue_head.beat.stream),
     .ctx_valid_q     (ctx_valid_q),
     .ctx_stream_q    (ctx_stream_q),
     .ctx_pend_count  (ctx_q.pend_count),

@@ -12,7 +12,14 @@ module tb;
   localparam time CLK_PERIOD = 10ns;
   localparam int unsigned RETRY_CYCLES = 256;  // periodic re-check of a waiting record
   localparam int unsigned FAULT_DROP_CYCLES = 40;  // event to drop of a record on a FAULTED entry
-  localparam real RATE_TARGET = 0.95;  // LZSS input rate of the requirements
+  localparam real RATE_FLOOR = 0.95;  // input rate of release 1.0
+  localparam real RATE_TARGET = 1.9;  // two-lane input rate
+  localparam int unsigned RATE_TARGET_LEN = 80;  // shortest record length held to RATE_TARGET
+  // Records of two beats leave exactly as fast as they are dispatched, so
+  // nothing queues ahead of the beat port to cover the open of a frame after
+  // a close. Their idle beat cycles may fall this soon after a CLOSE beat.
+  localparam int unsigned CLOSE_SHADOW = 6;
+  localparam int unsigned TWO_BEAT_RECORD = 4;
   localparam int unsigned STREAM_SLOTS = 16;  // tier entries of each stream
 
   typedef enum int {
@@ -275,6 +282,16 @@ module tb;
   int unsigned meas_first;
   int unsigned meas_last;
   int unsigned meas_data;
+  int unsigned meas_bytes;
+  int unsigned one_byte_beats;
+  int unsigned follows_append;  // records started behind an append
+  int unsigned follows_open;  // records started behind a frame open
+  int unsigned follows_forward;  // of those, records of the same stream
+  int unsigned meas_idle;
+  int unsigned meas_idle_run;
+  int unsigned meas_idle_far;  // idle cycles away from a frame close
+  int unsigned meas_idle_far_run;
+  int unsigned meas_close_cycle;
   int unsigned meas_other;
   int unsigned meas_records;
   int unsigned meas_lead_short;
@@ -285,6 +302,7 @@ module tb;
   bit open_pending;
   kz_frame_info_t open_info;
   int unsigned rx_stream;
+  bit rx_in_record;
   byte unsigned rx_bytes[$];
 
   function automatic void model_reset();
@@ -343,6 +361,7 @@ module tb;
     hot_due_q.delete();
     hotq_force   = 0;
     open_pending = 0;
+    rx_in_record = 0;
     rx_bytes.delete();
     measure        = 0;
     tready_low_run = 0;
@@ -688,9 +707,52 @@ module tb;
     m_open[s] = 0;
   endfunction
 
+  // Link rules of a beat into the time-series encoder
+  function automatic void check_lanes(input kz_beat_t b);
+    checks++;
+    if (!(b.lane_valid inside {2'b01, 2'b11})) begin
+      fail($sformatf("DATA beat with lane_valid %02b", b.lane_valid));
+      return;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (b.lane[lane].is_match || b.lane[lane].dist_m1 != 0 || b.lane[lane].len_m3 != 0) begin
+        fail($sformatf("token fields set in lane %0d of an ingest beat", lane));
+      end
+      if (!b.lane_valid[lane] && b.lane[lane] != '0) begin
+        fail($sformatf("empty lane %0d not zero", lane));
+      end
+    end
+    if (b.lane[1].rec_first) begin
+      fail("rec_first in lane 1");
+    end
+    if (b.lane[0].rec_first == rx_in_record) begin
+      fail(rx_in_record ? "record starts inside a record" : "DATA beat outside a record");
+    end
+    if (b.lane_valid == 2'b01 && !b.lane[0].rec_last) begin
+      fail("one-byte beat that does not end its record");
+    end
+    if (b.lane_valid == 2'b11 && b.lane[0].rec_last) begin
+      fail("rec_last in lane 0 of a two-byte beat");
+    end
+    if (rx_in_record && 32'(b.stream) != rx_stream) begin
+      fail($sformatf("record of stream %0d continues on stream %0d", rx_stream, b.stream));
+    end
+  endfunction
+
+  function automatic void check_empty(input kz_beat_t b);
+    checks++;
+    if (b.lane_valid != '0 || b.lane != '0) begin
+      fail($sformatf("%s beat with lanes filled", b.kind.name()));
+    end
+    if (rx_in_record) begin
+      fail($sformatf("%s beat inside a record", b.kind.name()));
+    end
+  endfunction
+
   function automatic void model_beat(input kz_beat_t b);
     unique case (b.kind)
       BEAT_OPEN: begin
+        check_empty(b);
         if (open_pending) begin
           fail("two OPEN beats without a record between them");
         end
@@ -698,20 +760,33 @@ module tb;
         open_info    = b.info;
       end
       BEAT_CLOSE: begin
+        check_empty(b);
         model_close(32'(b.stream), b.info);
       end
       default: begin
-        if (b.rec_first) begin
-          rx_bytes.delete();
-          rx_stream = 32'(b.stream);
-          if (open_pending && open_info.stream != b.stream) begin
-            fail("OPEN of another stream before a record");
+        check_lanes(b);
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (b.lane_valid[lane]) begin
+            if (b.lane[lane].rec_first) begin
+              rx_bytes.delete();
+              rx_stream    = 32'(b.stream);
+              rx_in_record = 1;
+              if (open_pending && open_info.stream != b.stream) begin
+                fail("OPEN of another stream before a record");
+              end
+            end
+            checks++;
+            if (rx_bytes.size() % 2 != lane) begin
+              fail($sformatf("byte %0d of a record of stream %0d in lane %0d", rx_bytes.size(),
+                             rx_stream, lane));
+            end
+            rx_bytes.push_back(b.lane[lane].data);
+            if (b.lane[lane].rec_last) begin
+              model_record(rx_stream, rx_bytes, open_pending, open_info);
+              open_pending = 0;
+              rx_in_record = 0;
+            end
           end
-        end
-        rx_bytes.push_back(b.data);
-        if (b.rec_last) begin
-          model_record(rx_stream, rx_bytes, open_pending, open_info);
-          open_pending = 0;
         end
       end
     endcase
@@ -829,14 +904,22 @@ module tb;
       // beat port
       if (beat_valid && beat_ready) begin
         model_beat(beat);
+        if (beat.kind == BEAT_DATA && beat.lane_valid == 2'b01) begin
+          one_byte_beats++;
+        end
         if (measure) begin
           if (beat.kind == BEAT_DATA) begin
             if (meas_data == 0) begin
               meas_first = cycle;
             end
+            meas_idle += meas_idle_run;
+            meas_idle_far += meas_idle_far_run;
+            meas_idle_run = 0;
+            meas_idle_far_run = 0;
             meas_data++;
+            meas_bytes += 32'(beat.lane_valid[0]) + 32'(beat.lane_valid[1]);
             meas_last = cycle;
-            if (beat.rec_first) begin
+            if (beat.lane[0].rec_first) begin
               meas_records++;
               if (meas_records > 1 && !(announce_stream == 32'(beat.stream) && announce_run >= 2)) begin
                 meas_lead_short++;
@@ -845,6 +928,14 @@ module tb;
           end else if (meas_data != 0) begin
             meas_other++;
           end
+          if (beat.kind == BEAT_CLOSE) begin
+            meas_close_cycle = cycle;
+          end
+        end
+      end else if (measure && meas_data != 0) begin
+        meas_idle_run++;
+        if (cycle > meas_close_cycle + CLOSE_SHADOW) begin
+          meas_idle_far_run++;
         end
       end
       if (announce.valid && 32'(announce.stream) == announce_stream) begin
@@ -882,6 +973,19 @@ module tb;
       check_rsp.state <= tier_state[rsp_idx];
       check_ready     <= $urandom_range(99) < check_ready_percent;
       beat_ready      <= $urandom_range(99) < ready_percent;
+    end
+  end
+
+  // Dispatch paths reached, sampled in the middle of the cycle, where the
+  // classifier's decisions have settled
+  always @(negedge clk) begin
+    if (rst_n && u_dut.u_class.follow) begin
+      if (u_dut.u_class.open_commit) begin
+        follows_open++;
+      end else begin
+        follows_append++;
+      end
+      follows_forward += 32'(u_dut.u_class.buf_class_next_i.stream == u_dut.u_class.stream);
     end
   end
 
@@ -1350,8 +1454,11 @@ module tb;
       send(round % 3, 8 + round);
       wait_idle();
       wait_cycles($urandom_range(0, 2 * cfg.timeout));
-      open_before = open_count();
+      // The Q-Channel stops the block only when the unit is idle, so a
+      // close that an epoch end has just started leaves first
       @(negedge clk);
+      while (!power_idle) @(negedge clk);
+      open_before = open_count();
       port_block  = 1'b1;
       block_start = cycle;
       repeat ($urandom_range(2, 6) * cfg.timeout) begin
@@ -1482,6 +1589,33 @@ module tb;
     end
     hotq_force = 0;
     hot_free   = PAGES;
+    finish_test();
+  endtask
+
+  // Appends back to back with one page left. Each frame's worst case sits on
+  // a page boundary, so every append needs a new page, and a record
+  // evaluated behind another one must count that one's reservation.
+  task automatic test_reservation_pair();
+    start_test("reservation of appends back to back");
+    for (int round = 0; round < 3; round++) begin
+      for (int s = 0; s < 4; s++) begin
+        send(s, PAGE_BYTES - HDR_BYTES - TAIL_BYTES);
+      end
+      wait_idle();
+      hot_free   = hot_reserved + 1;
+      hotq_force = 1;
+      wait_cycles(2);
+      for (int s = 0; s < 4; s++) begin
+        send(s, 4);
+      end
+      wait_cycles(200);
+      expect_equal("records left with one page for four appends", exp_q.size(), 3);
+      hot_free = PAGES;
+      hotq_force = 0;
+      wait_idle();
+      command(CMD_FLUSH_ALL, 0);
+      wait_idle();
+    end
     finish_test();
   endtask
 
@@ -1687,42 +1821,179 @@ module tb;
     finish_test();
   endtask
 
+  // Two-byte beats in every mode: odd and even lengths, one-byte last beats,
+  // back-to-back short records of one stream and of streams switching at
+  // every record, limit and age closes in the middle of the traffic, and
+  // records dropped at dispatch between them
+  task automatic test_lanes();
+    int unsigned one_byte_before;
+    start_test("two-byte beats");
+    stream_cfg[1].mode   = MODE_LZSS;
+    stream_cfg[2].mode   = MODE_TS;
+    stream_cfg[3].mode   = MODE_TS_LZSS;
+    stream_cfg[4].window = WINDOW_128;
+    one_byte_before      = one_byte_beats;
+
+    // every length from 4 to 24 and near the maximum, in RAW and LZSS
+    for (int len = 4; len <= 24; len++) begin
+      send(0, len);
+      send(1, len);
+    end
+    for (int len = 249; len <= 256; len++) begin
+      send(4, len);
+    end
+    wait_idle();
+
+    // back-to-back 4-byte and 8-byte records of one stream, then switching
+    for (int i = 0; i < 60; i++) begin
+      send(0, 4);
+    end
+    for (int i = 0; i < 60; i++) begin
+      send(2, 8);
+    end
+    for (int i = 0; i < 120; i++) begin
+      send(i % 4, 8);
+    end
+    for (int i = 0; i < 120; i++) begin
+      send(i % 5 == 2 ? 1 : i % 5, 4 + i % 3);
+    end
+    wait_idle();
+
+    // TS streams with records of the wrong length among the right ones
+    for (int i = 0; i < 40; i++) begin
+      send(2 + i % 2, (i % 7 == 3) ? 9 : (i % 11 == 5) ? 7 : 8);
+      send(0, 5);
+    end
+    wait_idle();
+
+    // a record right behind the open of its own stream's frame takes the new
+    // frame's mode: after RAW frames, TS frames drop the 5-byte records and
+    // after TS frames, RAW frames take them
+    for (int round = 0; round < 4; round++) begin
+      command(CMD_FLUSH_ALL, 0);
+      wait_idle();
+      stream_cfg[5].mode = round % 2 == 0 ? MODE_TS : MODE_RAW;
+      send(5, 8);
+      send(5, 5);
+      send(5, 8);
+      send(5, 5);
+      wait_idle();
+    end
+
+    // limit and age closes under short records, with and without backpressure
+    cfg.frame_limit = 300;
+    cfg.timeout     = 700;
+    for (int round = 0; round < 2; round++) begin
+      ready_percent = round == 0 ? 100 : 60;
+      for (int i = 0; i < 600; i++) begin
+        int unsigned s;
+        s = (i / 40) % 2 == 0 ? 0 : i % 4;
+        send(s, s >= 2 ? 8 : 4 + $urandom_range(0, 5));
+      end
+      wait_idle();
+    end
+    cfg.timeout = 0;
+    checks++;
+    if (closes_limit == 0 || closes_timeout == 0) begin
+      fail($sformatf("%0d limit and %0d age closes, both expected", closes_limit, closes_timeout));
+    end
+    checks++;
+    if (one_byte_beats == one_byte_before) begin
+      fail("no one-byte beat seen");
+    end
+    finish_test();
+  endtask
+
+  // Bytes per cycle on the beat port with no backpressure. Every run must
+  // stay above the release 1.0 rate and show no idle beat cycle, and runs of
+  // records of 80 bytes or more must reach the two-lane target.
   task automatic measure_rate(input string what, input int unsigned streams,
                               input int unsigned len_min, input int unsigned len_max,
-                              input int unsigned records);
-    real rate;
+                              input int unsigned records, input kz_mode_e mode = MODE_RAW);
+    real         rate;
+    int unsigned span;
     start_test(what);
+    for (int s = 0; s < STREAMS; s++) begin
+      stream_cfg[s].mode = mode;
+    end
     for (int i = 0; i < records; i++) begin
       send(i % streams, $urandom_range(len_min, len_max));
     end
     wait_cycles(200);
-    measure         = 1;
-    meas_data       = 0;
+    measure           = 1;
+    meas_data         = 0;
+    meas_bytes        = 0;
+    meas_idle         = 0;
+    meas_idle_run     = 0;
+    meas_idle_far     = 0;
+    meas_idle_far_run = 0;
+    meas_close_cycle  = 0;
     meas_other      = 0;
     meas_records    = 0;
     meas_lead_short = 0;
     wait_idle();
     measure = 0;
-    rate = real'(meas_data) / real'(meas_last - meas_first + 1);
+    span    = meas_last - meas_first + 1;
+    rate    = real'(meas_bytes) / real'(span);
     $display(
-        "[%0d] %s: %0d data beats in %0d cycles (%0.4f bytes per cycle), %0d OPEN/CLOSE beats, %0d of %0d records announced less than 2 cycles ahead",
-        cycle, what, meas_data, meas_last - meas_first + 1, rate, meas_other, meas_lead_short,
-        meas_records);
+        "[%0d] %s: %0d bytes in %0d data beats, %0d cycles (%0.4f bytes per cycle), %0d OPEN/CLOSE beats, %0d of %0d records announced less than 2 cycles ahead",
+        cycle, what, meas_bytes, meas_data, span, rate, meas_other, meas_lead_short, meas_records);
     checks++;
-    if (rate < RATE_TARGET) begin
-      fail($sformatf("%0.4f bytes per cycle, below %0.2f", rate, RATE_TARGET));
+    if (rate < RATE_FLOOR) begin
+      fail($sformatf("%0.4f bytes per cycle, below %0.2f", rate, RATE_FLOOR));
+    end
+    if (len_min >= RATE_TARGET_LEN) begin
+      checks++;
+      if (rate < RATE_TARGET) begin
+        fail($sformatf("%0.4f bytes per cycle, below %0.2f", rate, RATE_TARGET));
+      end
     end
     checks++;
-    if (meas_data + meas_other != meas_last - meas_first + 1) begin
-      fail($sformatf(
-           "%0d idle cycles on the beat port", meas_last - meas_first + 1 - meas_data - meas_other
-           ));
+    if (meas_data + meas_other + meas_idle != span) begin
+      fail($sformatf("beat port count of %0d cycles does not add up to %0d", meas_data + meas_other
+                     + meas_idle, span));
+    end
+    checks++;
+    if (meas_idle_far != 0 || (meas_idle != 0 && len_max > TWO_BEAT_RECORD)) begin
+      fail($sformatf("%0d idle cycles on the beat port, %0d of them away from a CLOSE", meas_idle,
+                     meas_idle_far));
+    end else if (meas_idle != 0) begin
+      $display("[%0d] %s: %0d idle cycles on the beat port, each within %0d cycles of a CLOSE",
+               cycle, what, meas_idle, CLOSE_SHADOW);
     end
     checks++;
     if (meas_lead_short != 0) begin
       fail($sformatf("%0d records not announced 2 cycles ahead", meas_lead_short));
     end
     finish_test();
+  endtask
+
+  task automatic test_rate();
+    int unsigned lengths[6] = '{4, 8, 16, 32, 80, 256};
+    int unsigned odd_lengths[5] = '{5, 7, 17, 19, 21};
+    measure_rate("rate one stream, 4-byte records", 1, 4, 4, 1500);
+    measure_rate("rate one stream, 4 to 256-byte records", 1, 4, 256, 300);
+    measure_rate("rate 8 streams switching, 4-byte records", 8, 4, 4, 1500);
+    measure_rate("rate 8 streams switching, 4 to 64-byte records", 8, 4, 64, 600);
+    foreach (lengths[i]) begin
+      measure_rate($sformatf("rate sweep one stream, %0d-byte records", lengths[i]), 1,
+                   lengths[i], lengths[i], 12000 / lengths[i] + 40);
+      measure_rate($sformatf("rate sweep 16 streams switching, %0d-byte records", lengths[i]), 16,
+                   lengths[i], lengths[i], 12000 / lengths[i] + 40);
+    end
+    measure_rate("rate one stream, 80-byte LZSS records", 1, 80, 80, 200, MODE_LZSS);
+    measure_rate("rate 16 streams switching, 80-byte LZSS records", 16, 80, 80, 200, MODE_LZSS);
+    measure_rate("rate one stream, 8-byte TS records", 1, 8, 8, 1500, MODE_TS);
+    measure_rate("rate 16 streams switching, 8-byte TS+LZSS records", 16, 8, 8, 1500,
+                 MODE_TS_LZSS);
+    // Odd lengths leave a one-byte beat per record, so n bytes take
+    // (n + 1) / 2 cycles at best
+    foreach (odd_lengths[i]) begin
+      measure_rate($sformatf("rate one stream, %0d-byte records", odd_lengths[i]), 1, odd_lengths[i],
+                   odd_lengths[i], 6000 / odd_lengths[i] + 40);
+    end
+    measure_rate("rate 16 streams switching, 19-byte records", 16, 19, 19, 400);
+    measure_rate("rate 16 streams switching, 81-byte records", 16, 81, 81, 200);
   endtask
 
   task automatic test_random(input int unsigned round);
@@ -1788,19 +2059,23 @@ module tb;
     if (only == "" || only == "backpressure") test_backpressure();
     if (only == "" || only == "drop_oldest") test_drop_oldest();
     if (only == "" || only == "reservation") test_reservation();
+    if (only == "" || only == "reservation") test_reservation_pair();
     if (only == "" || only == "pressure") test_pressure();
     if (only == "" || only == "tier") test_tier();
     if (only == "" || only == "reset") test_reset();
-    if (only == "" || only == "rate") begin
-      measure_rate("rate one stream, 4-byte records", 1, 4, 4, 1500);
-      measure_rate("rate one stream, 4 to 256-byte records", 1, 4, 256, 300);
-      measure_rate("rate 8 streams switching, 4-byte records", 8, 4, 4, 1500);
-      measure_rate("rate 8 streams switching, 4 to 64-byte records", 8, 4, 64, 600);
-    end
+    if (only == "" || only == "lanes") test_lanes();
+    if (only == "" || only == "rate") test_rate();
     if (only == "" || only == "random") begin
       for (int round = 0; round < 4; round++) begin
         test_random(round);
       end
+    end
+
+    $display("%0d records started behind an append, %0d behind an open, %0d of the same stream",
+             follows_append, follows_open, follows_forward);
+    checks++;
+    if (only == "" && (follows_append == 0 || follows_open == 0 || follows_forward == 0)) begin
+      fail("a dispatch path was never taken");
     end
 
     // Idle stretches between the tests must stop the clock
