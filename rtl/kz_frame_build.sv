@@ -39,13 +39,11 @@ module kz_frame_build
   // INPUT STAGE
   // ==========================================================================
   typedef struct packed {
-    kz_beat_kind_e       kind;
-    logic [STREAM_W-1:0] stream;
-    kz_frame_info_t      info;
-    logic [7:0]          data;
-    logic                is_match;
-    logic [DIST_W-1:0]   dist_m1;
-    logic [LEN_W-1:0]    len_m3;
+    kz_beat_kind_e            kind;
+    logic [STREAM_W-1:0]      stream;
+    kz_frame_info_t           info;
+    logic [LANES-1:0]         lane_valid;
+    kz_fb_token_t [LANES-1:0] lane;
   } beat_t;
 
   logic  beat_valid_q;
@@ -68,13 +66,16 @@ module kz_frame_build
     if (!rst_ni) begin
       beat_q <= '0;
     end else if (beat_load) begin
-      beat_q.kind     <= beat_i.kind;
-      beat_q.stream   <= beat_i.stream;
-      beat_q.info     <= beat_i.info;
-      beat_q.data     <= beat_i.data;
-      beat_q.is_match <= beat_i.is_match;
-      beat_q.dist_m1  <= beat_i.dist_m1;
-      beat_q.len_m3   <= beat_i.len_m3;
+      beat_q.kind       <= beat_i.kind;
+      beat_q.stream     <= beat_i.stream;
+      beat_q.info       <= beat_i.info;
+      beat_q.lane_valid <= beat_i.lane_valid;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        beat_q.lane[lane].data     <= beat_i.lane[lane].data;
+        beat_q.lane[lane].is_match <= beat_i.lane[lane].is_match;
+        beat_q.lane[lane].dist_m1  <= beat_i.lane[lane].dist_m1;
+        beat_q.lane[lane].len_m3   <= beat_i.lane[lane].len_m3;
+      end
     end
   end
 
@@ -243,10 +244,8 @@ module kz_frame_build
       .ctx_i       (ctx_cur),
       .data_i      (beat_data),
       .close_i     (beat_close),
-      .byte_i      (beat_q.data),
-      .is_match_i  (beat_q.is_match),
-      .dist_m1_i   (beat_q.dist_m1),
-      .len_m3_i    (beat_q.len_m3),
+      .pair_i      (beat_q.lane_valid[1]),
+      .lane_i      (beat_q.lane),
       .alloc_page_i(hot_alloc_page_i),
       .ctx_o       (pack_ctx),
       .alloc_o     (pack_alloc),

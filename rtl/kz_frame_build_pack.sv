@@ -3,50 +3,84 @@ module kz_frame_build_pack
   import kz_pkg::*;
   import kz_frame_build_pkg::*;
 (
-    input  kz_fb_ctx_t              ctx_i,
-    input  logic                    data_i,
-    input  logic                    close_i,
-    input  logic       [       7:0] byte_i,
-    input  logic                    is_match_i,
-    input  logic       [DIST_W-1:0] dist_m1_i,
-    input  logic       [ LEN_W-1:0] len_m3_i,
-    input  logic       [PAGE_W-1:0] alloc_page_i,
-    output kz_fb_ctx_t              ctx_o,
-    output logic                    alloc_o,
-    output logic                    word_valid_o,
-    output kz_hot_wr_t              word_o
+    input  kz_fb_ctx_t                ctx_i,
+    input  logic                      data_i,
+    input  logic                      close_i,
+    input  logic                      pair_i,
+    input  kz_fb_token_t [ LANES-1:0] lane_i,
+    input  logic         [PAGE_W-1:0] alloc_page_i,
+    output kz_fb_ctx_t                ctx_o,
+    output logic                      alloc_o,
+    output logic                      word_valid_o,
+    output kz_hot_wr_t                word_o
 );
 
   localparam int unsigned SHIFT_PAD = BUF_BYTES + WORD_BYTES - WORK_BYTES;
 
   // ==========================================================================
-  // TOKEN BYTES
+  // TOKEN PLACES
   // ==========================================================================
   // A group opens with a byte left free for its flags. The flag byte is
   // written there when the eighth token arrives or the frame closes, and only
-  // then do the group's bytes count as finished.
-  kz_match_t              match;
-  logic                   token;
-  logic                   token_match;
-  logic                   group_open;
-  logic                   group_end;
-  logic      [FILL_W-1:0] first_index;
-  logic      [FILL_W-1:0] second_index;
-  logic      [FILL_W-1:0] append;
-  logic      [       7:0] first_byte;
-  logic      [       7:0] flag_byte;
+  // then do the group's bytes count as finished. Two tokens of one beat cross
+  // at most one group boundary, so at most one flag byte is written and at
+  // most one new one is left free.
+  kz_match_t [ LANES-1:0]      match;
+  logic      [ LANES-1:0][7:0] low_byte;
+  logic                        second;
+  logic      [ LANES-1:0]      token;
+  logic      [ LANES-1:0]      token_match;
+  logic                        first_open;
+  logic                        second_open;
+  logic                        first_end;
+  logic                        second_end;
+  logic                        group_end;
+  logic      [       1:0]      second_offset;
+  logic      [FILL_W-1:0]      first_index;
+  logic      [FILL_W-1:0]      second_index;
+  logic      [FILL_W-1:0]      first_fill;
+  logic      [FILL_W-1:0]      second_fill;
 
-  assign match        = '{pad: 2'b00, len_m3: len_m3_i, dist_m1: dist_m1_i};
-  assign token        = data_i && ctx_i.lzss;
-  assign token_match  = token && is_match_i;
-  assign group_open   = token && (ctx_i.tokens == '0);
-  assign group_end    = (token && (ctx_i.tokens == 3'd7)) || (close_i && (ctx_i.tokens != '0));
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign match[lane] = '{
+            pad: 2'b00,
+            len_m3: lane_i[lane].len_m3,
+            dist_m1: lane_i[lane].dist_m1
+        };
+    assign low_byte[lane] = token_match[lane] ? match[lane][7:0] : lane_i[lane].data;
+  end
 
-  assign first_index  = ctx_i.fill + FILL_W'(group_open);
-  assign second_index = first_index + 1'b1;
-  assign append       = data_i ? FILL_W'(1) + FILL_W'(group_open) + FILL_W'(token_match) : '0;
-  assign first_byte   = token_match ? match[7:0] : byte_i;
-  assign flag_byte    = {token_match, ctx_i.flags};
+  assign second         = data_i && pair_i;
+  assign token[0]       = data_i && ctx_i.lzss;
+  assign token[1]       = second && ctx_i.lzss;
+  assign token_match[0] = token[0] && lane_i[0].is_match;
+  assign token_match[1] = token[1] && lane_i[1].is_match;
+
+  assign first_open     = token[0] && (ctx_i.tokens == 3'd0);
+  assign second_open    = token[1] && (ctx_i.tokens == 3'd7);
+  assign first_end      = token[0] && (ctx_i.tokens == 3'd7);
+  assign second_end     = token[1] && (ctx_i.tokens == 3'd6);
+  assign group_end      = first_end || second_end || (close_i && (ctx_i.tokens != '0));
+
+  // Both lanes' places are offsets from the fill, so neither waits on the
+  // other's sum.
+  assign second_offset  = 2'(first_open) + 2'(token_match[0]) + 2'(second_open) + 2'd1;
+  assign first_index    = ctx_i.fill + FILL_W'(first_open);
+  assign second_index   = ctx_i.fill + FILL_W'(second_offset);
+  assign first_fill     = first_index + FILL_W'(1) + FILL_W'(token_match[0]);
+  assign second_fill    = second_index + FILL_W'(1) + FILL_W'(token_match[1]);
+
+  // ==========================================================================
+  // GROUP FLAGS
+  // ==========================================================================
+  // Flag bits of the group so far with this beat's two added at their token
+  // places. Bits 7:0 are the flag byte of a group that ends here, and bit 8
+  // is the first flag of the group that the second token opens.
+  logic [14:0] flags_all;
+
+  assign flags_all = {8'd0, ctx_i.flags}
+                   | (15'(token_match[0]) << ctx_i.tokens)
+                   | (15'(token_match[1]) << (4'(ctx_i.tokens) + 4'd1));
 
   // ==========================================================================
   // WORKING BUFFER
@@ -60,19 +94,40 @@ module kz_frame_build_pack
     work[BUF_BYTES-1:0] = ctx_i.bytes;
     for (int unsigned index = 0; index < WORK_BYTES; index++) begin
       if (data_i && (first_index == FILL_W'(index))) begin
-        work[index] = first_byte;
+        work[index] = low_byte[0];
       end
-      if (token_match && (second_index == FILL_W'(index))) begin
-        work[index] = match[15:8];
+      if (token_match[0] && (first_index + FILL_W'(1) == FILL_W'(index))) begin
+        work[index] = match[0][15:8];
+      end
+      if (second && (second_index == FILL_W'(index))) begin
+        work[index] = low_byte[1];
+      end
+      if (token_match[1] && (second_index + FILL_W'(1) == FILL_W'(index))) begin
+        work[index] = match[1][15:8];
       end
       if (group_end && (ctx_i.ready == FILL_W'(index))) begin
-        work[index] = flag_byte;
+        work[index] = flags_all[7:0];
       end
     end
   end
 
-  assign work_fill  = ctx_i.fill + append;
-  assign work_ready = (group_end || !ctx_i.lzss) ? work_fill : ctx_i.ready;
+  always_comb begin
+    work_fill = ctx_i.fill;
+    if (second) begin
+      work_fill = second_fill;
+    end else if (data_i) begin
+      work_fill = first_fill;
+    end
+  end
+
+  always_comb begin
+    work_ready = ctx_i.ready;
+    if (!ctx_i.lzss || (group_end && !first_end)) begin
+      work_ready = work_fill;
+    end else if (first_end) begin
+      work_ready = first_fill;
+    end
+  end
 
   // ==========================================================================
   // WORD OFF THE FRONT
@@ -91,10 +146,11 @@ module kz_frame_build_pack
 
   always_comb begin
     ctx_o        = ctx_i;
-    ctx_o.tokens = group_end ? '0 : ctx_i.tokens + 3'(token);
-    ctx_o.flags  = group_end ? '0 : ctx_i.flags;
-    if (token && !group_end) begin
-      ctx_o.flags[ctx_i.tokens] = is_match_i;
+    ctx_o.tokens = ctx_i.tokens + 3'(token[0]) + 3'(token[1]);
+    ctx_o.flags  = flags_all[6:0];
+    if (group_end) begin
+      ctx_o.tokens = first_end ? 3'(token[1]) : 3'd0;
+      ctx_o.flags  = first_end ? flags_all[14:8] : 7'd0;
     end
     ctx_o.fill     = work_fill;
     ctx_o.ready    = work_ready;

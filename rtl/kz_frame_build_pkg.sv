@@ -11,14 +11,22 @@ package kz_frame_build_pkg;
   localparam int unsigned GROUP_TOKENS = 8;
   localparam int unsigned GROUP_BYTES_MAX = 1 + 2 * GROUP_TOKENS;
 
-  // Bytes from the first unwritten word on. The buffer holds at most 7
-  // finished bytes below an open group of 7 tokens (15 bytes), and a working
-  // copy of 24 bytes covers one more token and the flag byte that completes
-  // the group.
+  // Bytes from the first unwritten word on. With a word taken off at every
+  // beat, at most 22 bytes stay after a beat of one or two tokens, so the
+  // stored buffer keeps its release 1.0 size. The working copy needs five
+  // more for two matches and the flag byte of the group they open.
   localparam int unsigned BUF_BYTES = 22;
-  localparam int unsigned WORK_BYTES = 24;
+  localparam int unsigned WORK_BYTES = BUF_BYTES + 5;
   localparam int unsigned FILL_W = 5;
   /* verilator lint_on UNUSEDPARAM */
+
+  // A lane of a DATA beat without its record marks
+  typedef struct packed {
+    logic [7:0]        data;
+    logic              is_match;
+    logic [DIST_W-1:0] dist_m1;
+    logic [LEN_W-1:0]  len_m3;
+  } kz_fb_token_t;
 
   // Stream context, held in a register set while the stream is active and in
   // the context RAMs otherwise

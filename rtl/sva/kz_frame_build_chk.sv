@@ -34,7 +34,8 @@ module kz_frame_build_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input kz_frame_info_t                                   beat_info_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                             beat_is_match_q,
+    input logic           [        LANES-1:0]               beat_lane_valid_q,
+    input kz_fb_token_t   [        LANES-1:0]               beat_lane_q,
     input kz_fb_ctx_t     [              1:0]               set_ctx_q,
     /* verilator lint_off UNUSEDSIGNAL */
     input kz_fb_ctx_t                                       ctx_cur,
@@ -128,6 +129,52 @@ module kz_frame_build_chk
       endcase
     end
   end
+
+  // Lanes of a beat and the frame's mode
+  logic [STREAMS-1:0] lzss_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lzss_q <= '0;
+    end else if (beat_fire && beat_i.kind == BEAT_OPEN) begin
+      lzss_q[beat_i.stream] <= beat_i.info.mode[0];
+    end
+  end
+
+  a_data_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_i && beat_i.kind == BEAT_DATA |-> beat_i.lane_valid inside {2'b01, 2'b11})
+  else $error("kz_frame_build: DATA beat with lanes %02b", beat_i.lane_valid);
+
+  a_command_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_valid_i && beat_i.kind != BEAT_DATA |-> beat_i.lane_valid == '0)
+  else $error("kz_frame_build: OPEN or CLOSE beat with lanes %02b", beat_i.lane_valid);
+
+  a_lanes_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> !$isunknown(
+      {beat_i.kind, beat_i.stream, beat_i.lane_valid}
+  ))
+  else $error("kz_frame_build: beat kind, stream or lanes unknown");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_lane_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_i && beat_i.kind == BEAT_DATA && beat_i.lane_valid[lane] |-> !$isunknown(
+        {
+          beat_i.lane[lane].is_match,
+          beat_i.lane[lane].is_match ?
+         {beat_i.lane[lane].dist_m1, beat_i.lane[lane].len_m3} : {6'd0, beat_i.lane[lane].data}
+        }
+    ))
+    else $error("kz_frame_build: lane %0d of a DATA beat unknown", lane);
+  end
+
+  a_match_in_lzss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_fire && beat_i.kind == BEAT_DATA && !lzss_q[beat_i.stream] |-> (beat_i.lane_valid & {
+      beat_i.lane[1].is_match, beat_i.lane[0].is_match}) == '0)
+  else $error("kz_frame_build: match token in the RAW or TS frame of stream %0d", beat_i.stream);
 
   // ==========================================================================
   // HOT TIER REQUESTS
@@ -336,10 +383,46 @@ module kz_frame_build_chk
 
   shadow_t shadow_q[STREAMS];
   shadow_t shadow;
+  shadow_t shadow_next;
   logic    alloc_fire;
+  logic    data_group_end;
+  logic [7:0] data_flag;
+
+  // Payload bytes of a DATA beat token by token, as the format counts them.
+  // The flag byte of a group that ends in the beat is returned with it.
+  function automatic void shadow_data(input shadow_t now, input logic [LANES-1:0] valid,
+                                      input logic [LANES-1:0] is_match, output shadow_t next,
+                                      output logic ended, output logic [7:0] flag);
+    next  = now;
+    ended = 1'b0;
+    flag  = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (!valid[lane]) continue;
+      if (!next.lzss) begin
+        next.bytes = next.bytes + 1'b1;
+        continue;
+      end
+      if (next.tokens == '0) next.bytes = next.bytes + 1'b1;
+      next.bytes = next.bytes + 1'b1 + POS_W'(is_match[lane]);
+      if (next.tokens == 3'd7) begin
+        ended       = 1'b1;
+        flag        = {is_match[lane], next.flags};
+        next.tokens = '0;
+        next.flags  = '0;
+      end else begin
+        next.flags[next.tokens] = is_match[lane];
+        next.tokens = next.tokens + 1'b1;
+      end
+    end
+  endfunction
 
   assign shadow     = shadow_q[beat_stream_q];
   assign alloc_fire = hot_alloc_valid_o && hot_alloc_ready_i;
+
+  always_comb begin
+    shadow_data(shadow, beat_lane_valid_q, {beat_lane_q[1].is_match, beat_lane_q[0].is_match},
+                shadow_next, data_group_end, data_flag);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,14 +448,7 @@ module kz_frame_build_chk
                 shadow.bytes,
                 shadow.tokens
             );
-          shadow_q[beat_stream_q].tokens <= shadow.lzss ? shadow.tokens + 1'b1 : '0;
-          shadow_q[beat_stream_q].flags  <= '0;
-          if (shadow.lzss && shadow.tokens != 3'd7) begin
-            shadow_q[beat_stream_q].flags <= shadow.flags
-                | 7'(32'(beat_is_match_q) << shadow.tokens);
-          end
-          shadow_q[beat_stream_q].bytes <= shadow.bytes + POS_W'(1)
-              + POS_W'(shadow.lzss && shadow.tokens == '0) + POS_W'(shadow.lzss && beat_is_match_q);
+          shadow_q[beat_stream_q]       <= shadow_next;
           shadow_q[beat_stream_q].pages <= shadow.pages + FRAME_PAGES_W'(alloc_fire);
         end
         default: begin
@@ -417,9 +493,9 @@ module kz_frame_build_chk
   logic [       7:0] flag_seen;
   logic [FILL_W-1:0] flag_index;
 
-  assign group_end = beat_step && shadow.lzss && ((beat_kind_q == BEAT_DATA && shadow.tokens == 3'd7)
+  assign group_end = beat_step && shadow.lzss && ((beat_kind_q == BEAT_DATA && data_group_end)
       || (beat_kind_q == BEAT_CLOSE && shadow.tokens != '0));
-  assign flag_expected = {beat_kind_q == BEAT_DATA && beat_is_match_q, shadow.flags};
+  assign flag_expected = beat_kind_q == BEAT_DATA ? data_flag : {1'b0, shadow.flags};
   assign flag_index = ctx_cur.ready;
 
   always_comb begin
@@ -493,7 +569,8 @@ bind kz_frame_build kz_frame_build_chk u_frame_build_chk (
     .beat_kind_q         (beat_q.kind),
     .beat_stream_q       (beat_q.stream),
     .beat_info_q         (beat_q.info),
-    .beat_is_match_q     (beat_q.is_match),
+    .beat_lane_valid_q   (beat_q.lane_valid),
+    .beat_lane_q         (beat_q.lane),
     .set_ctx_q           (set_ctx_q),
     .ctx_cur             (ctx_cur),
     .pack_ctx            (pack_ctx),
