@@ -116,17 +116,20 @@ module kz_frame_build
   // ==========================================================================
   // The loader works on the set that the beat stage does not use. A set that
   // was prefetched for the announced record is kept until its first beat
-  // arrives, because the announce moves on before that beat gets here. A
-  // missing context is always loaded on demand, so the announce is only a
-  // hint.
+  // arrives, because the announce moves on before that beat gets here. For
+  // the same reason a set that the beat at the input needs is never taken for
+  // a prefetch. A missing context is always loaded on demand, so the announce
+  // is only a hint.
   logic                victim;
   logic                victim_dirty;
   logic                victim_held;
+  logic                victim_next;
   logic                demand;
   logic                prefetch;
   logic                load_want;
   logic                load_read_needed;
   logic [STREAM_W-1:0] load_stream;
+  logic                spill;
   logic                writeback;
   logic                load_read;
   logic                load_pending_q;
@@ -135,7 +138,8 @@ module kz_frame_build
 
   assign victim           = beat_hit_any ? !beat_hit_set : !recent_q;
   assign victim_dirty     = set_dirty_q[victim];
-  assign victim_held      = set_valid_q[victim] && set_fresh_q[victim];
+  assign victim_next      = beat_valid_i && (set_stream_q[victim] == beat_i.stream);
+  assign victim_held      = set_valid_q[victim] && (set_fresh_q[victim] || victim_next);
 
   assign demand           = beat_valid_q && !beat_hit_any;
   assign prefetch         = announce_i.valid && (announce_hit == '0) && !victim_held;
@@ -143,8 +147,8 @@ module kz_frame_build
   assign load_want        = !load_pending_q && (demand || prefetch);
   assign load_read_needed = demand ? !beat_open : 1'b1;
   assign load_stream      = demand ? beat_q.stream : announce_i.stream;
-  assign writeback        = load_want && victim_dirty;
-  assign load_read        = load_want && !victim_dirty && load_read_needed;
+  assign load_read        = load_want && load_read_needed && !writeback;
+  assign spill            = victim_dirty && (load_read || (load_want && !load_read_needed));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,6 +169,39 @@ module kz_frame_build
   end
 
   // ==========================================================================
+  // SPILL REGISTER
+  // ==========================================================================
+  // A dirty victim is copied here in the cycle that its set starts to load,
+  // and written to the RAMs in the next cycle, which every read yields to.
+  // The read of a stream then never passes its own write-back, and a set is
+  // reloaded in one cycle. Two-beat records of streams that switch at every
+  // record need one read and one write every two cycles.
+  logic                spill_valid_q;
+  logic [STREAM_W-1:0] spill_stream_q;
+  ctx_t                spill_ctx_q;
+  ctx_t                ctx_victim;
+
+  assign writeback = spill_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_valid_q <= 1'b0;
+    end else if (spill || spill_valid_q) begin
+      spill_valid_q <= spill;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_stream_q <= '0;
+      spill_ctx_q    <= '0;
+    end else if (spill) begin
+      spill_stream_q <= set_stream_q[victim];
+      spill_ctx_q    <= ctx_victim;
+    end
+  end
+
+  // ==========================================================================
   // CONTEXT RAMS
   // ==========================================================================
   logic                                   ctx_ram_cs;
@@ -175,7 +212,6 @@ module kz_frame_build
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CTX_RAMS*WORD_W-1:0]             ctx_ram_flat;
   /* verilator lint_on UNUSEDSIGNAL */
-  ctx_t                                   ctx_victim;
   ctx_t                                   ctx_loaded;
 
   logic [           SETS-1:0][      31:0] set_crc_q;
@@ -187,8 +223,8 @@ module kz_frame_build
   end
 
   assign ctx_ram_cs    = writeback || load_read;
-  assign ctx_ram_addr  = writeback ? set_stream_q[victim] : load_stream;
-  assign ctx_ram_wdata = (CTX_RAMS * WORD_W)'(ctx_victim);
+  assign ctx_ram_addr  = writeback ? spill_stream_q : load_stream;
+  assign ctx_ram_wdata = (CTX_RAMS * WORD_W)'(spill_ctx_q);
   assign ctx_ram_flat  = ctx_ram_rdata;
   assign ctx_loaded    = ctx_t'(ctx_ram_flat[CTX_W-1:0]);
 
@@ -228,8 +264,8 @@ module kz_frame_build
   kz_hot_wr_t pack_word;
 
   // An OPEN needs no old context and takes over the free set at once. A dirty
-  // set is written back in the same cycle, because the OPEN is a demand. With
-  // a load in flight to the set, the beat wins and the load data is dropped.
+  // set is spilled in the same cycle, because the OPEN is a demand. With a
+  // load in flight to the set, the beat wins and the load data is dropped.
   assign target = beat_hit_any ? beat_hit_set : victim;
   assign ctx_ok = beat_hit_any || beat_open;
 
@@ -338,7 +374,7 @@ module kz_frame_build
     assign beat_write = beat_step && (target == 1'(set));
     assign load_write = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
     assign evict      = load_read && (victim == 1'(set));
-    assign clean      = writeback && (victim == 1'(set));
+    assign clean      = spill && (victim == 1'(set));
     assign flags_en   = beat_write || load_write || evict || clean;
     assign stream_en  = beat_write || load_write;
     assign stream_d   = beat_write ? beat_q.stream : load_stream_q;
@@ -570,6 +606,7 @@ module kz_frame_build
     count_o.frame_committed = close_committed;
   end
 
-  assign power_idle_o = !beat_valid_q && !load_pending_q && !wr_valid_q && close_idle;
+  assign power_idle_o = !beat_valid_q && !load_pending_q && !spill_valid_q && !wr_valid_q
+                      && close_idle;
 
 endmodule

@@ -54,6 +54,7 @@ module kz_frame_build_chk
     input logic                                             beat_open,
     input logic                                             target,
     input logic                                             victim,
+    input logic                                             spill,
     input logic                                             writeback,
     input logic                                             load_read,
     input logic                                             load_pending_q,
@@ -291,8 +292,16 @@ module kz_frame_build_chk
 
   a_loader_off_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_step && (writeback || load_read) && victim == target |-> beat_open && writeback)
-  else $error("kz_frame_build: context RAM access on the set in use");
+    beat_step && (spill || load_read) && victim == target |-> beat_open && !load_read)
+  else $error("kz_frame_build: context load or spill on the set in use");
+
+  a_spill_dirty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spill |-> set_dirty_q[victim])
+  else $error("kz_frame_build: spill of a clean set");
+
+  a_read_after_writeback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_read |-> !writeback)
+  else $error("kz_frame_build: context read before the spilled context was written");
 
   a_hit_register :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_hit_any |-> hit_set_q == beat_hit_set)
@@ -585,6 +594,7 @@ bind kz_frame_build kz_frame_build_chk u_frame_build_chk (
     .beat_open           (beat_open),
     .target              (target),
     .victim              (victim),
+    .spill               (spill),
     .writeback           (writeback),
     .load_read           (load_read),
     .load_pending_q      (load_pending_q),

@@ -15,7 +15,7 @@ module tb;
   localparam int unsigned QUEUE_BEATS = 600;  // beats generated ahead of the link
   localparam int unsigned PRESSURE_WAIT = 300;  // cycles before a frame is closed for room
   localparam int unsigned TAIL_RESERVE = HDR_BYTES + TAIL_BYTES;
-  localparam real RATE_MIN = 0.95;  // token beats per cycle on literal runs
+  localparam real RATE_MIN = 0.95;  // data beats per cycle on long runs of one stream
   localparam int unsigned CHECKED_BYTES = 18;  // header bytes under the header check
 
   logic clk;
@@ -166,16 +166,28 @@ module tb;
     int unsigned      match_percent;  // chance of a match where one fits
     logic [31:0]      first_ts;
     byte unsigned     payload[$];     // coded bytes of RAW and TS frames
+    int unsigned      lanes;          // tokens or bytes sent in the frame
+    bit               last_pair;      // the last DATA beat held two lanes
     token_t           tokens[$];      // random tokens of LZSS frames
     kz_bytes_t        data;           // raw bytes of LZSS frames coded by the model
     kz_uints_t        segment_ends;
   } stream_t;
 
   typedef struct {
-    kz_beat_t beat;
-    bit       record_start;
-    bit       flush;         // closes after the last record, left out of the measurement
+    kz_beat_t    beat;
+    int unsigned record_starts;  // records whose first beat this is
+    bit          flush;          // closes after the last record, left out of the measurement
   } item_t;
+
+  // A lane waiting for the next token of its frame to fill a beat
+  typedef struct {
+    bit          valid;
+    int unsigned stream;
+    kz_lane_t    lane;
+    int unsigned record_starts;
+    int unsigned position;        // token of the frame, for the group count
+    bit          lzss;
+  } carry_t;
 
   typedef enum {
     ANNOUNCE_ON,
@@ -206,6 +218,7 @@ module tb;
     int unsigned commit_delay_max;     // extra cycles a commit waits, as behind a pin
     int unsigned alloc_block_percent;  // cycles in which the hot tier gives no page
     int unsigned flush_percent;        // closes of other open frames between records
+    int unsigned single_percent;       // tokens or bytes sent alone in a beat
     announce_e   announce_mode;
     measure_e    measure;
   } phase_t;
@@ -378,26 +391,95 @@ module tb;
 
   bit flushing;
 
-  task automatic push_beat(input kz_beat_t value, input bit record_start);
+  carry_t carry;
+  int unsigned last_data_stream;
+
+  // Stimulus counts, so that the run shows which beat shapes it sent
+  int unsigned pair_positions[8][2][2];  // pairs by group place of lane 0 and match flags
+  int unsigned single_beats;
+  int unsigned raw_pairs;
+  int unsigned switch_mid_group;
+  int unsigned close_after_pair;
+
+  task automatic push_item(input kz_beat_t value, input int unsigned record_starts);
     item_t item;
-    item.beat         = value;
-    item.record_start = record_start;
-    item.flush        = flushing;
+    item.beat          = value;
+    item.record_starts = record_starts;
+    item.flush         = flushing;
     beat_queue.push_back(item);
   endtask
 
+  task automatic push_data(input int unsigned stream, input kz_lane_t lanes[2],
+                           input bit pair, input int unsigned record_starts,
+                           input int unsigned position, input bit lzss);
+    kz_beat_t data_beat = '0;
+    data_beat.kind    = BEAT_DATA;
+    data_beat.stream  = STREAM_W'(stream);
+    data_beat.lane[0] = lanes[0];
+    data_beat.lane_valid = pair ? 2'b11 : 2'b01;
+    if (pair) data_beat.lane[1] = lanes[1];
+    if (pair && lzss) pair_positions[position%8][lanes[0].is_match][lanes[1].is_match]++;
+    if (pair && !lzss) raw_pairs++;
+    if (!pair) single_beats++;
+    if (last_data_stream != stream && last_data_stream < STREAMS
+        && streams[last_data_stream].open && is_lzss(streams[last_data_stream].mode)
+        && streams[last_data_stream].lanes % 8 != 0) begin
+      switch_mid_group++;
+    end
+    last_data_stream          = stream;
+    streams[stream].last_pair = pair;
+    push_item(data_beat, record_starts);
+  endtask
+
+  task automatic flush_carry();
+    kz_lane_t lanes[2];
+    if (!carry.valid) return;
+    lanes[0] = carry.lane;
+    lanes[1] = '0;
+    carry.valid = 1'b0;
+    push_data(carry.stream, lanes, 1'b0, carry.record_starts, carry.position, carry.lzss);
+  endtask
+
+  // OPEN and CLOSE beats send a waiting lane first, as it is earlier in order.
+  task automatic push_beat(input kz_beat_t value, input bit record_start);
+    flush_carry();
+    if (value.kind == BEAT_CLOSE && streams[value.stream].last_pair) close_after_pair++;
+    push_item(value, int'(record_start));
+  endtask
+
+  // Lanes are paired in payload order with the next token of the same frame,
+  // which may be of the next record, and a lane is now and then sent alone.
   task automatic push_token(input int unsigned stream, input token_t token, input bit first,
                             input bit last, inout bit record_start);
-    kz_beat_t data_beat = '0;
-    data_beat.kind      = BEAT_DATA;
-    data_beat.stream    = STREAM_W'(stream);
-    data_beat.data      = token.is_match ? 8'h00 : token.data;
-    data_beat.is_match  = token.is_match;
-    data_beat.dist_m1   = token.dist_m1;
-    data_beat.len_m3    = token.len_m3;
-    data_beat.rec_first = first;
-    data_beat.rec_last  = last;
-    push_beat(data_beat, record_start);
+    kz_lane_t lane = '0;
+    kz_lane_t lanes[2];
+    bit       lzss = is_lzss(streams[stream].mode);
+    lane.data      = token.is_match ? 8'h00 : token.data;
+    lane.is_match  = token.is_match;
+    lane.dist_m1   = token.dist_m1;
+    lane.len_m3    = token.len_m3;
+    lane.rec_first = first;
+    lane.rec_last  = last;
+    if (carry.valid && carry.stream != stream) flush_carry();
+    if (carry.valid) begin
+      lanes[0]    = carry.lane;
+      lanes[1]    = lane;
+      carry.valid = 1'b0;
+      push_data(stream, lanes, 1'b1, carry.record_starts + int'(record_start), carry.position,
+                lzss);
+    end else if ($urandom_range(99) < phase.single_percent) begin
+      lanes[0] = lane;
+      lanes[1] = '0;
+      push_data(stream, lanes, 1'b0, int'(record_start), streams[stream].lanes, lzss);
+    end else begin
+      carry.valid         = 1'b1;
+      carry.stream        = stream;
+      carry.lane          = lane;
+      carry.record_starts = int'(record_start);
+      carry.position      = streams[stream].lanes;
+      carry.lzss          = lzss;
+    end
+    streams[stream].lanes++;
     record_start = 1'b0;
   endtask
 
@@ -619,6 +701,8 @@ module tb;
       streams[stream].tokens.delete();
       streams[stream].segment_ends.delete();
       streams[stream].data.delete();
+      streams[stream].lanes     = 0;
+      streams[stream].last_pair = 1'b0;
       open_beat.kind        = BEAT_OPEN;
       open_beat.stream      = STREAM_W'(stream);
       open_beat.info.stream = STREAM_W'(stream);
@@ -708,6 +792,7 @@ module tb;
   longint unsigned link_last_cycle;
   int unsigned     link_beats;
   int unsigned     link_data;
+  int unsigned     link_lanes;
   int unsigned     link_stalls;
   bit              link_started;
 
@@ -730,7 +815,7 @@ module tb;
           beat       = item.beat;
           beat_flush = item.flush;
           beat_valid = 1'b1;
-          if (item.record_start) void'(announce_queue.pop_front());
+          repeat (item.record_starts) void'(announce_queue.pop_front());
         end
       end
       alloc_gate = $urandom_range(99) >= phase.alloc_block_percent;
@@ -756,7 +841,10 @@ module tb;
       if (!rst_n || beat_flush) continue;
       if (beat_valid && beat_ready) begin
         link_beats++;
-        if (beat.kind == BEAT_DATA) link_data++;
+        if (beat.kind == BEAT_DATA) begin
+          link_data++;
+          link_lanes += $countones(beat.lane_valid);
+        end
         link_last_cycle = cycle;
         if (!link_started) begin
           link_started     = 1'b1;
@@ -936,6 +1024,42 @@ module tb;
   endtask
 
   // ==========================================================================
+  // BEAT SHAPES SENT
+  // ==========================================================================
+  function automatic int unsigned pairs_at(input int unsigned position);
+    return pair_positions[position][0][0] + pair_positions[position][0][1]
+         + pair_positions[position][1][0] + pair_positions[position][1][1];
+  endfunction
+
+  task automatic report_beat_shapes();
+    for (int unsigned position = 0; position < 8; position++) begin
+      $display(
+          "frame_build: token pairs from group place %0d: literal-literal %0d, literal-match %0d, match-literal %0d, match-match %0d",
+          position, pair_positions[position][0][0], pair_positions[position][0][1],
+          pair_positions[position][1][0], pair_positions[position][1][1]);
+    end
+    $display(
+        "frame_build: one-lane beats %0d, RAW or TS byte pairs %0d, stream switches inside a group %0d, closes after a two-lane beat %0d",
+        single_beats, raw_pairs, switch_mid_group, close_after_pair);
+  endtask
+
+  // Every place in a group had a pair, and the two places where a pair
+  // crosses a group boundary had every mix of literal and match.
+  function automatic bit beat_shapes_seen();
+    for (int unsigned position = 0; position < 8; position++) begin
+      if (pairs_at(position) == 0) return 0;
+    end
+    for (int unsigned position = 6; position < 8; position++) begin
+      for (int first = 0; first < 2; first++) begin
+        for (int second = 0; second < 2; second++) begin
+          if (pair_positions[position][first][second] == 0) return 0;
+        end
+      end
+    end
+    return single_beats != 0 && raw_pairs != 0 && switch_mid_group != 0 && close_after_pair != 0;
+  endfunction
+
+  // ==========================================================================
   // PHASES
   // ==========================================================================
   task automatic idle_inputs();
@@ -967,6 +1091,8 @@ module tb;
       streams[stream].data.delete();
       streams[stream].segment_ends.delete();
     end
+    carry            = '{default: 0};
+    last_data_stream = STREAMS;
     beat_queue.delete();
     announce_queue.delete();
     expected.delete();
@@ -1007,6 +1133,7 @@ module tb;
     link_started  = 1'b0;
     link_beats    = 0;
     link_data     = 0;
+    link_lanes    = 0;
     link_stalls   = 0;
     run_generator();
     wait_drained();
@@ -1017,17 +1144,17 @@ module tb;
     unique case (setup.measure)
       MEASURE_STALLS: begin
         $display(
-            "frame_build %s: %0d bytes in %0.0f cycles, %0.4f bytes per cycle, %0d beats, %0d stall cycles",
-            setup.name, link_data, cycles, rate, link_beats, link_stalls);
+            "frame_build %s: %0d data beats (%0d bytes) in %0.0f cycles, %0.4f data beats per cycle, %0d beats, %0d stall cycles",
+            setup.name, link_data, link_lanes, cycles, rate, link_beats, link_stalls);
         expect_equal({setup.name, " stall cycles"}, link_stalls, 0);
       end
       MEASURE_RATE: begin
         $display(
-            "frame_build %s: %0d token beats in %0.0f cycles, %0.4f token beats per cycle, %0d stall cycles",
-            setup.name, link_data, cycles, rate, link_stalls);
+            "frame_build %s: %0d data beats (%0d tokens or bytes) in %0.0f cycles, %0.4f data beats per cycle, %0d stall cycles",
+            setup.name, link_data, link_lanes, cycles, rate, link_stalls);
         checks++;
         if (!(rate >= RATE_MIN)) begin
-          fail($sformatf("%s: %0.4f token beats per cycle, below %0.2f", setup.name, rate, RATE_MIN
+          fail($sformatf("%s: %0.4f data beats per cycle, below %0.2f", setup.name, rate, RATE_MIN
                ));
         end
       end
@@ -1056,6 +1183,7 @@ module tb;
         commit_delay_max: 0,
         alloc_block_percent: 0,
         flush_percent: 0,
+        single_percent: 0,
         announce_mode: ANNOUNCE_ON,
         measure: MEASURE_NONE
     };
@@ -1093,6 +1221,7 @@ module tb;
     setup.commit_delay_max    = 60;
     setup.alloc_block_percent = 25;
     setup.flush_percent       = 3;
+    setup.single_percent      = 15;
     return setup;
   endfunction
 
@@ -1136,6 +1265,26 @@ module tb;
               1024,
               RECORD_MIN
               ));
+
+    // one stream at full rate, two lanes a beat
+    run_phase(switching_phase("LZSS literals, one stream", MODE_LZSS, 800, 1, 4096, RECORD_MAX));
+    setup           = switching_phase("LZSS matches, one stream", MODE_LZSS, 800, 1, 4096, RECORD_MAX);
+    setup.match_min = 100;
+    setup.match_max = 100;
+    run_phase(setup);
+    setup           = switching_phase("LZSS mixed, one stream", MODE_LZSS, 800, 1, 4096, RECORD_MAX);
+    setup.match_max = 100;
+    run_phase(setup);
+    run_phase(switching_phase("TS, one stream", MODE_TS, 6000, 1, 4096, RECORD_MAX));
+    setup           = switching_phase("TS+LZSS, one stream", MODE_TS_LZSS, 6000, 1, 4096, RECORD_MAX);
+    setup.match_max = 100;
+    run_phase(setup);
+
+    // one-lane beats shift the pairs to every place in a group
+    setup                = random_phase("LZSS pairs at every group place", 1 << MODE_LZSS, 1500, 4, 0,
+                                        100);
+    setup.single_percent = 35;
+    run_phase(setup);
 
     // token mixes
     run_phase(random_phase("LZSS matches", 1 << MODE_LZSS, 1500, 16, 100, 100));
@@ -1200,9 +1349,11 @@ module tb;
     $display(
         "frame_build: random-token frames ending on a short group %0d, on a full group %0d, model-coded frames %0d",
         short_group_frames, full_group_frames, model_frames);
+    report_beat_shapes();
     if (errors == 0 && frames_checked > 1000 && limit_frames != 0 && page_end_frames != 0
         && mode_frames[MODE_LZSS] != 0 && mode_frames[MODE_TS] != 0 && mode_frames[MODE_TS_LZSS] != 0
-        && short_group_frames != 0 && full_group_frames != 0 && model_frames != 0) begin
+        && short_group_frames != 0 && full_group_frames != 0 && model_frames != 0
+        && beat_shapes_seen()) begin
       $display("PASS frame_build: %0d checks", checks);
     end else begin
       $error("FAIL frame_build: %0d errors in %0d checks", errors, checks);
