@@ -132,16 +132,47 @@ module kz_frame_build_pack
   // ==========================================================================
   // WORD OFF THE FRONT
   // ==========================================================================
-  logic word_full;
-  logic page_start;
-  logic tail_page;
+  // A word is full when the finished bytes reach eight. The test compares
+  // the stored fill or ready count with constants, picked by the beat's own
+  // bits, because the sums above come too late for a select of this fan-out.
+  logic [WORD_BYTES-1:0] fill_reaches;  // bit k: fill + k bytes make a word
+  logic                  ready_full;
+  logic [           2:0] first_bytes;
+  logic [           2:0] pair_bytes;
+  logic                  word_full;
+  logic                  page_start;
+  logic                  tail_page;
 
-  assign word_full  = (data_i || close_i) && (work_ready >= FILL_W'(WORD_BYTES));
-  assign page_start = ctx_i.wpos[PAGE_WORD_W-1:0] == '0;
+  for (genvar add = 0; add < WORD_BYTES; add++) begin : g_reach
+    assign fill_reaches[add] = ctx_i.fill >= FILL_W'(WORD_BYTES - add);
+  end
+
+  assign ready_full  = ctx_i.ready >= FILL_W'(WORD_BYTES);
+  assign first_bytes = 3'd1 + 3'(token_match[0]);
+  assign pair_bytes  = first_bytes + 3'd1 + 3'(token_match[1]);
+
+  always_comb begin
+    word_full = 1'b0;
+    if (close_i) begin
+      word_full = (ctx_i.tokens != '0 || !ctx_i.lzss) ? fill_reaches[0] : ready_full;
+    end else if (data_i && !ctx_i.lzss) begin
+      word_full = fill_reaches[second?2 : 1];
+    end else if (data_i) begin
+      if (first_end) begin
+        word_full = fill_reaches[first_bytes];
+      end else if (second_end) begin
+        word_full = fill_reaches[pair_bytes];
+      end else begin
+        word_full = ready_full;
+      end
+    end
+  end
+
+  assign page_start   = ctx_i.wpos[PAGE_WORD_W-1:0] == '0;
 
   // A close with no word left takes the page of its tail bytes here when they
   // start a page, so that the close path always writes into a page it owns.
-  assign tail_page  = close_i && !word_full && (work_fill != '0) && page_start;
+  assign tail_page  = close_i && !word_full && (ctx_i.fill != '0) && page_start;
   assign alloc_o    = (word_full && page_start) || tail_page;
 
   always_comb begin

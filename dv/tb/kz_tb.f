@@ -6,4 +6,5 @@ dv/tb/kz_tb_pkg.sv
 -f rtl/sva/kz_sva.f
 dv/tb/kz_tb_frame_probe.sv
 dv/tb/kz_tb_cam_probe.sv
+dv/tb/kz_tb_build_probe.sv
 dv/tb/kz_tb.sv

@@ -12,4 +12,5 @@ rtl/kz_frame_build_close.sv
 rtl/kz_frame_build.sv
 rtl/sva/kz_hot_chk.sv
 rtl/sva/kz_frame_build_chk.sv
+dv/tb/kz_tb_build_probe.sv
 dv/unit/frame_build/tb.sv
