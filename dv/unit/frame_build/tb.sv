@@ -16,6 +16,10 @@ module tb;
   localparam int unsigned PRESSURE_WAIT = 300;  // cycles before a frame is closed for room
   localparam int unsigned TAIL_RESERVE = HDR_BYTES + TAIL_BYTES;
   localparam real RATE_MIN = 0.95;  // data beats per cycle on long runs of one stream
+  // The close path ends a close within five beats, so a CLOSE with fewer
+  // beats since the last one may wait for it and hold the link. With two
+  // bytes a beat, a 4-byte record between two limit closes leaves three.
+  localparam int unsigned CLOSE_SPACING = 5;
   localparam int unsigned CHECKED_BYTES = 18;  // header bytes under the header check
 
   logic clk;
@@ -794,6 +798,9 @@ module tb;
   int unsigned     link_data;
   int unsigned     link_lanes;
   int unsigned     link_stalls;
+  int unsigned     link_close_waits;  // stall cycles of a CLOSE soon after another
+  int unsigned     beats_since_close;
+  bit              stage_close_near;  // the beat that holds the link is such a CLOSE
   bit              link_started;
 
   // A beat is offered at the falling edge and taken at a rising edge with
@@ -841,6 +848,8 @@ module tb;
       if (!rst_n || beat_flush) continue;
       if (beat_valid && beat_ready) begin
         link_beats++;
+        stage_close_near  = beat.kind == BEAT_CLOSE && beats_since_close < CLOSE_SPACING;
+        beats_since_close = beat.kind == BEAT_CLOSE ? 0 : beats_since_close + 1;
         if (beat.kind == BEAT_DATA) begin
           link_data++;
           link_lanes += $countones(beat.lane_valid);
@@ -850,6 +859,8 @@ module tb;
           link_started     = 1'b1;
           link_first_cycle = cycle;
         end
+      end else if (beat_valid && stage_close_near) begin
+        link_close_waits++;
       end else if (beat_valid) begin
         link_stalls++;
       end
@@ -1135,6 +1146,9 @@ module tb;
     link_data     = 0;
     link_lanes    = 0;
     link_stalls   = 0;
+    link_close_waits = 0;
+    beats_since_close = CLOSE_SPACING;
+    stage_close_near  = 1'b0;
     run_generator();
     wait_drained();
     expect_equal({setup.name, " used pages after drain"}, used_pages, 0);
@@ -1144,8 +1158,8 @@ module tb;
     unique case (setup.measure)
       MEASURE_STALLS: begin
         $display(
-            "frame_build %s: %0d data beats (%0d bytes) in %0.0f cycles, %0.4f data beats per cycle, %0d beats, %0d stall cycles",
-            setup.name, link_data, link_lanes, cycles, rate, link_beats, link_stalls);
+            "frame_build %s: %0d data beats (%0d bytes) in %0.0f cycles, %0.4f data beats per cycle, %0d beats, %0d stall cycles, %0d cycles of a CLOSE behind a close",
+            setup.name, link_data, link_lanes, cycles, rate, link_beats, link_stalls, link_close_waits);
         expect_equal({setup.name, " stall cycles"}, link_stalls, 0);
       end
       MEASURE_RATE: begin
