@@ -11,10 +11,10 @@ package kz_frame_build_pkg;
   localparam int unsigned GROUP_TOKENS = 8;
   localparam int unsigned GROUP_BYTES_MAX = 1 + 2 * GROUP_TOKENS;
 
-  // Bytes from the first unwritten word on. With a word taken off at every
-  // beat, at most 22 bytes stay after a beat of one or two tokens, so the
-  // stored buffer keeps its release 1.0 size. The working copy needs five
-  // more for two matches and the flag byte of the group they open.
+  // Bytes from the first unwritten word on. A word leaves at every beat that
+  // finishes eight bytes, and then at most 22 bytes stay after a beat of one
+  // or two tokens, as after a beat of one. The working copy needs five more
+  // for two matches and the flag byte of the group they open.
   localparam int unsigned BUF_BYTES = 22;
   localparam int unsigned WORK_BYTES = BUF_BYTES + 5;
   localparam int unsigned FILL_W = 5;

@@ -801,6 +801,8 @@ module tb;
   int unsigned     link_close_waits;  // stall cycles of a CLOSE soon after another
   int unsigned     beats_since_close;
   bit              stage_close_near;  // the beat that holds the link is such a CLOSE
+  bit              stage_close;       // the beat that holds the link is a CLOSE
+  int unsigned     link_close_stalls;  // stall cycles behind a CLOSE
   bit              link_started;
 
   // A beat is offered at the falling edge and taken at a rising edge with
@@ -849,6 +851,7 @@ module tb;
       if (beat_valid && beat_ready) begin
         link_beats++;
         stage_close_near  = beat.kind == BEAT_CLOSE && beats_since_close < CLOSE_SPACING;
+        stage_close       = beat.kind == BEAT_CLOSE;
         beats_since_close = beat.kind == BEAT_CLOSE ? 0 : beats_since_close + 1;
         if (beat.kind == BEAT_DATA) begin
           link_data++;
@@ -859,10 +862,10 @@ module tb;
           link_started     = 1'b1;
           link_first_cycle = cycle;
         end
-      end else if (beat_valid && stage_close_near) begin
-        link_close_waits++;
       end else if (beat_valid) begin
-        link_stalls++;
+        if (stage_close) link_close_stalls++;
+        if (stage_close_near) link_close_waits++;
+        else link_stalls++;
       end
     end
   endtask
@@ -1149,6 +1152,8 @@ module tb;
     link_close_waits = 0;
     beats_since_close = CLOSE_SPACING;
     stage_close_near  = 1'b0;
+    stage_close       = 1'b0;
+    link_close_stalls = 0;
     run_generator();
     wait_drained();
     expect_equal({setup.name, " used pages after drain"}, used_pages, 0);
@@ -1164,8 +1169,11 @@ module tb;
       end
       MEASURE_RATE: begin
         $display(
-            "frame_build %s: %0d data beats (%0d tokens or bytes) in %0.0f cycles, %0.4f data beats per cycle, %0d stall cycles",
-            setup.name, link_data, link_lanes, cycles, rate, link_stalls);
+            "frame_build %s: %0d data beats (%0d tokens or bytes) in %0.0f cycles, %0.4f data beats per cycle, %0d stall cycles, %0d of them behind a CLOSE",
+            setup.name, link_data, link_lanes, cycles, rate, link_stalls + link_close_waits,
+            link_close_stalls);
+        expect_equal({setup.name, " stall cycles behind a DATA or OPEN beat"},
+                     link_stalls + link_close_waits - link_close_stalls, 0);
         checks++;
         if (!(rate >= RATE_MIN)) begin
           fail($sformatf("%s: %0.4f data beats per cycle, below %0.2f", setup.name, rate, RATE_MIN
@@ -1173,8 +1181,10 @@ module tb;
         end
       end
       default: begin
-        $display("frame_build %s: %0d data beats, %0d beats, %0d stall cycles", setup.name,
-                 link_data, link_beats, link_stalls);
+        $display(
+            "frame_build %s: %0d data beats in %0.0f cycles, %0.4f data beats per cycle, %0d beats, %0d stall cycles, %0d of them behind a CLOSE",
+            setup.name, link_data, cycles, rate, link_beats, link_stalls + link_close_waits,
+            link_close_stalls);
       end
     endcase
   endtask
@@ -1292,6 +1302,15 @@ module tb;
     run_phase(switching_phase("TS, one stream", MODE_TS, 6000, 1, 4096, RECORD_MAX));
     setup           = switching_phase("TS+LZSS, one stream", MODE_TS_LZSS, 6000, 1, 4096, RECORD_MAX);
     setup.match_max = 100;
+    run_phase(setup);
+
+    // Records of one beat, each from another stream than the last, leave the
+    // context loader one cycle for a write-back and a read, so they may wait.
+    setup           = switching_phase("LZSS records of one or two beats, 16 streams switching every record",
+                                      MODE_LZSS, 3000, 16, 1024, 6);
+    setup.match_min = 100;
+    setup.match_max = 100;
+    setup.measure   = MEASURE_NONE;
     run_phase(setup);
 
     // one-lane beats shift the pairs to every place in a group
