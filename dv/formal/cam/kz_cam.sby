@@ -1,12 +1,15 @@
 [tasks]
 prove
 cover
+bmc
 
 [options]
 prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 16
+bmc: mode bmc
+bmc: depth 16
 multiclock off
 
 [engines]
@@ -21,4 +24,3 @@ cutpoint w:u_dut.hist_load_wr w:u_dut.hist_load_word w:u_dut.hist_load_data w:u_
 rtl rtl
 dv/formal/cam/sg13g2_lgcp_1.sv
 dv/formal/cam/kz_cam_formal.sv
-dv/formal/cam/kz_cam_lemma.svh

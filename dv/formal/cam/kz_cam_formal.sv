@@ -349,12 +349,40 @@ module kz_cam_formal
       || beat_o.lane_valid == 2'b01 || beat_o.lane_valid == 2'b11;
 
   // ==========================================================================
+  // TOKEN BUNDLES
+  // ==========================================================================
+  // A bundle enters the output queue with at most one match.
+  logic bundle_ok;
+
+  assign bundle_ok = !u_dut.d2_valid_q || u_dut.d2_q.passes || !(&u_dut.d2_q.tokens.match);
+
+  // Cases for the cover task, at the decision stage
+  logic decide;
+  logic match_end_lane1;
+  logic restart_lane1;
+  logic literal_then_match;
+  logic stop_lane0;
+  logic stop_lane1;
+
+  assign decide             = u_dut.s3_lz_q;
+  assign match_end_lane1    = decide && u_dut.s3_tokens.match[1];
+  assign restart_lane1      = match_end_lane1 && u_dut.u_match.found == 2'd3
+      && u_dut.s3_tokens.match_last[1];
+  assign literal_then_match = decide && u_dut.s3_tokens.lit[0] && (|u_dut.s3_tokens.match);
+  assign stop_lane0         = decide && u_dut.s3_tokens.match[0]
+      && u_dut.s3_tokens.len_m3[0] == LEN_W'(MATCH_MAX - MATCH_MIN);
+  assign stop_lane1         = match_end_lane1
+      && u_dut.s3_tokens.len_m3[1] == LEN_W'(MATCH_MAX - MATCH_MIN);
+
+  // ==========================================================================
   // PROPERTIES
   // ==========================================================================
   choice_a :
   assert property (@(posedge clk_i) !rst_ni || !(|token_picked) || token_ok);
   lanes_a :
   assert property (@(posedge clk_i) !rst_ni || lanes_ok);
+  bundle_a :
+  assert property (@(posedge clk_i) !rst_ni || bundle_ok);
   behind_a :
   assert property (@(posedge clk_i) !rst_ni || in_count_q - out_position_q < POSITION_W'(1 << (POSITION_W - 1)));
 
@@ -368,5 +396,31 @@ module kz_cam_formal
   cover property (@(posedge clk_i) rst_ni && token_picked[0] && !token.is_match && pick_valid_q);
   literal_lane1_c :
   cover property (@(posedge clk_i) rst_ni && token_picked[1] && !token.is_match && pick_valid_q);
+  distance_one_c :
+  cover property (@(posedge clk_i) rst_ni && (|token_picked) && token.is_match && token.dist_m1 == '0
+      && pick_valid_q && run_q == token_run);
+  distance_window_c :
+  cover property (@(posedge clk_i) rst_ni && (|token_picked) && token.is_match
+      && token.dist_m1 == DIST_W'(WINDOW_MAX - 1) && pick_valid_q && run_q == token_run);
+  match_end_lane1_c :
+  cover property (@(posedge clk_i) rst_ni && match_end_lane1);
+  restart_lane1_c :
+  cover property (@(posedge clk_i) rst_ni && restart_lane1);
+  literal_then_match_c :
+  cover property (@(posedge clk_i) rst_ni && literal_then_match);
+  record_end_lane0_c :
+  cover property (@(posedge clk_i) rst_ni && decide && u_dut.s3_tokens.match_last[0]);
+  record_end_lane1_c :
+  cover property (@(posedge clk_i) rst_ni && decide && u_dut.s3_tokens.match_last[1]);
+  one_byte_beat_c :
+  cover property (@(posedge clk_i) rst_ni && decide && !u_dut.s3_beat_q.lane_valid[1]
+      && u_dut.s3_tokens.match[0]);
+  stop_lane0_c :
+  cover property (@(posedge clk_i) rst_ni && stop_lane0);
+  stop_lane1_c :
+  cover property (@(posedge clk_i) rst_ni && stop_lane1);
+  queue_full_c :
+  cover property (@(posedge clk_i) rst_ni && beat_valid && !beat_ready_o && u_dut.s1_valid_q
+      && !u_dut.credit_ok);
 
 endmodule
