@@ -1128,7 +1128,7 @@ model:
 # whether it passes or not, so that make -j runs the tasks side by side. A
 # task passes only when SymbiYosys ends it with PASS, so a failed, undecided
 # or timed-out proof fails. A task name is the proof's file name and its task.
-FORMAL_TASKS := kz_cam_prove kz_cam_cover kz_tier_prove kz_tier_cover
+FORMAL_TASKS := kz_cam_prove kz_cam_cover kz_cam_bmc kz_tier_prove kz_tier_cover
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 1200
 FORMAL_STATUS := $(FORMAL_TASKS:%=$(FORMAL_DIR)/%/status)

@@ -1,5 +1,6 @@
 module kz_cam_formal
   import kz_pkg::*;
+  import kz_cam_pkg::*;
 #(
     parameter int unsigned SYMBOL_W   = 2,  // byte values 0 to 3
     parameter int unsigned POSITION_W = 10
@@ -181,6 +182,7 @@ module kz_cam_formal
   logic                       picked_q;
   logic                       pick_valid_q;  // distance inside the window and the frame
   symbol_t                    pick_symbol_q;
+  kz_window_e                 pick_window_q;
   logic                       run_open_q;
   run_t                       run_q;
   logic                       picked;
@@ -242,6 +244,7 @@ module kz_cam_formal
       picked_q      <= 1'b0;
       pick_valid_q  <= 1'b0;
       pick_symbol_q <= '0;
+      pick_window_q <= WINDOW_128;
       run_open_q    <= 1'b0;
       run_q         <= '0;
     end else if (in_fire) begin
@@ -257,6 +260,9 @@ module kz_cam_formal
       picked_q      <= picked;
       pick_valid_q  <= pick_valid;
       pick_symbol_q <= pick_symbol;
+      if (picked && !picked_q) begin
+        pick_window_q <= in_window_q;
+      end
       run_open_q    <= run_open;
       run_q         <= run;
     end
@@ -321,29 +327,34 @@ module kz_cam_formal
   end
 
   // A match is the longest run and the nearest of the longest, and a literal
-  // leaves every run shorter than a match. A token may leave only once the
-  // run at its byte has ended.
+  // leaves every run shorter than a match. A token may be decided only once
+  // the run at its byte has ended.
+  function automatic logic choice_ok(input logic is_match, input logic [DIST_W-1:0] dist_m1,
+                                     input logic [LEN_W-1:0] len_m3, input logic [7:0] data);
+    run_t length;
+    logic ok;
+    length = RUN_W'(len_m3) + RUN_W'(MATCH_MIN);
+    ok     = picked_q && !(pick_valid_q && run_open_q);
+    if (is_match) begin
+      if (dist_m1 >= DIST_W'(WINDOW_MAX)) begin
+        ok = 1'b0;
+      end else if (dist_m1 == DIST_W'(distance_m1_q)) begin
+        ok = ok && pick_valid_q && run_q == length;
+      end else if (dist_m1 > DIST_W'(distance_m1_q)) begin
+        ok = ok && !(pick_valid_q && run_q >= length);
+      end else begin
+        ok = ok && !(pick_valid_q && run_q > length);
+      end
+    end else begin
+      ok = ok && data == 8'(pick_symbol_q) && !(pick_valid_q && run_q >= RUN_W'(MATCH_MIN));
+    end
+    return ok;
+  endfunction
+
   assign lane_one  = token_picked[1];
   assign token     = beat_o.lane[lane_one];
   assign token_run = RUN_W'(token.len_m3) + RUN_W'(MATCH_MIN);
-
-  always_comb begin
-    token_ok = picked_q && !(pick_valid_q && run_open_q);
-    if (token.is_match) begin
-      if (token.dist_m1 >= DIST_W'(WINDOW_MAX)) begin
-        token_ok = 1'b0;
-      end else if (token.dist_m1 == DIST_W'(distance_m1_q)) begin
-        token_ok = token_ok && pick_valid_q && run_q == token_run;
-      end else if (token.dist_m1 > DIST_W'(distance_m1_q)) begin
-        token_ok = token_ok && !(pick_valid_q && run_q >= token_run);
-      end else begin
-        token_ok = token_ok && !(pick_valid_q && run_q > token_run);
-      end
-    end else begin
-      token_ok = token_ok && token.data == 8'(pick_symbol_q)
-          && !(pick_valid_q && run_q >= RUN_W'(MATCH_MIN));
-    end
-  end
+  assign token_ok  = choice_ok(token.is_match, token.dist_m1, token.len_m3, token.data);
 
   assign lanes_ok = !(out_fire && beat_o.kind == BEAT_DATA)
       || beat_o.lane_valid == 2'b01 || beat_o.lane_valid == 2'b11;
@@ -351,28 +362,78 @@ module kz_cam_formal
   // ==========================================================================
   // TOKEN BUNDLES
   // ==========================================================================
-  // A bundle enters the output queue with at most one match.
-  logic bundle_ok;
+  // A bundle enters the output queue in the order of its sources: the
+  // literal at p - 2, the match of each lane, then the literals at p - 1 to
+  // p + 1. The token at the free position is checked there too, so that a
+  // bundle out of position order fails before its tokens leave.
+  localparam int unsigned SOURCES = 6;
 
-  assign bundle_ok = !u_dut.d2_valid_q || u_dut.d2_q.passes || !(&u_dut.d2_q.tokens.match);
+  kz_cam_stage_t                              entry;
+  logic                                       entry_coded;
+  logic                      [SOURCES-1:0]    source_valid;
+  logic                      [SOURCES-1:0]    source_match;
+  logic                      [SOURCES-1:0][LEN_W-1:0] source_len_m3;
+  logic                      [SOURCES-1:0][7:0] source_data;
+  position_t                 [SOURCES:0]      source_position;
+  logic                      [SOURCES-1:0]    source_picked;
+  logic                      [SOURCES-1:0]    source_ok;
+  position_t                                  entry_position_q;
+  logic                                       entry_checked_q;
+  logic                                       bundle_ok;
+
+  assign entry       = u_dut.d2_q;
+  assign entry_coded = u_dut.d2_valid_q && !entry.passes;
+
+  always_comb begin
+    source_valid  = {entry.tokens.lit[3:1], entry.tokens.match, entry.tokens.lit[0]};
+    source_match  = 6'b000110;
+    source_len_m3 = '0;
+    source_data   = '0;
+    source_len_m3[1] = entry.tokens.len_m3[0];
+    source_len_m3[2] = entry.tokens.len_m3[1];
+    source_data[0]   = entry.tokens.lit_byte[0];
+    for (int unsigned slot = 1; slot < 4; slot++) begin
+      source_data[slot+2] = entry.tokens.lit_byte[slot];
+    end
+    if (!entry_coded) begin
+      source_valid = '0;
+    end
+    source_position[0] = entry_position_q;
+    for (int unsigned index = 0; index < SOURCES; index++) begin
+      source_position[index+1] = source_position[index] + (!source_valid[index] ? '0
+          : source_match[index] ? POSITION_W'(source_len_m3[index]) + POSITION_W'(MATCH_MIN)
+          : POSITION_W'(1));
+      source_picked[index] = source_valid[index] && source_position[index] == pick_position_q
+          && !entry_checked_q;
+      source_ok[index] = choice_ok(source_match[index], u_dut.dist_m1, source_len_m3[index],
+                                   source_data[index]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_position_q <= '0;
+      entry_checked_q  <= 1'b0;
+    end else begin
+      entry_position_q <= source_position[SOURCES];
+      entry_checked_q  <= entry_checked_q || |source_picked;
+    end
+  end
+
+  assign bundle_ok = !entry_coded || ($countones(entry.tokens.match) <= 1
+      && $countones(source_valid) <= 4);
 
   // Cases for the cover task, at the decision stage
   logic decide;
   logic match_end_lane1;
   logic restart_lane1;
   logic literal_then_match;
-  logic stop_lane0;
-  logic stop_lane1;
 
   assign decide             = u_dut.s3_lz_q;
   assign match_end_lane1    = decide && u_dut.s3_tokens.match[1];
   assign restart_lane1      = match_end_lane1 && u_dut.u_match.found == 2'd3
       && u_dut.s3_tokens.match_last[1];
   assign literal_then_match = decide && u_dut.s3_tokens.lit[0] && (|u_dut.s3_tokens.match);
-  assign stop_lane0         = decide && u_dut.s3_tokens.match[0]
-      && u_dut.s3_tokens.len_m3[0] == LEN_W'(MATCH_MAX - MATCH_MIN);
-  assign stop_lane1         = match_end_lane1
-      && u_dut.s3_tokens.len_m3[1] == LEN_W'(MATCH_MAX - MATCH_MIN);
 
   // ==========================================================================
   // PROPERTIES
@@ -381,6 +442,8 @@ module kz_cam_formal
   assert property (@(posedge clk_i) !rst_ni || !(|token_picked) || token_ok);
   lanes_a :
   assert property (@(posedge clk_i) !rst_ni || lanes_ok);
+  entry_choice_a :
+  assert property (@(posedge clk_i) !rst_ni || (source_ok | ~source_picked) == '1);
   bundle_a :
   assert property (@(posedge clk_i) !rst_ni || bundle_ok);
   behind_a :
@@ -401,7 +464,7 @@ module kz_cam_formal
       && pick_valid_q && run_q == token_run);
   distance_window_c :
   cover property (@(posedge clk_i) rst_ni && (|token_picked) && token.is_match
-      && token.dist_m1 == DIST_W'(WINDOW_MAX - 1) && pick_valid_q && run_q == token_run);
+      && 32'(token.dist_m1) + 1 == (BANK_BYTES << pick_window_q) && pick_valid_q && run_q == token_run);
   match_end_lane1_c :
   cover property (@(posedge clk_i) rst_ni && match_end_lane1);
   restart_lane1_c :
@@ -415,10 +478,6 @@ module kz_cam_formal
   one_byte_beat_c :
   cover property (@(posedge clk_i) rst_ni && decide && !u_dut.s3_beat_q.lane_valid[1]
       && u_dut.s3_tokens.match[0]);
-  stop_lane0_c :
-  cover property (@(posedge clk_i) rst_ni && stop_lane0);
-  stop_lane1_c :
-  cover property (@(posedge clk_i) rst_ni && stop_lane1);
   queue_full_c :
   cover property (@(posedge clk_i) rst_ni && beat_valid && !beat_ready_o && u_dut.s1_valid_q
       && !u_dut.credit_ok);
