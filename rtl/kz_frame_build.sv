@@ -102,10 +102,12 @@ module kz_frame_build
   logic                          beat_hit_any;
   logic                          beat_hit_set;
   logic [SETS-1:0]               announce_hit;
+  logic [SETS-1:0]               input_hit;
 
   for (genvar set = 0; set < SETS; set++) begin : g_hit
     assign beat_hit[set]     = set_valid_q[set] && (set_stream_q[set] == beat_q.stream);
     assign announce_hit[set] = set_valid_q[set] && (set_stream_q[set] == announce_i.stream);
+    assign input_hit[set]    = set_valid_q[set] && (set_stream_q[set] == beat_i.stream);
   end
 
   assign beat_hit_any = beat_valid_q && (beat_hit != '0);
@@ -118,12 +120,14 @@ module kz_frame_build
   // was prefetched for the announced record is kept until its first beat
   // arrives, because the announce moves on before that beat gets here. For
   // the same reason a set that the beat at the input needs is never taken for
-  // a prefetch. A missing context is always loaded on demand, so the announce
-  // is only a hint.
+  // a prefetch, and a beat at the input whose context is in neither set has
+  // it loaded ahead of the announced one. A missing context is always loaded
+  // on demand, so the announce is only a hint.
   logic                victim;
   logic                victim_dirty;
   logic                victim_held;
   logic                victim_next;
+  logic                input_miss;
   logic                demand;
   logic                prefetch;
   logic                load_want;
@@ -136,19 +140,20 @@ module kz_frame_build
   logic                load_set_q;
   logic [STREAM_W-1:0] load_stream_q;
 
-  assign victim           = beat_hit_any ? !beat_hit_set : !recent_q;
-  assign victim_dirty     = set_dirty_q[victim];
-  assign victim_next      = beat_valid_i && (set_stream_q[victim] == beat_i.stream);
-  assign victim_held      = set_valid_q[victim] && (set_fresh_q[victim] || victim_next);
+  assign victim = beat_hit_any ? !beat_hit_set : !recent_q;
+  assign victim_dirty = set_dirty_q[victim];
+  assign victim_next = beat_valid_i && (set_stream_q[victim] == beat_i.stream);
+  assign victim_held = set_valid_q[victim] && (set_fresh_q[victim] || victim_next);
 
-  assign demand           = beat_valid_q && !beat_hit_any;
-  assign prefetch         = announce_i.valid && (announce_hit == '0) && !victim_held;
+  assign demand = beat_valid_q && !beat_hit_any;
+  assign input_miss = beat_valid_i && (beat_i.kind != BEAT_OPEN) && (input_hit == '0);
+  assign prefetch = input_miss || (announce_i.valid && (announce_hit == '0) && !victim_held);
 
-  assign load_want        = !load_pending_q && (demand || prefetch);
+  assign load_want = !load_pending_q && (demand || prefetch);
   assign load_read_needed = demand ? !beat_open : 1'b1;
-  assign load_stream      = demand ? beat_q.stream : announce_i.stream;
-  assign load_read        = load_want && load_read_needed && !writeback;
-  assign spill            = victim_dirty && (load_read || (load_want && !load_read_needed));
+  assign load_stream = demand ? beat_q.stream : input_miss ? beat_i.stream : announce_i.stream;
+  assign load_read = load_want && load_read_needed && !writeback;
+  assign spill = victim_dirty && (load_read || (load_want && !load_read_needed));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
