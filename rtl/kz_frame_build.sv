@@ -365,6 +365,7 @@ module kz_frame_build
   // SET UPDATE
   // ==========================================================================
   for (genvar set = 0; set < SETS; set++) begin : g_set
+    logic beat_claim;
     logic beat_write;
     logic load_write;
     logic evict;
@@ -376,8 +377,13 @@ module kz_frame_build
     logic fresh_d;
     logic [STREAM_W-1:0] stream_d;
 
+    // The beat that will write the set selects its next context, and the
+    // step only enables it, because the step comes late from the packer. A
+    // load that lands under an OPEN waiting for its page is dropped, since
+    // the OPEN takes the set anyway.
+    assign beat_claim = beat_valid_q && ctx_ok && (target == 1'(set));
     assign beat_write = beat_step && (target == 1'(set));
-    assign load_write = load_pending_q && (load_set_q == 1'(set)) && !beat_write;
+    assign load_write = load_pending_q && (load_set_q == 1'(set)) && !beat_claim;
     assign evict      = load_read && (victim == 1'(set));
     assign clean      = spill && (victim == 1'(set));
     assign flags_en   = beat_write || load_write || evict || clean;
@@ -430,7 +436,7 @@ module kz_frame_build
     assign crc_en = ctx_en || crc_owed[set];
 
     always_comb begin
-      ctx_d     = beat_write ? (beat_open ? ctx_open : pack_ctx) : ctx_loaded;
+      ctx_d     = beat_claim ? (beat_open ? ctx_open : pack_ctx) : ctx_loaded;
       ctx_d.crc = '0;
       crc_d     = set_crc[set];
       if (beat_write && beat_open) begin

@@ -85,27 +85,45 @@ module kz_frame_build_pack
   // ==========================================================================
   // WORKING BUFFER
   // ==========================================================================
+  // Each place is the decoded fill shifted by the beat's own small offset,
+  // so that no sum feeds the byte selects.
   logic [WORK_BYTES-1:0][7:0] work;
+  logic [WORK_BYTES-1:0]      fill_place;
+  logic [WORK_BYTES-1:0]      ready_place;
+  logic [WORK_BYTES-1:0]      first_place;
+  logic [WORK_BYTES-1:0]      first_high;
+  logic [WORK_BYTES-1:0]      second_place;
+  logic [WORK_BYTES-1:0]      second_high;
   logic [    FILL_W-1:0]      work_fill;
   logic [    FILL_W-1:0]      work_ready;
+
+  for (genvar index = 0; index < WORK_BYTES; index++) begin : g_place
+    assign fill_place[index]  = ctx_i.fill == FILL_W'(index);
+    assign ready_place[index] = ctx_i.ready == FILL_W'(index);
+  end
+
+  assign first_place  = fill_place << first_open;
+  assign first_high   = first_place << 1;
+  assign second_place = fill_place << second_offset;
+  assign second_high  = second_place << 1;
 
   always_comb begin
     work                = '0;
     work[BUF_BYTES-1:0] = ctx_i.bytes;
     for (int unsigned index = 0; index < WORK_BYTES; index++) begin
-      if (data_i && (first_index == FILL_W'(index))) begin
+      if (data_i && first_place[index]) begin
         work[index] = low_byte[0];
       end
-      if (token_match[0] && (first_index + FILL_W'(1) == FILL_W'(index))) begin
+      if (token_match[0] && first_high[index]) begin
         work[index] = match[0][15:8];
       end
-      if (second && (second_index == FILL_W'(index))) begin
+      if (second && second_place[index]) begin
         work[index] = low_byte[1];
       end
-      if (token_match[1] && (second_index + FILL_W'(1) == FILL_W'(index))) begin
+      if (token_match[1] && second_high[index]) begin
         work[index] = match[1][15:8];
       end
-      if (group_end && (ctx_i.ready == FILL_W'(index))) begin
+      if (group_end && ready_place[index]) begin
         work[index] = flags_all[7:0];
       end
     end
