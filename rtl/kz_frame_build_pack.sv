@@ -36,8 +36,8 @@ module kz_frame_build_pack
   logic                        second_end;
   logic                        group_end;
   logic      [       1:0]      second_offset;
-  logic      [FILL_W-1:0]      first_index;
-  logic      [FILL_W-1:0]      second_index;
+  logic      [       2:0]      first_size;
+  logic      [       2:0]      beat_size;
   logic      [FILL_W-1:0]      first_fill;
   logic      [FILL_W-1:0]      second_fill;
 
@@ -65,10 +65,10 @@ module kz_frame_build_pack
   // Both lanes' places are offsets from the fill, so neither waits on the
   // other's sum.
   assign second_offset  = 2'(first_open) + 2'(token_match[0]) + 2'(second_open) + 2'd1;
-  assign first_index    = ctx_i.fill + FILL_W'(first_open);
-  assign second_index   = ctx_i.fill + FILL_W'(second_offset);
-  assign first_fill     = first_index + FILL_W'(1) + FILL_W'(token_match[0]);
-  assign second_fill    = second_index + FILL_W'(1) + FILL_W'(token_match[1]);
+  assign first_size     = 3'(first_open) + 3'(token_match[0]) + 3'd1;
+  assign beat_size      = 3'(second_offset) + 3'(token_match[1]) + 3'd1;
+  assign first_fill     = ctx_i.fill + FILL_W'(first_size);
+  assign second_fill    = ctx_i.fill + FILL_W'(beat_size);
 
   // ==========================================================================
   // GROUP FLAGS
