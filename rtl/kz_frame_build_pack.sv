@@ -67,8 +67,19 @@ module kz_frame_build_pack
   assign second_offset  = 2'(first_open) + 2'(token_match[0]) + 2'(second_open) + 2'd1;
   assign first_size     = 3'(first_open) + 3'(token_match[0]) + 3'd1;
   assign beat_size      = 3'(second_offset) + 3'(token_match[1]) + 3'd1;
-  assign first_fill     = ctx_i.fill + FILL_W'(first_size);
-  assign second_fill    = ctx_i.fill + FILL_W'(beat_size);
+  // The fill plus every size a beat can add is formed at once, and the
+  // beat's size only selects, to keep the sum off the end of the set
+  // context's path.
+  localparam int unsigned BEAT_BYTES_MAX = 5;
+
+  logic [BEAT_BYTES_MAX:0][FILL_W-1:0] fill_plus;
+
+  for (genvar add = 0; add <= BEAT_BYTES_MAX; add++) begin : g_fill_plus
+    assign fill_plus[add] = ctx_i.fill + FILL_W'(add);
+  end
+
+  assign first_fill  = fill_plus[first_size];
+  assign second_fill = fill_plus[beat_size];
 
   // ==========================================================================
   // GROUP FLAGS
