@@ -16,6 +16,7 @@ module kz_frame_build_pack
 );
 
   localparam int unsigned SHIFT_PAD = BUF_BYTES + WORD_BYTES - WORK_BYTES;
+  localparam int unsigned BEAT_BYTES_MAX = 5;  // two matches and a free flag byte
 
   // ==========================================================================
   // TOKEN PLACES
@@ -67,11 +68,10 @@ module kz_frame_build_pack
   assign second_offset  = 2'(first_open) + 2'(token_match[0]) + 2'(second_open) + 2'd1;
   assign first_size     = 3'(first_open) + 3'(token_match[0]) + 3'd1;
   assign beat_size      = 3'(second_offset) + 3'(token_match[1]) + 3'd1;
-  // The fill plus every size a beat can add is formed at once, and the
-  // beat's size only selects, to keep the sum off the end of the set
-  // context's path.
-  localparam int unsigned BEAT_BYTES_MAX = 5;
 
+  // The fill plus every size a beat can add is formed at once, and the
+  // beat's size only selects one, which keeps the adder off the end of the
+  // set context's path.
   logic [BEAT_BYTES_MAX:0][FILL_W-1:0] fill_plus;
 
   for (genvar add = 0; add <= BEAT_BYTES_MAX; add++) begin : g_fill_plus
