@@ -3,7 +3,7 @@ module kz_cam_formal
   import kz_cam_pkg::*;
 #(
     parameter int unsigned SYMBOL_W   = 2,  // byte values 0 to 3
-    parameter int unsigned POSITION_W = 10
+    parameter int unsigned POSITION_W = 11  // holds every byte between the input and the output
 ) (
     input logic                           clk_i,
     input kz_announce_t                   announce_i,
@@ -478,6 +478,11 @@ module kz_cam_formal
   one_byte_beat_c :
   cover property (@(posedge clk_i) rst_ni && decide && !u_dut.s3_beat_q.lane_valid[1]
       && u_dut.s3_tokens.match[0]);
+  window_wrap_c :
+  cover property (@(posedge clk_i) rst_ni && u_dut.s2_write[1] && u_dut.s2_index[1] == '0);
+  bank_straddle_c :
+  cover property (@(posedge clk_i) rst_ni && u_dut.s2_write[1] && u_dut.s2_index[1] != '0
+      && u_dut.s2_index[0][1:0] == 2'b11);
   queue_full_c :
   cover property (@(posedge clk_i) rst_ni && beat_valid && !beat_ready_o && u_dut.s1_valid_q
       && !u_dut.credit_ok);
