@@ -381,8 +381,8 @@ module kz_cam_formal
   logic                                       entry_checked_q;
   logic                                       bundle_ok;
 
-  assign entry       = u_dut.d2_q;
-  assign entry_coded = u_dut.d2_valid_q && !entry.passes;
+  assign entry       = u_dut.u_out.entry_i;
+  assign entry_coded = u_dut.u_out.valid_i && !entry.passes;
 
   always_comb begin
     source_valid  = {entry.tokens.lit[3:1], entry.tokens.match, entry.tokens.lit[0]};
@@ -405,7 +405,7 @@ module kz_cam_formal
           : POSITION_W'(1));
       source_picked[index] = source_valid[index] && source_position[index] == pick_position_q
           && !entry_checked_q;
-      source_ok[index] = choice_ok(source_match[index], u_dut.dist_m1, source_len_m3[index],
+      source_ok[index] = choice_ok(source_match[index], u_dut.u_out.dist_m1_i, source_len_m3[index],
                                    source_data[index]);
     end
   end
