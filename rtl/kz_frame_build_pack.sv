@@ -16,6 +16,7 @@ module kz_frame_build_pack
 );
 
   localparam int unsigned SHIFT_PAD = BUF_BYTES + WORD_BYTES - WORK_BYTES;
+  localparam int unsigned BEAT_BYTES_MAX = 5;  // two matches and a free flag byte
 
   // ==========================================================================
   // TOKEN PLACES
@@ -36,8 +37,8 @@ module kz_frame_build_pack
   logic                        second_end;
   logic                        group_end;
   logic      [       1:0]      second_offset;
-  logic      [FILL_W-1:0]      first_index;
-  logic      [FILL_W-1:0]      second_index;
+  logic      [       2:0]      first_size;
+  logic      [       2:0]      beat_size;
   logic      [FILL_W-1:0]      first_fill;
   logic      [FILL_W-1:0]      second_fill;
 
@@ -65,10 +66,20 @@ module kz_frame_build_pack
   // Both lanes' places are offsets from the fill, so neither waits on the
   // other's sum.
   assign second_offset  = 2'(first_open) + 2'(token_match[0]) + 2'(second_open) + 2'd1;
-  assign first_index    = ctx_i.fill + FILL_W'(first_open);
-  assign second_index   = ctx_i.fill + FILL_W'(second_offset);
-  assign first_fill     = first_index + FILL_W'(1) + FILL_W'(token_match[0]);
-  assign second_fill    = second_index + FILL_W'(1) + FILL_W'(token_match[1]);
+  assign first_size     = 3'(first_open) + 3'(token_match[0]) + 3'd1;
+  assign beat_size      = 3'(second_offset) + 3'(token_match[1]) + 3'd1;
+
+  // The fill plus every size a beat can add is formed at once, and the
+  // beat's size only selects one, which keeps the adder off the end of the
+  // set context's path.
+  logic [BEAT_BYTES_MAX:0][FILL_W-1:0] fill_plus;
+
+  for (genvar add = 0; add <= BEAT_BYTES_MAX; add++) begin : g_fill_plus
+    assign fill_plus[add] = ctx_i.fill + FILL_W'(add);
+  end
+
+  assign first_fill  = fill_plus[first_size];
+  assign second_fill = fill_plus[beat_size];
 
   // ==========================================================================
   // GROUP FLAGS
@@ -85,27 +96,45 @@ module kz_frame_build_pack
   // ==========================================================================
   // WORKING BUFFER
   // ==========================================================================
+  // Each place is the decoded fill shifted by the beat's own small offset,
+  // so that no sum feeds the byte selects.
   logic [WORK_BYTES-1:0][7:0] work;
+  logic [WORK_BYTES-1:0]      fill_place;
+  logic [WORK_BYTES-1:0]      ready_place;
+  logic [WORK_BYTES-1:0]      first_place;
+  logic [WORK_BYTES-1:0]      first_high;
+  logic [WORK_BYTES-1:0]      second_place;
+  logic [WORK_BYTES-1:0]      second_high;
   logic [    FILL_W-1:0]      work_fill;
   logic [    FILL_W-1:0]      work_ready;
+
+  for (genvar index = 0; index < WORK_BYTES; index++) begin : g_place
+    assign fill_place[index]  = ctx_i.fill == FILL_W'(index);
+    assign ready_place[index] = ctx_i.ready == FILL_W'(index);
+  end
+
+  assign first_place  = fill_place << first_open;
+  assign first_high   = first_place << 1;
+  assign second_place = fill_place << second_offset;
+  assign second_high  = second_place << 1;
 
   always_comb begin
     work                = '0;
     work[BUF_BYTES-1:0] = ctx_i.bytes;
     for (int unsigned index = 0; index < WORK_BYTES; index++) begin
-      if (data_i && (first_index == FILL_W'(index))) begin
+      if (data_i && first_place[index]) begin
         work[index] = low_byte[0];
       end
-      if (token_match[0] && (first_index + FILL_W'(1) == FILL_W'(index))) begin
+      if (token_match[0] && first_high[index]) begin
         work[index] = match[0][15:8];
       end
-      if (second && (second_index == FILL_W'(index))) begin
+      if (second && second_place[index]) begin
         work[index] = low_byte[1];
       end
-      if (token_match[1] && (second_index + FILL_W'(1) == FILL_W'(index))) begin
+      if (token_match[1] && second_high[index]) begin
         work[index] = match[1][15:8];
       end
-      if (group_end && (ctx_i.ready == FILL_W'(index))) begin
+      if (group_end && ready_place[index]) begin
         work[index] = flags_all[7:0];
       end
     end

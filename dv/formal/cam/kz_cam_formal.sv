@@ -3,7 +3,7 @@ module kz_cam_formal
   import kz_cam_pkg::*;
 #(
     parameter int unsigned SYMBOL_W   = 2,  // byte values 0 to 3
-    parameter int unsigned POSITION_W = 10
+    parameter int unsigned POSITION_W = 11  // holds every byte between the input and the output
 ) (
     input logic                           clk_i,
     input kz_announce_t                   announce_i,
@@ -381,8 +381,8 @@ module kz_cam_formal
   logic                                       entry_checked_q;
   logic                                       bundle_ok;
 
-  assign entry       = u_dut.d2_q;
-  assign entry_coded = u_dut.d2_valid_q && !entry.passes;
+  assign entry       = u_dut.u_out.entry_i;
+  assign entry_coded = u_dut.u_out.valid_i && !entry.passes;
 
   always_comb begin
     source_valid  = {entry.tokens.lit[3:1], entry.tokens.match, entry.tokens.lit[0]};
@@ -405,7 +405,7 @@ module kz_cam_formal
           : POSITION_W'(1));
       source_picked[index] = source_valid[index] && source_position[index] == pick_position_q
           && !entry_checked_q;
-      source_ok[index] = choice_ok(source_match[index], u_dut.dist_m1, source_len_m3[index],
+      source_ok[index] = choice_ok(source_match[index], u_dut.u_out.dist_m1_i, source_len_m3[index],
                                    source_data[index]);
     end
   end
@@ -478,6 +478,11 @@ module kz_cam_formal
   one_byte_beat_c :
   cover property (@(posedge clk_i) rst_ni && decide && !u_dut.s3_beat_q.lane_valid[1]
       && u_dut.s3_tokens.match[0]);
+  window_wrap_c :
+  cover property (@(posedge clk_i) rst_ni && u_dut.s2_write[1] && u_dut.s2_index[1] == '0);
+  bank_straddle_c :
+  cover property (@(posedge clk_i) rst_ni && u_dut.s2_write[1] && u_dut.s2_index[1] != '0
+      && u_dut.s2_index[0][1:0] == 2'b11);
   queue_full_c :
   cover property (@(posedge clk_i) rst_ni && beat_valid && !beat_ready_o && u_dut.s1_valid_q
       && !u_dut.credit_ok);
