@@ -3,7 +3,8 @@ Kazachok-LZSS microarchitecture
 
 The block runs on one 80 MHz clock with one reset. Records enter on the
 AXI4-Stream port, wait whole in the ingest buffer, and are dispatched one at
-a time down a byte-serial encode pipeline that ends in the frame builder.
+a time down an encode pipeline, two bytes a cycle, that ends in the frame
+builder.
 The frame builder writes frames into pages of the hot tier and commits them
 to the tier table. Migration moves committed frames to the cold ring over
 the AXI4 master, and the read port serves host reads from hot pages or from
@@ -89,11 +90,81 @@ the reservation. After that step the record is dispatched and cannot be
 dropped, and its stream is announced to the later units so that they can
 fetch the stream's context while the previous record is still streaming.
 Back-to-back records of one stream forward the context instead of reading
-it again.
+it again. Records of open frames are dispatched one every two cycles, the time
+that the shortest record of 4 bytes takes on the link.
 
 Each unit on the path keeps a per-stream context in SRAM and swaps it at a
 stream change. The frame builder keeps a frame's first and current page,
 write position, page count, CRC state and the bytes of a partial word.
+
+Ingest and dispatch
+~~~~~~~~~~~~~~~~~~~
+
+The receiver writes up to four bytes a cycle into the 2 KiB buffer and
+chains a record's 32-byte chunks as it arrives. When its last beat is in,
+the record's descriptor (stream, length, first and last chunk) is queued.
+The oldest descriptor is held in a register in front of a 63-entry queue,
+so the classifier sees the head record and the one behind it. A descriptor
+goes straight into the register only when the register and the queue are
+both empty at the start of the cycle, which keeps the classifier's pop out
+of the queue's write enables.
+
+The classifier takes a record in three steps of one cycle. The select step
+reads the stream's frame context from its RAM. The load step
+(``kz_ingest_eval``) forms every sum and check of the record and registers
+them. The evaluate step dispatches, drops or closes from those flops. A
+dispatch in the evaluate step, or the dispatch of a record that opened a
+frame, selects the record behind it in the same cycle, so records of open
+frames are dispatched every two cycles. The overlap is handled as follows:
+
+- The next record's read takes the RAM port in the dispatch cycle, so the
+  dispatch's context write waits one cycle in a register and goes to the RAM
+  in the next record's load step.
+- A next record of the same stream has read the context from before that
+  write. Its sums are formed from the read data and from the write register
+  side by side, and a registered select picks the result. This keeps the
+  multiplexer off the read data's path into the adders.
+- The hot tier shows a reservation in its available pages one cycle after
+  it is sent, so a record loaded right behind a dispatch subtracts that
+  dispatch's pages itself.
+- A record behind the open of its own stream takes the new frame's mode
+  from the classifier, because the stream table shows it a cycle later.
+- The next record is started only when no close is pending. Its evaluate
+  step checks the work queue for room again, and when the queue is full it
+  returns to the select step, which gives the head record back to drop
+  oldest while the beat path is held.
+
+A frame open still waits for the tier-entry check and its registered
+answer. Room for the reservation is tested with the answer, so an open with
+room is dispatched four cycles after the evaluation that decided it when
+the tier table grants the check at once.
+
+The beat path reads one buffer word a cycle into a queue of four words and
+the OPEN and CLOSE facts, and sends each word as one or two beats, bytes 0
+and 1 and then bytes 2 and 3. A record starts at a chunk boundary, so byte
+i of the record is in lane i mod 2 and only its last word can leave a
+one-byte beat. Lane 1 of a one-byte beat is zero.
+
+.. table:: Ingest beat rate in bytes per cycle, no backpressure (``make test``, ingest unit test)
+
+   ==================  ==========  ==============================
+   record length       one stream  stream switch at every record
+   ==================  ==========  ==============================
+   4                   1.997       2.000
+   8, TS and TS+LZSS   1.999       2.000
+   16                  1.998       2.000
+   32                  1.998       1.999
+   80                  1.998       1.997
+   256                 1.998       1.997
+   19                  1.899       1.900
+   21                  1.908
+   ==================  ==========  ==============================
+
+Records of even length leave at two bytes a cycle from 4 bytes on. A
+record of n bytes takes ceil(n / 2) beats, so for odd lengths 1.9 B/cycle
+holds from 21 bytes. Records of 4 bytes leave exactly as fast as they are
+dispatched, so nothing queues ahead of the beat path, and a frame open
+after a limit close shows as up to two idle beat cycles per frame.
 
 Time-series encoder
 ~~~~~~~~~~~~~~~~~~~
@@ -103,90 +174,276 @@ and codes each job in three stages. The first subtracts the residual and
 the value difference, the second picks the code classes and joins the
 timestamp and value codes, and the third shifts them behind the stream's
 pending bits and cuts off the whole bytes. Beats of RAW and LZSS frames
-pass through the same stages untouched, so the order of all beats is kept.
-The bytes of each record leave as one segment from a queue of four
-segments.
+pass through the same stages untouched at one beat a cycle, so the order
+of all beats is kept.
+
+Every beat is registered at the port before its stream is looked up. A
+record arrives as four full beats and becomes one job when its last beat
+is taken. The bytes that a record completes (0 to 9) leave as one segment
+from a queue of four segments, two bytes a beat with lane 0 first, so only
+the segment's last beat can hold one byte. A record that completes no
+byte gives no segment. A CLOSE with pending bits is preceded by a one-byte
+segment that holds the pad byte.
 
 The first stage also forms t - prev_t and ref + delta for the state update
 of the second, so the second stage has no 32-bit adder. All four sums are
 split at bit 16. The low halves are added as the record moves from the job
 queue into the head register, and the issue cycle adds the high halves.
-After a swap or a state update the low halves of a waiting record are
-added again from the head register, in the cycle in which the record
-waits for the new state anyway, so no record issues later than with
-single-cycle adders.
+After a state update the low halves of a waiting record are added again
+from the head register, in the cycle in which the record waits for the new
+state anyway. A record that waits for a stream swap also has its low
+halves added from the prefetched context. Both sets are registered and the
+issue stage picks one, so the record issues in the cycle after its swap.
 
 A stream's state (reference, delta, previous timestamp, the last two
 residuals with their re-anchor flags, previous value, the frame's start
 delta, the pending bits) is 187 bits in three 64x64 RAMs. The ramp test
 sits beside the class decode in the code stage as an 8-bit sum and compare
 (r + prev2_r = 2 prev_r) and reuses the re-anchor's t - prev_t from the
-first stage, so the state still moves in one cycle. One stream is held in a
-working register set. The announce fills a second set, which is swapped in
-at the stream change once no job in the pipeline still updates the first,
-so back-to-back records of one stream never touch the RAMs. A missed
-announce costs a demand read of three cycles. A flag per stream marks the
-contexts written since reset, so the RAMs need no sweep.
+first stage, so the state still moves in one cycle. One stream is held in
+a working register set. A prefetch register holds the next stream that
+needs a context. It is swapped in at the stream change once no job in the
+pipeline still updates the working set, so back-to-back records of one
+stream never touch the RAMs. A flag per stream marks the contexts written
+since reset, so the RAMs need no sweep.
+
+The prefetch takes the first stream other than the working one from this
+list:
+
+- the job at the queue's head, behind the head register
+- the record being gathered
+- a record, OPEN or CLOSE of a time-series frame in the input register,
+  then one at the port
+- the announce, unless the stream has a RAW or LZSS frame open
+
+At four beats a record the announce already names the record after the
+one being gathered, so it is taken last. A context that is still missing
+when its job is next is read on demand, which costs three cycles.
+
+The record rate has these limits:
+
+- On one stream a record can issue every three cycles (the state update,
+  then the low halves again), so the link's four beats a record set the
+  rate.
+- With a stream switch at every record, the swap waits until the code and
+  packing stages are empty, and records issue every four cycles, which is
+  the link rate.
+- The output sends one beat a cycle. A record that codes to nine bytes
+  takes five beats, so long codes hold the input back.
+
+.. table:: Input rate of the encoder in its unit test (``make test``, ts_enc unit test)
+
+   =========================================  ===================
+   traffic, output always ready               input bytes a cycle
+   =========================================  ===================
+   TS, one stream                             1.997
+   TS, 16 streams, switch every record        1.925
+   TS, 16 streams, switching, no announce     1.922
+   TS and RAW or LZSS frames, switching       1.927
+   RAW and LZSS records of 4 to 256 bytes     1.983
+   TS, 70-bit records, 8 streams switching    1.681 (output-bound)
+   =========================================  ===================
 
 CAM match finder
 ~~~~~~~~~~~~~~~~
 
-The window is 512 bytes of registers in four banks of 128. The byte at
-frame position p sits at index p mod W, so a 128-byte window lives in bank
-0 alone and nothing shifts. Positions not yet written in the frame are
-masked by a thermometer of the index.
+The CAM codes two bytes a cycle. Lane 0 takes the byte at frame position p
+and lane 1 the byte at p + 1, and both belong to one record or segment. The
+window is 512 bytes of registers in four banks of 128. The byte at position
+p sits at index p mod W, so a 128-byte window lives in bank 0 alone and
+nothing shifts. Positions not yet written in the frame are masked by a
+thermometer of the index.
 
-Bit j of the running match vector says that the latest byte matched window
-byte j and that the match through it is still alive. Each cycle the new
-byte is compared with every window byte, and the vector becomes the old
-vector moved up one index AND the compare. The OR of the vector tells
-whether the pending token grows. When it dies, a token of 3 bytes or more
-is a match and a shorter one a literal, and the next token starts at this
-byte, or after a 2-byte failure at the byte before, from the kept compare
-vector of that byte. The restart is taken in the same cycle, so no byte
-waits. The loop is compare, AND, a 512-input OR and the restart
-multiplexer. The vector of a decided match goes to a priority encoder in
-two stages (highest bit per group of 16 below and above the index, then
-the group), which gives the nearest distance, so tokens leave two cycles
-after their byte.
+A beat passes seven stages. It waits only in the input and context stages,
+for its stream's window or for room in the output queue, and from the
+compare stage on it moves every cycle.
+
+.. table:: CAM stages
+
+   ========  ================================================================
+   stage     work
+   ========  ================================================================
+   input     beat registered, stream context read
+   context   window set checked, compare lanes of the window's banks loaded
+   compare   both lanes compared, both bytes written into the window
+   decide    running vector and the tokens of both lanes
+   d1        distance candidate picked, highest bit per group of 16
+   d2        group picked, distance registered
+   d3        bundle written into the output queue
+   ========  ================================================================
+
+The compare has a stage of its own, ahead of the decision. Each window byte
+has two comparators, and both lanes compare against the window as it stood
+before the cycle. Lane 1 sees lane 0's byte at index p mod W (distance 1)
+through a 2:1 select per byte, driven by the registered one-hot of that
+index, and its mask of written positions is one longer than lane 0's. At
+the end of the stage the two bytes are written at indices p mod W and
+(p + 1) mod W, which can fall in two banks or wrap to index 0. The window's
+contents depend only on input bytes. The compare vectors E0 and E1 are
+registered, so no comparator is in the decision loop.
+
+Bit j of a vector says that the latest byte matched window byte j and that
+the token through it is alive. The decision stage keeps the pending length
+and the vectors X1, X2, X3 and E1 of the beat before, with a 2-bit choice
+of which of them is the running vector V. E1 of the beat before is also K,
+the compare vector of the byte before p. From E0, E1, V and K we form five
+vectors, each with its 512-input OR:
+
+- V0c = shift(V) & E0, the pending token through lane 0
+- V0r = shift(K) & E0, the token restarted at p - 1 through lane 0
+- X1 = shift(V0c) & E1, the pending token through both lanes
+- X2 = shift(E0) & E1, a token started at p, which also serves lane 1's own
+  restart after a 2-byte failure
+- X3 = shift(V0r) & E1, the restarted token through lane 1
+
+Lane 0 decides from the OR of V0c and the pending length. Lane 1 takes the
+OR of X1, X3 or X2 by lane 0's outcome and decides the same way. The next V
+is X1, X2, X3, or E1 for a token that starts at p + 1, and only the choice
+is registered. The ORs of V0c and X1 are formed for each of the four kept
+vectors in parallel and the choice picks one bit of each, so neither the
+512-bit select nor its fan-out is in the loop. The loop is two ANDs, a
+512-input OR, a bit select, the two decisions and the 2-bit choice. This
+departs from the plan, which selected V inside the loop: with the 512-bit
+select in the loop the first build kept only +0.55 ns, and keeping the four
+vectors costs about 1,024 more gated flops.
+
+A token that dies after 3 to 34 bytes, or reaches 34 bytes or its record or
+segment end, is a match. A shorter one gives literals, and after a 2-byte
+failure the next token restarts at the byte before. At most one match is
+decided in a cycle, because a match that ends in lane 0 leaves lane 1 a
+token of at most two bytes. The bundle of a cycle has a literal slot for
+each position from p - 2 to p + 1 and a match slot for each lane. In
+position order the literal at p - 2 comes first, then the matches, then the
+other literals. Up to four tokens are decided in one cycle (a 2-byte
+failure, a failed restart and a record end give four literals). A literal
+can precede a match in one bundle. In the record Q A x A B C Q A B C the
+literal at 6 comes before the match of distance 4 and length 3 that ends
+the record in lane 1 (DR-17). With a match slot per lane a second match
+could be represented, so the rule of one match a bundle is an assertion.
+
+The nearest distance is taken from one of four vectors, each with the index
+of the match's last byte as its pointer:
+
+- V when the match died in lane 0
+- V0c when it stopped at 34 or at the record end in lane 0, or died in lane 1
+- X1 when it ran through lane 0 and stopped in lane 1
+- X3 when a token restarted at p - 1 reaches three bytes at a record or
+  segment end in lane 1
+
+V or V0c and X1 or X3 are picked by lane 0's OR, and both picks are
+registered with their pointers in every decision cycle. In the next cycle
+the registered choice takes one of them, so the late decision drives one
+flop. The priority encoder then works as before in two stages, and its
+distance is registered before the output queue. With no wait and an empty
+queue, the tokens decided by a beat taken in cycle t are offered in cycle
+t + 8.
+
+The output queue has 24 entries, one per token, per RAW or TS byte, or per
+OPEN or CLOSE. An output beat holds two tokens of one stream, the two bytes
+of one passing beat, or one entry, and a beat that waits keeps its lanes.
+RAW and TS beats leave as they came. A beat enters the compare stage only
+while the queue has room for two entries for every beat between it and the
+queue, and two more for a pending token (14 in all). The decision stage
+therefore never stalls, and the lanes are held back only when the frame
+builder falls behind. The frame facts of OPEN and CLOSE wait in an 8-entry
+queue beside the pipeline.
 
 Each stream's window is kept in four 1024x64 RAMs, one per bank, written
-through a word at a time. There are two window sets. While one serves the
-current stream, the other loads the announced stream's history in the RAM
-cycles that write-through leaves free, all banks of its window in
-parallel, and the two swap in one cycle. A 512-byte window loads in 18
-cycles. A bank outside the frame's window keeps its set clocks stopped by
-its own clock gate and its comparator inputs still, and ``bank_enable``
-shows the banks that compare in each cycle.
+through a word at a time. A word is written when its last byte arrives, and
+a partial word when the active stream changes. Lane 0 can close a word in
+the cycle in which lane 1 opens the next one, and a stream switch in that
+cycle flushes the new partial word too. Each bank therefore keeps two
+writes in order and writes one a cycle, and a switch waits until no bank
+holds two. A load reads a bank only while it has no write waiting, so it
+never reads a word ahead of its write.
+
+There are two window sets. While one serves the current stream, the other
+loads the announced stream's history in the RAM cycles that write-through
+leaves free, all banks of its window in parallel, and the two swap in one
+cycle. A bank holds 16 words of a stream, so a load takes 16 reads at every
+window size, plus the cycles that write-through takes from the bank being
+written (one in four while one stream is coded), 19 to 23 cycles in all.
+Two streams that alternate stay in the two sets and load nothing. A record
+shorter than the load, with another stream's load ahead of it, waits for
+the rest of the load. With three or more streams in turn at the 512-byte
+window, records of 48 bytes keep 2.00 B/cycle, 44 bytes give 1.87, 32
+bytes 1.40 and 16 bytes 0.77, so 48 bytes is the shortest record at which
+a stream switch at every record holds 1.9 B/cycle.
+
+A bank outside the frame's window keeps its set clocks, both compare lanes
+and its compare registers gated, so both lanes' comparators see still
+inputs. Its compare registers are cleared once, on the first beat that
+compares without the bank, so the decision stage needs no window mask.
+``bank_enable`` shows the banks whose comparators, both lanes of them,
+compare in each cycle.
 
 Frame builder
 ~~~~~~~~~~~~~
 
 The frame builder keeps, per stream, a 22-byte buffer that starts at the
-first payload word not yet written. RAW and TS bytes join it as finished
-bytes. In LZSS and TS+LZSS frames a token is added at the buffer end, and
-the first token of a group leaves a byte free in front of it for the flag
-byte. The flag byte is filled in when the eighth token arrives or the frame
-closes, and only then do the group's bytes count as finished, so words
-leave in payload order and the CRC sees the bytes in order. Whenever eight
-finished bytes are at the front, one word is written to the hot tier and
-the buffer moves on by a word, so a group of up to 17 bytes drains in the
-cycle of its last token and the next two tokens. The CRC-32 runs on whole
-words through the 64-bit network. At CLOSE the last 0 to 7 bytes pass two a
-cycle through two 8-bit networks in a row, so that a close ends within the
-six beats that separate two limit closes at the shortest.
+first payload word not yet written. A DATA beat brings one or two tokens,
+or one or two RAW or TS bytes, in payload order, and the record marks are
+not read. RAW and TS bytes join the buffer as finished bytes. In LZSS and
+TS+LZSS frames each token is added at the buffer end, and the first token
+of a group leaves a byte free in front of it for the flag byte. The flag
+byte is filled in when the eighth token arrives or the frame closes, and
+only then do the group's bytes count as finished, so words leave in payload
+order and the CRC sees the bytes in order.
+
+Two tokens cross at most one group boundary, so a beat adds at most four
+token bytes and one free flag byte, and fills in at most one flag byte. The
+places of both tokens are the decoded fill shifted by small offsets, so
+lane 1 does not wait for lane 0. Whenever eight finished bytes are at the
+front, one word is written to the hot tier and the buffer moves on by a
+word. That test compares the stored counts with constants picked by the
+beat's own bits, because it selects the shift of the whole buffer. After
+any beat at most 22 bytes stay in the buffer, as with one token a beat, and
+the working copy in the beat stage holds 27. The CRC-32 runs on whole words
+through the 64-bit network. At CLOSE the last 0 to 7 bytes pass two a cycle
+through two 8-bit networks in a row.
 
 The buffer, the group state, the position, the pages and the CRC make a
 255-bit context, held in two register sets and written back to four 64x64
-RAMs at a stream switch, so a partial group survives the switch. The first
-page is taken at OPEN and the payload starts at its byte 24. At CLOSE the
-builder writes the three header words into the first page, commits the
-frame to the tier table and releases the frame's unused reservation. The
-header check is formed from the closed frame's registered fields in one
-144-bit network and registered in the first cycle of the close. The third
-header word, which carries both checks, is written after the other two and
-after the tail bytes have passed the CRC-32, so the extra register costs no
-cycle.
+RAMs at a stream switch, so a partial group survives the switch. A dirty
+set that must make room is copied into a spill register in the cycle in
+which the next context is read, and the spill register is written to the
+RAMs in the next cycle, ahead of any further read. A set is therefore
+reloaded in one RAM cycle, and streams that switch at every 4-byte record
+cost no cycle. The loader reads the context of the beat in the stage first,
+then that of the beat at the input, then that of the announced record. It
+never takes for a prefetch the set that the beat at the input needs,
+because the announce has already moved on to the record after it.
+
+The first page is taken at OPEN and the payload starts at its byte 24. At
+CLOSE the builder writes the three header words into the first page,
+commits the frame to the tier table and releases the frame's unused
+reservation. The header check is formed from the closed frame's registered
+fields in one 144-bit network and registered in the first cycle of the
+close. The third header word, which carries both checks, is written after
+the other two and after the tail bytes have passed the CRC-32, so the extra
+register costs no cycle.
+
+The builder takes a beat in every cycle except in these cases:
+
+- the hot tier holds back a page,
+- a CLOSE writes out the whole words left in its buffer, one a cycle,
+- a CLOSE that follows the previous one by fewer than five beats waits for
+  the close path, which can happen at a 4-byte record between two limit
+  closes,
+- a stream switch after a record of one beat waits for the context load,
+  so such records take about two cycles each.
+
+.. table:: Frame builder input rates without backpressure (``make test``, frame_build unit test)
+
+   ===================================================  ====================
+   input                                                data beats per cycle
+   ===================================================  ====================
+   RAW, one stream                                      0.999
+   RAW, 16 streams switching every 4-byte record        0.997
+   LZSS literals / matches / mixed, one stream          0.999 / 0.979 / 0.992
+   TS / TS+LZSS, one stream                             0.999 / 0.997
+   LZSS records of one or two beats, switching          0.605
+   ===================================================  ====================
 
 Hot tier
 --------
@@ -451,7 +708,8 @@ epoch counter adds up to 16 bits, for a worst cycle of 21 bits (0.054%).
 Timers are kept off the idle path. The Q-Channel time-out counts only while
 a request is pending, and the ingest's age epoch counts only while a frame
 is open and the block is not stopped. Inside the CAM each bank's window
-sets, compare lane and vector slice have clock gates of their own. The
+sets, compare lanes, compare registers, vector slices and distance
+candidates have clock gates of their own. The
 gates' test enables are tied off until scan is added.
 
 Budgets
@@ -464,15 +722,21 @@ Budgets
    ==========================================  ========================================================
    80 MHz in IHP SG13G2                        short paths between registers, two-stage priority encode
                                                in the CAM, level-balanced CRC trees
-   LZSS input 0.95 B/cycle at 512 window       one byte per cycle with no stall at token, record or
-                                               stream boundaries, shadow window set in the CAM
+   LZSS input 1.9 B/cycle at 512 window, one   two match lanes, two bytes a cycle with no stall at
+   stream and a switch every 80-byte record    token, record or stream boundaries, shadow window set
+                                               in the CAM, an output queue of decided tokens, and a
+                                               frame builder that takes two tokens a cycle
+   RAW, TS and TS+LZSS input at least release  two-byte beats on every path
+   1.0's rates
    decode 0.95 B/cycle                         one output byte per cycle from up to two coded bytes,
                                                lookup overlapped with data, resume on sequential bursts
    1.5 bits per timestamp                      nominal-grid delta-of-delta with the starting delta in
                                                the header
    2% of flop bits enabled when idle           unit clock gates, explicit register enables, no
                                                free-running counters
-   128-byte window: quarter of comparators     only bank 0 compares
+   128-byte window: quarter of comparators     only bank 0 compares, in both lanes
+   1.5 ns netlist slack on the CAM loop        compare stage ahead of the decision, parallel
+                                               candidate vectors, registered distance choice
    ==========================================  ========================================================
 
 .. table:: Memories
@@ -503,11 +767,13 @@ The queues between and inside the units are built from flops.
    unit            queue                                             depth
    ==============  ================================================  ===========
    kz_ingest       beats taken at the record port                    2
-   kz_ingest       records waiting for dispatch                      64
+   kz_ingest       records waiting for dispatch, head register and   1 + 63
+                   queue
    kz_ingest       announces of dispatched records                   8
-   kz_ingest       dispatched work, beats on their way out           2, 4
-   kz_ts_enc       jobs behind the head register, coded segments     4, 4
-   kz_cam          tokens out, OPEN and CLOSE facts in flight        12, 4
+   kz_ingest       dispatched work, buffer words on their way out    2, 4
+   kz_ts_enc       input beat, jobs behind the head, coded segments  1, 4, 4
+   kz_cam          entries out, OPEN and CLOSE facts in flight       24, 8
+   kz_cam          history writes waiting, per bank                  2
    kz_tier         hot queue                                         256
    kz_migrate      drain requests, requeues, chains to free          4 each
    kz_migrate      frames between the take and the swap              8
