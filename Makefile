@@ -164,6 +164,16 @@ test_list = $(if $(filter rtl,$(RTL_ROOT)),$(1),$(TEST_DIR)/$(2)/files.f)
 copy_list = $(if $(filter rtl,$(RTL_ROOT)),:,mkdir -p $(TEST_DIR)/$(2) && { test ! -f $(1) \
   || sed -E 's|^(-f +)?rtl/|\1$(RTL_ROOT)/|' $(1) > $(TEST_DIR)/$(2)/files.f; })
 
+# Every run must close with its test's own pass line, printed by the testbench
+# after its final checks, so that a run which ends early fails even on exit 0.
+# Unit testbenches and the activity test print PASS and their name, and
+# top-level tests TEST <name> PASSED. The ingest testbench still closes with a
+# line of its own.
+unit_pass = ^PASS $(1)(:.*)?$$
+top_pass = ^TEST $(1) PASSED$$
+pass_line_ingest := ^ingest unit test PASSED$$
+pass_line = $(or $(pass_line_$(1)),$(if $(filter $(1),$(UNIT_TESTS) $(ACTIVITY_TEST)),$(call unit_pass,$(1)),$(call top_pass,$(1))))
+
 # run_test(name, file list, top module, seed, extra words) leaves PASS or FAIL
 # in the test's result file and never stops make.
 define run_test
@@ -177,6 +187,9 @@ else \
   { time timeout -k 30 $(TEST_TIMEOUT) $(call SIM_RUN,$(2),$(3),$(4),$(5)) >> $$log 2>&1; } 2> $(TEST_DIR)/$(1)/time; \
   status=$$?; \
   [ $$status -ne 124 ] || echo "time-out after $(TEST_TIMEOUT) s" >> $$log; \
+fi; \
+if [ $$status -eq 0 ] && ! grep -E '$(call pass_line,$(1))' $$log > /dev/null; then \
+  echo "no closing line '$(call pass_line,$(1))'" >> $$log; status=1; \
 fi; \
 if [ $$status -eq 0 ] && ! tail -n +2 $$log | grep -E '$(FAIL_PATTERN)' > /dev/null; then \
   echo PASS > $(TEST_DIR)/$(1)/result; \
@@ -252,6 +265,8 @@ $(ACTIVITY_DIR)/result: $(ACTIVITY_DIR)/synth/status $(ACTIVITY_DIR)/netlist/sta
 	[ "$$(cat $(ACTIVITY_DIR)/netlist/status)" = 0 ] || { status=1; echo "netlist build or simulation failed" >> $$log; }; \
 	[ "$$(cat $(ACTIVITY_DIR)/synth/status)" = 0 ] || { status=1; echo "synthesis failed, see $(ACTIVITY_DIR)/synth" >> $$log; }; \
 	! grep -E '$(FAIL_PATTERN)' $$log > /dev/null || status=1; \
+	grep -E '$(call pass_line,$(ACTIVITY_TEST))' $$log > /dev/null \
+	  || { status=1; echo "no closing line '$(call pass_line,$(ACTIVITY_TEST))'" >> $$log; }; \
 	python3 dv/activity/activity.py check --sim-log $$log --units $(ACTIVITY_DIR)/netlist/units.json \
 	  --synth-summary $(ACTIVITY_DIR)/synth/summary.txt --figure $(ACTIVITY_DIR)/figure >> $$log 2>&1 || status=1; \
 	if [ $$status -eq 0 ]; then echo PASS > $@; else echo FAIL > $@; fi
@@ -292,8 +307,7 @@ tests-check:
 # build of the top-level testbench and one of each unit testbench, all with
 # line, branch and user coverage, serve test-verilator, coverage and
 # cover-points, and each run leaves its result, log and data file in VL_RUNS.
-# A run passes on exit 0 with no failure report, and a top-level test must
-# also print its closing line. Top-level tests start every variable from
+# A run passes on exit 0 with its closing pass line and no failure report. Top-level tests start every variable from
 # random values drawn from their seed. In unit tests every X is zero, because
 # the RAM scoreboards expect the X of a word never written, or of the read
 # data after a write, to match an X of their own, which two random values
@@ -341,14 +355,14 @@ $(TOP_TESTS:%=$(VL_RUNS)/%.result): $(VL_RUNS)/%.result: $(VL_DIR)/top/Vkz_tb
 	@log=$(VL_RUNS)/$*.log; \
 	timeout -k 30 $(TEST_TIMEOUT) $< +TEST=$* +verilator+rand+reset+2 $(call vl_run_args,$*,$(call top_field,$*,2)) \
 	  > $$log 2>&1 \
-	  && grep -q "^TEST $* PASSED" $$log && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
+	  && grep -E '$(call pass_line,$*)' $$log > /dev/null && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
 	  && echo PASS > $@ || echo FAIL > $@
 
 $(UNIT_TESTS:%=$(VL_RUNS)/%.result): $(VL_RUNS)/%.result: $(VL_DIR)/unit/%/Vtb
 	@mkdir -p $(@D)
 	@log=$(VL_RUNS)/$*.log; \
 	timeout -k 30 $(TEST_TIMEOUT) $< $(call vl_run_args,$*,$(UNIT_SEED)) > $$log 2>&1 \
-	  && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
+	  && grep -E '$(call pass_line,$*)' $$log > /dev/null && ! grep -E '$(FAIL_PATTERN)' $$log > /dev/null \
 	  && echo PASS > $@ || echo FAIL > $@
 
 # vl-runs runs the tests named in VL_NAMES from fresh builds, and never fails.

@@ -222,7 +222,7 @@ module kz_act_tb;
 
     if (cold_wvalid) begin
       if (cold_aw_queue.size() == 0) begin
-        $error("cold memory: write data ahead of its address");
+        fail("cold memory: write data ahead of its address");
       end else begin
         for (int byte_index = 0; byte_index < 8; byte_index++) begin
           if (cold_wstrb[byte_index]) begin
@@ -231,7 +231,7 @@ module kz_act_tb;
         end
         cold_w_beat++;
         if (cold_wlast != (cold_w_beat == cold_aw_queue[0].beats)) begin
-          $error("cold memory: WLAST on beat %0d of %0d", cold_w_beat, cold_aw_queue[0].beats);
+          fail($sformatf("cold memory: WLAST on beat %0d of %0d", cold_w_beat, cold_aw_queue[0].beats));
         end
         if (cold_wlast) begin
           cold_b_queue.push_back(cold_aw_queue[0].id);
@@ -274,6 +274,12 @@ module kz_act_tb;
   // Inputs change at the falling edge. Outputs are looked at 1 ns later, so a
   // handshake seen there completes at the next rising edge.
   int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("%s", message);
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -302,7 +308,7 @@ module kz_act_tb;
       if (++waited == WAIT_LIMIT) $fatal(1, "APB access to 0x%03h not answered", addr);
     end
     rdata = prdata;
-    if (pslverr) $error("APB access to 0x%03h answered PSLVERR", addr);
+    if (pslverr) fail($sformatf("APB access to 0x%03h answered PSLVERR", addr));
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
@@ -385,8 +391,8 @@ module kz_act_tb;
     #1;
     while (beat < beats) begin
       if (host_rvalid) begin
-        if (host_rid != 4'd5) $error("host read: RID %0d", host_rid);
-        if (host_rlast != (beat == beats - 1)) $error("host read: RLAST on beat %0d of %0d", beat, beats);
+        if (host_rid != 4'd5) fail($sformatf("host read: RID %0d", host_rid));
+        if (host_rlast != (beat == beats - 1)) fail($sformatf("host read: RLAST on beat %0d of %0d", beat, beats));
         if (host_rresp != 2'd0) okay = 1'b0;
         for (int lane = 0; lane < 4; lane++) bytes.push_back(host_rdata[8*lane+:8]);
         beat++;
@@ -505,13 +511,13 @@ module kz_act_tb;
     $display("stream %0d frame %0d (%s) read back %s", stream, frame_number, hot ? "hot" : "migrated",
              okay ? "OKAY" : "SLVERR");
     if (!okay) begin
-      $error("%s frame %0d of stream %0d answered SLVERR", hot ? "hot" : "migrated", frame_number, stream);
+      fail($sformatf("%s frame %0d of stream %0d answered SLVERR", hot ? "hot" : "migrated", frame_number, stream));
       return;
     end
     for (int unsigned index = 0; index < 4 * beats; index++) begin
       if (bytes[index] !== sent[key][index]) begin
-        $error("stream %0d frame %0d byte %0d: read 0x%02h, sent 0x%02h", stream, frame_number, index,
-               bytes[index], sent[key][index]);
+        fail($sformatf("stream %0d frame %0d byte %0d: read 0x%02h, sent 0x%02h", stream, frame_number, index,
+               bytes[index], sent[key][index]));
         break;
       end
     end
@@ -550,8 +556,8 @@ module kz_act_tb;
       unit_before = unit_enabled;
       total_sum += total;
       if (total > total_worst) total_worst = total;
-      if (qactive) $error("qactive_o rose in the measurement window at cycle %0d", cycle);
-      if (cold_awvalid || cold_arvalid) $error("cold-tier request in the measurement window at cycle %0d", cycle);
+      if (qactive) fail($sformatf("qactive_o rose in the measurement window at cycle %0d", cycle));
+      if (cold_awvalid || cold_arvalid) fail($sformatf("cold-tier request in the measurement window at cycle %0d", cycle));
     end
   endtask
 
@@ -593,7 +599,7 @@ module kz_act_tb;
     foreach (UNIT_NAME[unit]) begin
       if (UNIT_NAME[unit] == name) return unit_sum[unit];
     end
-    $error("no unit %s in the activity netlist", name);
+    fail($sformatf("no unit %s in the activity netlist", name));
     return 0;
   endfunction
 
@@ -616,7 +622,7 @@ module kz_act_tb;
 
     // Configuration
     reg_read(ADDR_ID, value);
-    if (value != 32'h4B5A_0100) $error("ID reads 0x%08h", value);
+    if (value != 32'h4B5A_0100) fail($sformatf("ID reads 0x%08h", value));
     wait_register(ADDR_STATUS, 32'h1, "STATUS.INIT_DONE");
     reg_write(ADDR_FRAME_LIMIT, FRAME_LIMIT);
     reg_write(ADDR_IRQ_ENABLE, 32'h1FF);
@@ -657,13 +663,13 @@ module kz_act_tb;
     // Idle with the frames of the last records still open, which the age
     // timeout would close if it were on
     reg_read(ADDR_TIMEOUT, value);
-    if (value != 0) $error("TIMEOUT reads %0d, frames left open would close", value);
+    if (value != 0) fail($sformatf("TIMEOUT reads %0d, frames left open would close", value));
     reg_read(ADDR_HOT_USAGE, value);
     $display("hot pages used %0d, reserved %0d", value[8:0], value[24:16]);
-    if (value[8:0] >= HOT_HIGH) $error("used pages at HOT_HIGH, migration would be due");
+    if (value[8:0] >= HOT_HIGH) fail("used pages at HOT_HIGH, migration would be due");
     wait_quiet();
     repeat (SETTLE_CYCLES) @(negedge clk);
-    if (cold_bvalid || cold_b_queue.size() != 0 || cold_aw_queue.size() != 0) $error("cold bursts still open");
+    if (cold_bvalid || cold_b_queue.size() != 0 || cold_aw_queue.size() != 0) fail("cold bursts still open");
 
     // Traffic figures, to show that the probes count
     total_sum = 0;
@@ -683,9 +689,9 @@ module kz_act_tb;
     wait_quiet();
     repeat (SETTLE_CYCLES) @(negedge clk);
     idle_window("timeout");
-    if (unit_window_bits("u_ingest") == 0) $error("the age epoch did not count in the timeout window");
+    if (unit_window_bits("u_ingest") == 0) fail("the age epoch did not count in the timeout window");
     reg_read(ADDR_FRAMES_COMMITTED, value);
-    if (value != committed) $error("%0d frames closed by age in the timeout window", value - committed);
+    if (value != committed) fail($sformatf("%0d frames closed by age in the timeout window", value - committed));
     reg_write(ADDR_TIMEOUT, 32'd0);
 
     // Idle again with every frame committed
@@ -706,17 +712,18 @@ module kz_act_tb;
     check_frame(3, next_frame[3] - 2, 1'b0);
     wait_quiet();
     reg_read(ADDR_HOT_USAGE, value);
-    if (value[8:0] != 0) $error("%0d hot pages still used after MIGRATE_ALL", value[8:0]);
+    if (value[8:0] != 0) fail($sformatf("%0d hot pages still used after MIGRATE_ALL", value[8:0]));
     repeat (SETTLE_CYCLES) @(negedge clk);
     idle_window("cold");
     reg_read(ADDR_FRAMES_MIGRATED, migrated);
-    if (migrated != frames) $error("FRAMES_MIGRATED moved to %0d in the cold window", migrated);
+    if (migrated != frames) fail($sformatf("FRAMES_MIGRATED moved to %0d in the cold window", migrated));
 
     // The probes must have counted during traffic, or the window proves nothing
     units_enabled = 0;
     foreach (unit_enabled[unit]) units_enabled += unit_enabled[unit] != 0;
     $display("%0d of %0d units had enabled flop bits during the run", units_enabled, UNIT_COUNT);
-    if (units_enabled < UNIT_COUNT) $error("a unit never enabled a flop bit, the probes may be dead");
+    if (units_enabled < UNIT_COUNT) fail("a unit never enabled a flop bit, the probes may be dead");
+    if (errors == 0) $display("PASS idle_activity");
     $finish;
   end
 

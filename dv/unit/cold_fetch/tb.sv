@@ -1370,7 +1370,7 @@ module tb;
     $display("tb: error answers by frame fault %p, by bus fault SLVERR %0d DECERR %0d data %0d",
              error_causes, bus_slverr_errors, bus_decerr_errors, bus_flip_errors);
     $display("tb: %0d checks, %0d errors", checks, errors);
-    if (errors == 0) $display("tb: PASS");
+    if (errors == 0) $display("PASS cold_fetch");
     else $error("tb: FAIL");
     $finish;
   end

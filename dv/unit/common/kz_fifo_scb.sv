@@ -5,8 +5,12 @@ module kz_fifo_scb #(
 ) (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic done_o
+    output logic done_o,
+    output int unsigned errors_o
 );
+
+  int unsigned errors = 0;
+  assign errors_o = errors;
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
@@ -65,6 +69,7 @@ module kz_fifo_scb #(
     in_valid  = 1'b0;
     out_ready = 1'b0;
     if (pushes == 0 || pops == 0 || pushes < CYCLES / 10) begin
+      errors++;
       $error("kz_fifo_scb DEPTH=%0d: too little traffic (%0d pushes, %0d pops)", DEPTH, pushes,
              pops);
     end
@@ -78,6 +83,7 @@ module kz_fifo_scb #(
     model_queue.delete();
     #1ns;
     if (out_valid !== 1'b0 || in_ready !== 1'b1 || count !== '0) begin
+      errors++;
       $error("kz_fifo_scb DEPTH=%0d: not empty right after reset asserted", DEPTH);
     end
   end
@@ -85,19 +91,23 @@ module kz_fifo_scb #(
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (count !== COUNT_W'(model_queue.size())) begin
+        errors++;
         $error("kz_fifo_scb DEPTH=%0d: count %0d, expected %0d", DEPTH, count, model_queue.size());
       end
       if (out_valid !== (model_queue.size() != 0)) begin
+        errors++;
         $error("kz_fifo_scb DEPTH=%0d: out_valid %b with %0d entries", DEPTH, out_valid,
                model_queue.size());
       end
       if (in_ready !== (model_queue.size() < DEPTH)) begin
+        errors++;
         $error("kz_fifo_scb DEPTH=%0d: in_ready %b with %0d entries", DEPTH, in_ready,
                model_queue.size());
       end
 
       if (out_valid && out_ready && model_queue.size() != 0) begin
         if (out_data !== model_queue[0]) begin
+          errors++;
           $error("kz_fifo_scb DEPTH=%0d: popped %h, expected %h", DEPTH, out_data, model_queue[0]);
         end
         void'(model_queue.pop_front());

@@ -4,8 +4,12 @@ module kz_ram_1p_scb #(
     parameter int unsigned CYCLES = 20000
 ) (
     input  logic clk_i,
-    output logic done_o
+    output logic done_o,
+    output int unsigned errors_o
 );
+
+  int unsigned errors = 0;
+  assign errors_o = errors;
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned HOT_ADDRESSES = (DEPTH < 16) ? DEPTH : 16;
@@ -77,6 +81,7 @@ module kz_ram_1p_scb #(
     cs = 1'b0;
     @(negedge clk_i);
     if (writes < CYCLES / 10 || checked_reads < CYCLES / 20) begin
+      errors++;
       $error("kz_ram_1p_scb %0dx%0d: too few accesses (%0d writes, %0d reads of known words)",
              DEPTH, WIDTH, writes, checked_reads);
     end
@@ -98,6 +103,7 @@ module kz_ram_1p_scb #(
 
   always @(posedge clk_i) begin
     if (expected_known && rdata !== expected) begin
+      errors++;
       $error("kz_ram_1p_scb %0dx%0d: read %h, expected %h", DEPTH, WIDTH, rdata, expected);
     end
 

@@ -4,8 +4,12 @@ module kz_ram_2p_scb #(
     parameter int unsigned CYCLES = 20000
 ) (
     input  logic clk_i,
-    output logic done_o
+    output logic done_o,
+    output int unsigned errors_o
 );
+
+  int unsigned errors = 0;
+  assign errors_o = errors;
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned HOT_ADDRESSES = (DEPTH < 8) ? DEPTH : 8;
@@ -83,6 +87,7 @@ module kz_ram_2p_scb #(
     wr_cs = 1'b0;
     @(negedge clk_i);
     if (writes < CYCLES / 10 || checked_reads < CYCLES / 20 || collisions == 0) begin
+      errors++;
       $error("kz_ram_2p_scb %0dx%0d: too few accesses (%0d writes, %0d reads, %0d collisions)",
              DEPTH, WIDTH, writes, checked_reads, collisions);
     end
@@ -103,6 +108,7 @@ module kz_ram_2p_scb #(
 
   always @(posedge clk_i) begin
     if (expected_known && rdata !== expected) begin
+      errors++;
       $error("kz_ram_2p_scb %0dx%0d: read %h, expected %h", DEPTH, WIDTH, rdata, expected);
     end
 

@@ -6,6 +6,8 @@ module tb;
   logic clk;
   logic rst_n;
   logic [5:0] done;
+  int unsigned scb_errors[6];
+  int unsigned errors = 0;
 
   initial begin
     clk = 1'b0;
@@ -21,7 +23,8 @@ module tb;
   ) u_fifo_4 (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .done_o(done[0])
+      .done_o  (done[0]),
+      .errors_o(scb_errors[0])
   );
 
   kz_fifo_scb #(
@@ -30,7 +33,8 @@ module tb;
   ) u_fifo_3 (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .done_o(done[1])
+      .done_o  (done[1]),
+      .errors_o(scb_errors[1])
   );
 
   kz_fifo_scb #(
@@ -39,7 +43,8 @@ module tb;
   ) u_fifo_1 (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .done_o(done[2])
+      .done_o  (done[2]),
+      .errors_o(scb_errors[2])
   );
 
   // Reset arrives at random points of a cycle while traffic runs. The first
@@ -69,7 +74,8 @@ module tb;
       .WIDTH(16)
   ) u_ram_1p (
       .clk_i (clk),
-      .done_o(done[3])
+      .done_o  (done[3]),
+      .errors_o(scb_errors[3])
   );
 
   kz_ram_1p_scb #(
@@ -77,7 +83,8 @@ module tb;
       .WIDTH(40)
   ) u_ram_1p_wide (
       .clk_i (clk),
-      .done_o(done[4])
+      .done_o  (done[4]),
+      .errors_o(scb_errors[4])
   );
 
   kz_ram_2p_scb #(
@@ -85,7 +92,8 @@ module tb;
       .WIDTH(8)
   ) u_ram_2p (
       .clk_i (clk),
-      .done_o(done[5])
+      .done_o  (done[5]),
+      .errors_o(scb_errors[5])
   );
 
   // ==========================================================================
@@ -109,6 +117,7 @@ module tb;
     sync_rst_in_n = 1'b0;
     #1ns;
     if (sync_rst_out_n !== 1'b0) begin
+      errors++;
       $error("kz_rst_sync: output not low with the input low");
     end
     repeat (50) begin
@@ -118,11 +127,13 @@ module tb;
       @(posedge clk);
       #1ns;
       if (sync_rst_out_n !== 1'b0) begin
+        errors++;
         $error("kz_rst_sync: released after one edge");
       end
       @(posedge clk);
       #1ns;
       if (sync_rst_out_n !== 1'b1) begin
+        errors++;
         $error("kz_rst_sync: not released after two edges");
       end
       sync_releases++;
@@ -131,6 +142,7 @@ module tb;
       sync_rst_in_n = 1'b0;
       #1ns;
       if (sync_rst_out_n !== 1'b0) begin
+        errors++;
         $error("kz_rst_sync: assertion did not pass through at once");
       end
     end
@@ -167,6 +179,7 @@ module tb;
       icg_test_en = $urandom_range(3) == 0;
       #($urandom_range(3) * 1ns);
       if (icg_clk !== icg_expected) begin
+        errors++;
         $error("kz_icg: gated clock changed in the high phase");
       end
       @(negedge clk);
@@ -203,12 +216,16 @@ module tb;
     disable fork;
     repeat (2) @(posedge clk);
     if (icg_edges != icg_expected_edges || icg_expected_edges == 0) begin
+      errors++;
       $error("kz_icg: %0d gated edges, expected %0d", icg_edges, icg_expected_edges);
     end
     if (sync_releases == 0) begin
+      errors++;
       $error("kz_rst_sync: never released");
     end
-    $display("tb: finished");
+    foreach (scb_errors[i]) errors += scb_errors[i];
+    if (errors == 0) $display("PASS common");
+    else $error("FAIL common: %0d errors", errors);
     $finish;
   end
 

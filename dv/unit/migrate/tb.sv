@@ -1385,7 +1385,7 @@ module tb;
     $display("tb: %0d takes, %0d bursts, %0d beats, %0d frees (%0d waited on a pin), %0d evictions waited on a pin, %0d requeues",
              takes, aw_count, w_beats, frees, frees_waited, evictions_waited, requeues);
     $display("tb: %0d checks, %0d errors", checks, errors);
-    if (errors == 0) $display("tb: PASS");
+    if (errors == 0) $display("PASS migrate");
     else $error("tb: FAIL");
     $finish;
   end

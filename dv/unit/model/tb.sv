@@ -1074,7 +1074,7 @@ module tb;
     test_round_trips();
     test_fuzz();
     report_figures();
-    if (errors == 0) $display("PASS: %0d checks", checks);
+    if (errors == 0) $display("PASS model: %0d checks", checks);
     else $error("FAIL: %0d of %0d checks", errors, checks);
     $finish;
   end

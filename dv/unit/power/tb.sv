@@ -637,7 +637,7 @@ module tb;
              n_still, n_qactive_wvalid, n_qactive_held);
     if (n_still == 0 || n_qactive_wvalid == 0 || n_qactive_held == 0)
       fail("the stopped state, W valid or held commands were not exercised");
-    if (errors == 0) $display("TEST power PASSED");
+    if (errors == 0) $display("PASS power");
     else $display("TEST power FAILED with %0d errors", errors);
     $finish;
   end

@@ -5,6 +5,7 @@ module tb;
 
   logic clk;
   logic [4:0] done;
+  int unsigned scb_errors[5];
 
   initial begin
     clk = 1'b0;
@@ -19,7 +20,8 @@ module tb;
       .WIDTH(64)
   ) u_ram_2048x64 (
       .clk_i (clk),
-      .done_o(done[0])
+      .done_o  (done[0]),
+      .errors_o(scb_errors[0])
   );
 
   kz_ram_1p_scb #(
@@ -27,7 +29,8 @@ module tb;
       .WIDTH(64)
   ) u_ram_1024x64 (
       .clk_i (clk),
-      .done_o(done[1])
+      .done_o  (done[1]),
+      .errors_o(scb_errors[1])
   );
 
   kz_ram_1p_scb #(
@@ -35,7 +38,8 @@ module tb;
       .WIDTH(64)
   ) u_ram_64x64 (
       .clk_i (clk),
-      .done_o(done[2])
+      .done_o  (done[2]),
+      .errors_o(scb_errors[2])
   );
 
   kz_ram_2p_scb #(
@@ -43,7 +47,8 @@ module tb;
       .WIDTH(32)
   ) u_ram_512x32 (
       .clk_i (clk),
-      .done_o(done[3])
+      .done_o  (done[3]),
+      .errors_o(scb_errors[3])
   );
 
   // ==========================================================================
@@ -54,7 +59,8 @@ module tb;
       .WIDTH(12)
   ) u_ram_16x12 (
       .clk_i (clk),
-      .done_o(done[4])
+      .done_o  (done[4]),
+      .errors_o(scb_errors[4])
   );
 
   // ==========================================================================
@@ -71,7 +77,8 @@ module tb;
       end
     join_any
     disable fork;
-    $display("tb: finished");
+    if (scb_errors.sum() == 0) $display("PASS ram_macro");
+    else $error("FAIL ram_macro: %0d errors", scb_errors.sum());
     $finish;
   end
 

@@ -2302,7 +2302,7 @@ module tb;
     end
     $display("tb: %0d bursts, %0d beats, %0d checks, %0d errors", bursts_sent, beats_seen, checks,
              errors);
-    if (errors == 0) $display("tb: PASS");
+    if (errors == 0) $display("PASS read_port");
     else $error("tb: FAIL");
     $finish;
   end

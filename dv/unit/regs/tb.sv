@@ -1242,7 +1242,7 @@ module tb;
     $display("tb: %0d commands held, %0d refused with four held, %0d queued behind held ones",
              n_cmd_held, n_cmd_overflow, n_cmd_behind);
     $display("tb: %0d taken with four held as one left", n_cmd_full_leaving);
-    if (errors == 0) $display("tb: PASS after %0d cycles", cycle);
+    if (errors == 0) $display("PASS regs: %0d cycles", cycle);
     else $error("tb: FAIL with %0d errors", errors);
     $finish;
   end

@@ -737,7 +737,7 @@ module tb;
       fail("a rule was not reached");
     end
     $display("tb: %0d checks, %0d errors", checks, errors);
-    if (errors == 0) $display("tb: PASS");
+    if (errors == 0) $display("PASS tier");
     else $error("tb: FAIL");
     $finish;
   end

@@ -1140,7 +1140,7 @@ module tb;
     case_c6(1'b0);
 
     $display("tb: %0d beats, %0d checks, %0d errors", beats_seen, checks, errors);
-    if (errors == 0) $display("tb: PASS");
+    if (errors == 0) $display("PASS tier_cases");
     else $error("tb: FAIL");
     $finish;
   end
