@@ -865,9 +865,10 @@ module kz_migrate
     irq_d                  = '0;
     irq_d.mig_fault        = fault_done;
     irq_d.eviction         = evict_done;
+    irq_d.cfg_error        = (cmd_i.op == CMD_REQUEUE) && !requeue_fifo_ready;
   end
 
-  assign event_en = (count_d != '0) || (count_o != '0);
+  assign event_en = (count_d != '0) || (count_o != '0) || (irq_d != '0) || (irq_o != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -886,7 +887,8 @@ module kz_migrate
 
   // State that moves while the unit is idle: a watermark or MIGRATE_ALL
   // change, a drain target left by an emptied queue, and the event pulses.
-  assign power_wake_o = (wm_d != wm_q) || (all_d != all_q) || drain_active || (count_o != '0);
+  assign power_wake_o = (wm_d != wm_q) || (all_d != all_q) || drain_active || (count_o != '0)
+                     || (irq_o != '0);
 
   // The hot tier wakes on a chain waiting for its free rather than on the
   // free itself, which comes late through the table's grant.

@@ -99,6 +99,8 @@ enum kz_cmd {
 
 #define KZ_CMD_FLUSH_STREAM(stream) \
   ((unsigned)KZ_CMD_FLUSH | (((unsigned)(stream) << KZ_CMD_STREAM_SHIFT) & KZ_CMD_STREAM_MASK))
+/* A REQUEUE written while four wait for the tier table is ignored and sets
+   KZ_IRQ_CFG_ERROR, as a command written while four are held does. */
 #define KZ_CMD_REQUEUE_FRAME(index) \
   ((unsigned)KZ_CMD_REQUEUE | (((unsigned)(index) << KZ_CMD_ARG_SHIFT) & KZ_CMD_ARG_MASK))
 

@@ -340,6 +340,10 @@ module tb;
   int unsigned     seen_evictions;
   int unsigned     seen_irq_fault;
   int unsigned     seen_irq_evict;
+  longint unsigned requeue_cycle;  // last cycle in which a REQUEUE reached the unit
+  kz_frame_idx_t   requeue_idx;
+  kz_frame_idx_t   refused_idx[$];  // argument of each REQUEUE answered by CFG_ERROR
+  int unsigned     requeues_seen;
   int unsigned     takes;
   int unsigned     frees;
   int unsigned     frees_waited;
@@ -579,6 +583,18 @@ module tb;
       if (count.eviction) seen_evictions++;
       if (irq.mig_fault) seen_irq_fault++;
       if (irq.eviction) seen_irq_evict++;
+      if (irq.cfg_error) begin
+        checks++;
+        if (requeues_seen == 0 || requeue_cycle != cycle - 1) begin
+          fail("CFG_ERROR without a REQUEUE in the cycle before");
+        end
+        refused_idx.push_back(requeue_idx);
+      end
+      if (cmd.op == CMD_REQUEUE) begin
+        requeue_cycle = cycle;
+        requeue_idx   = cmd.arg;
+        requeues_seen++;
+      end
       checks++;
       if (count.rec_accepted || count.frame_committed || count.read_error || irq.drop
           || irq.hot_high) begin
@@ -1231,10 +1247,15 @@ module tb;
     settle();
     expect_true(requeues == 0, "requeue of an entry that is not FAULTED");
 
+    // A REQUEUE that finds four waiting is refused and raises CFG_ERROR. A
+    // run of requeues of another entry fills the queue, and each FAULTED
+    // frame behind it must be requeued or refused, never both or neither.
+    fail_block.delete();
+    test_requeue_refused(faulted);
+
     // requeue after the fault is gone
     // requeue, with MIGRATE_ALL right behind the commands
-    fail_block.delete();
-    foreach (faulted[i]) command(CMD_REQUEUE, faulted[i].idx);
+    foreach (faulted[i]) if (faulted[i].state == TIER_FAULTED) command(CMD_REQUEUE, faulted[i].idx);
     migrate_all();
     expect_true(requeues == faulted.size(), "FAULTED frames not requeued");
     foreach (faulted[i]) expect_true(faulted[i].state == TIER_COLD, "requeued frame did not go COLD");
@@ -1248,6 +1269,37 @@ module tb;
     expect_true(model_faults == faulted.size() + 1, "RETRY_LIMIT 0: the first error faults");
     directory_check();
     counters_check("retry limit 0");
+  endtask
+
+  task automatic test_requeue_refused(input frame_c faulted[$]);
+    kz_frame_idx_t filler;
+    int unsigned   refused;
+    int unsigned   taken_before;
+    filler = '0;
+    while (at_idx[filler] != null && at_idx[filler].state == TIER_FAULTED) filler++;
+    refused_idx.delete();
+    requeues_seen = 0;
+    refused = 0;
+    taken_before = requeues;
+    repeat (8) command(CMD_REQUEUE, filler);
+    foreach (faulted[i]) command(CMD_REQUEUE, faulted[i].idx);
+    settle();
+    foreach (faulted[i]) begin
+      bit was_refused;
+      was_refused = 0;
+      foreach (refused_idx[j]) if (refused_idx[j] == faulted[i].idx) was_refused = 1;
+      refused += was_refused;
+      checks++;
+      if (was_refused == (faulted[i].state != TIER_FAULTED)) begin
+        fail($sformatf("REQUEUE of FAULTED frame %0d: refused %0d, state %0d", faulted[i].idx,
+                       was_refused, faulted[i].state));
+      end
+    end
+    expect_true(refused_idx.size() != 0, "no REQUEUE refused behind eight others");
+    expect_true(requeues - taken_before + refused == faulted.size(),
+                "REQUEUE of FAULTED frames neither taken nor refused");
+    $display("tb: %0d of %0d requeues refused with CFG_ERROR, %0d of them of FAULTED frames",
+             refused_idx.size(), requeues_seen, refused);
   endtask
 
   // Watermark, drain, urgent and hold.
