@@ -12,6 +12,7 @@ module tb;
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned REQUEST_LIMIT = 20_000;  // cycles a request may wait for its answer
   localparam int unsigned STREAMS_USED = 6;
+  localparam int unsigned BURSTS_OUTSTANDING = 4;
   localparam int unsigned PAYLOAD_MAX = 20 * PAGE_BYTES - HDR_BYTES;
 
   // ==========================================================================
@@ -517,9 +518,11 @@ module tb;
         expect_true(block == issue_next_block, $sformatf(
                     "read burst at block %0d, expected %0d", block, issue_next_block));
 
-        // A prefetch that no demand waits for has one burst in flight at most.
-        // A demand fetch can go on issuing after an early answer.
-        if (!issue_fetch.demand && issue_fetch.frame != demand_frame) begin
+        // At most four bursts are in flight, and a prefetch that no demand
+        // waits for has one at most.
+        expect_true(burst_queue.size() < BURSTS_OUTSTANDING, $sformatf(
+                    "read burst issued with %0d in flight", burst_queue.size()));
+        if (issue_fetch.frame != demand_frame) begin
           foreach (burst_queue[i]) begin
             expect_true(burst_queue[i].fetch != issue_fetch, $sformatf(
                         "prefetch of frame %0d issues a burst with another in flight",
@@ -1228,9 +1231,11 @@ module tb;
       rd_valid <= 1'b0;
       holding = 0;
       held_frame = null;
-      demand_frame = null;
       foreach (pin_count[i]) pin_count[i] = 0;
+      // The request is dropped only once the reset is seen, because a burst
+      // of its fetch can still be taken at this edge.
       repeat ($urandom_range(1, 3)) @(posedge clk);
+      demand_frame = null;
       read_queue.delete();
       rst_n <= 1'b1;
       frame = pick_cold($urandom_range(0, STREAMS_USED - 1));
