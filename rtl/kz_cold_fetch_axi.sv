@@ -209,15 +209,16 @@ module kz_cold_fetch_axi
 
   assign bursts_idle_o = (open_q == '0) && !ar_valid_q && !r_valid_q;
 
-  // Every burst has 32 beats, so a beat count over all bursts finds their
-  // ends also while a stopped job's bursts drain.
-  assign any_burst_end = r_valid_q && (r_beat_q == '1);
+  // Burst ends are taken from RLAST, so a burst of the wrong length fails
+  // its own fetch and leaves the count of later bursts whole. The beat count
+  // restarts at every RLAST and serves only the length check.
+  assign any_burst_end = r_valid_q && r_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_beat_q <= '0;
     end else if (r_valid_q) begin
-      r_beat_q <= r_beat_q + 1'b1;
+      r_beat_q <= r_last_q ? '0 : r_beat_q + 1'b1;
     end
   end
 
@@ -232,7 +233,7 @@ module kz_cold_fetch_axi
   end
 
   assign beat      = run && r_valid_q && (drop_q == '0) && (rx_left_q != '0);
-  assign burst_end = beat && (word_q[BURST_BEAT_W-1:0] == '1);
+  assign burst_end = beat && r_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,7 +288,7 @@ module kz_cold_fetch_axi
   assign hdr_mid_ok = ts_mode_q || (hdr_view.start_delta == '0);
   assign hdr_rounded = {1'b0, hdr_view.payload_len} + PAGE_ROUND;
   assign hdr_pages_ok = hdr_rounded[16:8] == 9'(job_q.entry.pages);
-  assign beat_error = r_error_q || (r_last_q != (word_q[BURST_BEAT_W-1:0] == '1));
+  assign beat_error = r_error_q || (r_last_q != (r_beat_q == '1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -423,6 +423,7 @@ module tb;
     logic [1:0]  error_code;
     int          flip_beat;
     int          flip_bit;
+    int unsigned beats;
     longint unsigned due;  // first beat not before this cycle
   } burst_t;
 
@@ -442,6 +443,7 @@ module tb;
   int unsigned tainted_fetches;
   int unsigned cut_fetches;
   frame_c      demand_frame;  // frame of the open stage request
+  int unsigned next_first_beats;  // length of the next fetch's first burst, 0 for 32
   longint unsigned last_answer_cycle;
 
   // Picks a bit whose flip the checks must see: any header bit or a payload
@@ -538,6 +540,12 @@ module tb;
         burst.error_code = AXI_RESP_OKAY;
         burst.flip_beat = -1;
         burst.flip_bit = 0;
+        burst.beats = PAGE_WORDS;
+        if (next_first_beats != 0 && issue_fetch.bursts == 1 && issue_fetch.frame != null) begin
+          burst.beats = next_first_beats;
+          issue_fetch.tainted = 1'b1;
+          next_first_beats = 0;
+        end
         if ($urandom_range(0, 999) < resp_error_permille) begin
           burst.error_beat = $urandom_range(0, PAGE_WORDS - 1);
           burst.error_code = $urandom_range(0, 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
@@ -612,7 +620,7 @@ module tb;
           rvalid  <= 1'b1;
           rdata_m <= value;
           rresp   <= (int'(r_beat) == head.error_beat) ? head.error_code : AXI_RESP_OKAY;
-          rlast   <= r_beat == PAGE_WORDS - 1;
+          rlast   <= r_beat == head.beats - 1;
         end
       end
     end
@@ -1088,6 +1096,36 @@ module tb;
     end
   endtask
 
+  // The first burst of a fetch ends with RLAST on the wrong beat, once early
+  // and once late. That fetch must fail like any other bad burst, and the
+  // next fetch, of another frame, must pass.
+  task automatic test_burst_length();
+    int unsigned lengths[2] = '{PAGE_WORDS - 12, PAGE_WORDS + 8};
+    foreach (lengths[i]) begin
+      frame_c      bad_frame;
+      frame_c      good_frame;
+      int unsigned ok_before;
+      int unsigned errors_before;
+      bad_frame  = advance_stream(STREAMS_USED - 1, 0, FAULT_NONE, 6);
+      good_frame = advance_stream(STREAMS_USED - 2, 0, FAULT_NONE, 3);
+      settle();
+      errors_before = answers_error;
+      next_first_beats = lengths[i];
+      serve(bad_frame, 0);
+      expect_true(answers_error == errors_before + 1 && next_first_beats == 0, $sformatf(
+                  "first burst of %0d beats: %0d error answers", lengths[i],
+                  answers_error - errors_before));
+      ok_before = answers_ok;
+      serve(good_frame, 0);
+      expect_true(answers_ok == ok_before + 1, $sformatf(
+                  "fetch after a burst of %0d beats answered error", lengths[i]));
+      ok_before = answers_ok;
+      serve(bad_frame, 0);
+      expect_true(answers_ok == ok_before + 1, $sformatf(
+                  "second fetch of the frame after a burst of %0d beats answered error", lengths[i]));
+    end
+  endtask
+
   // A demand miss that comes while a long prefetch of another frame runs may
   // wait for the prefetch's burst in flight, and no longer: its latency is at
   // most one burst's time (read latency and 32 beats) above that of the same
@@ -1274,6 +1312,7 @@ module tb;
     tainted_fetches = 0;
     cut_fetches = 0;
     demand_frame = null;
+    next_first_beats = 0;
     last_answer_cycle = 0;
     read_latency = 0;
     priority_rounds = 0;
@@ -1312,6 +1351,7 @@ module tb;
     fill_streams(12, 0);
     test_prefetch();
     test_faults();
+    test_burst_length();
     test_demand_priority(8, 8);
     test_demand_priority(30, 8);
     test_demand_priority(50, 8);
