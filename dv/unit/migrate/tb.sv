@@ -988,12 +988,31 @@ module tb;
   // ==========================================================================
   // STEPS
   // ==========================================================================
+  // Commands go out through a queue, one a cycle, from a single process that
+  // writes the port once at each falling edge. A task that lowered the port
+  // after its edge lost the next command in Verilator, which keeps the first
+  // of two nonblocking writes made in one time step across an event control.
+  kz_cmd_t command_queue[$];
+
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_queue.delete();
+      cmd <= '0;
+    end else if (command_queue.size() != 0) begin
+      cmd <= command_queue.pop_front();
+    end else begin
+      cmd <= '0;
+    end
+  end
+
+  // Returns at the edge that takes the last queued command into the unit
+  task automatic send_commands();
+    repeat (command_queue.size()) @(posedge clk);
+  endtask
+
   task automatic command(input kz_cmd_e op, input kz_frame_idx_t arg);
-    cmd.op  <= op;
-    cmd.arg <= arg;
-    @(posedge clk);
-    cmd.op  <= CMD_NONE;
-    cmd.arg <= '0;
+    command_queue.push_back('{op: op, arg: arg});
+    send_commands();
   endtask
 
   // Waits until migration is idle, no burst is left and the model agrees
@@ -1086,7 +1105,6 @@ module tb;
     cfg.cold_blocks = 25'(blocks);
     cfg.retry_limit = RETRY_W'(retry_limit);
     cfg.frame_limit = 13'd4096;
-    cmd <= '0;
     urgent <= 1'b0;
     hold <= 1'b0;
     drain_valid <= 1'b0;
@@ -1281,8 +1299,9 @@ module tb;
     requeues_seen = 0;
     refused = 0;
     taken_before = requeues;
-    repeat (8) command(CMD_REQUEUE, filler);
-    foreach (faulted[i]) command(CMD_REQUEUE, faulted[i].idx);
+    repeat (8) command_queue.push_back('{op: CMD_REQUEUE, arg: filler});
+    foreach (faulted[i]) command_queue.push_back('{op: CMD_REQUEUE, arg: faulted[i].idx});
+    send_commands();
     settle();
     foreach (faulted[i]) begin
       bit was_refused;
