@@ -977,10 +977,30 @@ module tb;
   // ==========================================================================
   // Q-CHANNEL STATE
   // ==========================================================================
+  // Every stop period must show as a rise of q_stopped. An exit and the next
+  // stop are kept an edge apart, because Verilator keeps the first of two
+  // nonblocking writes made in one time step across an event control, and
+  // the standard merges the two periods.
+  int unsigned stop_periods;
+  int unsigned stop_rises;
+  logic        stopped_last;
+
+  always @(posedge clk) begin
+    if (q_stopped === 1'b1 && stopped_last !== 1'b1) stop_rises++;
+    stopped_last = q_stopped;
+  end
+
+  task automatic stop_begin(input bit own_bus);
+    if (q_stopped && own_bus) wait_cycles(1);
+    else if (q_stopped) @(posedge clk);
+    q_stopped <= 1'b1;
+    stop_periods++;
+  endtask
+
   // STATUS.Q_STOPPED follows the power unit's state, which stays for a while
   task automatic q_stop_period();
     repeat ($urandom_range(0, 40)) @(posedge clk);
-    q_stopped <= 1'b1;
+    stop_begin(1'b0);
     repeat ($urandom_range(1, 60)) @(posedge clk);
     q_stopped <= 1'b0;
   endtask
@@ -995,7 +1015,7 @@ module tb;
 
   task automatic stopped_commands();
     int writes = $urandom_range(0, 3) == 0 ? $urandom_range(5, 7) : $urandom_range(1, 4);
-    q_stopped <= 1'b1;
+    stop_begin(1'b1);
     gap();
     for (int k = 0; k < writes; k++) begin
       case ($urandom_range(0, 5))
@@ -1016,7 +1036,7 @@ module tb;
   // CMD write, so that the write lands in the cycle the first one leaves
   task automatic exit_under_write();
     logic [31:0] word;
-    q_stopped <= 1'b1;
+    stop_begin(1'b1);
     gap();
     for (int k = 0; k < HELD_MAX; k++) begin
       word = $urandom & 32'h03FF_0000;
@@ -1233,6 +1253,9 @@ module tb;
     if (n_irq_high == 0) fail("irq_o was never high");
     if (n_waits_before_init < 8) fail("too few accesses waited for init");
     if (n_stopped_reads == 0) fail("STATUS was never read with Q_STOPPED set");
+    if (stop_rises != stop_periods) begin
+      fail($sformatf("%0d stop periods driven, q_stopped rose %0d times", stop_periods, stop_rises));
+    end
     $display(
         "tb: %0d reads, %0d writes, %0d PSLVERR, %0d CFG_ERROR, %0d commands, %0d DIR, %0d STREAM_STATUS",
         n_reads, n_writes, n_slverr, n_cfg_error, n_cmd, n_dir, n_status);
