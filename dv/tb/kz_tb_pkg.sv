@@ -4010,6 +4010,7 @@ package kz_tb_pkg;
 `include "kz_tb_tests_closure.svh"
 `include "kz_tb_tests_reach.svh"
 `include "kz_tb_tests_held.svh"
+`include "kz_tb_tests_review.svh"
 
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
@@ -4114,6 +4115,7 @@ package kz_tb_pkg;
         kz_test closure_test = create_closure_test(name, env);
         kz_test reach_test = create_reach_test(name, env);
         kz_test held_test = create_held_test(name, env);
+        kz_test review_test = create_review_test(name, env);
         if (mode_test != null) return mode_test;
         if (ts_test != null) return ts_test;
         if (power_test != null) return power_test;
@@ -4123,6 +4125,7 @@ package kz_tb_pkg;
         if (closure_test != null) return closure_test;
         if (reach_test != null) return reach_test;
         if (held_test != null) return held_test;
+        if (review_test != null) return review_test;
         if (name.len() >= 11 && name.substr(0, 10) == "random_init") begin
           random_init = new(name, env);
           return random_init;
