@@ -307,11 +307,11 @@ tests-check:
 # build of the top-level testbench and one of each unit testbench, all with
 # line, branch and user coverage, serve test-verilator, coverage and
 # cover-points, and each run leaves its result, log and data file in VL_RUNS.
-# A run passes on exit 0 with its closing pass line and no failure report. Top-level tests start every variable from
-# random values drawn from their seed. In unit tests every X is zero, because
-# the RAM scoreboards expect the X of a word never written, or of the read
-# data after a write, to match an X of their own, which two random values
-# would not.
+# A run passes on exit 0 with its closing pass line and no failure report.
+# Top-level tests start every variable from random values drawn from their
+# seed. In unit tests every X is zero, because the RAM scoreboards expect the
+# X of a word never written, or of the read data after a write, to match an X
+# of their own, which two random values would not.
 VL_DIR := $(BUILD_DIR)/verilator
 VL_RUNS := $(VL_DIR)/run
 VL_JOBS ?= 4
