@@ -443,7 +443,8 @@ module tb;
   int unsigned tainted_fetches;
   int unsigned cut_fetches;
   frame_c      demand_frame;  // frame of the open stage request
-  int unsigned next_first_beats;  // length of the next fetch's first burst, 0 for 32
+  frame_c      length_frame;  // frame whose next fetch gets a first burst of length_beats
+  int unsigned length_beats;
   longint unsigned last_answer_cycle;
 
   // Picks a bit whose flip the checks must see: any header bit or a payload
@@ -541,10 +542,10 @@ module tb;
         burst.flip_beat = -1;
         burst.flip_bit = 0;
         burst.beats = PAGE_WORDS;
-        if (next_first_beats != 0 && issue_fetch.bursts == 1 && issue_fetch.frame != null) begin
-          burst.beats = next_first_beats;
+        if (length_frame != null && issue_fetch.frame == length_frame && issue_fetch.bursts == 1) begin
+          burst.beats = length_beats;
           issue_fetch.tainted = 1'b1;
-          next_first_beats = 0;
+          length_frame = null;
         end
         if ($urandom_range(0, 999) < resp_error_permille) begin
           burst.error_beat = $urandom_range(0, PAGE_WORDS - 1);
@@ -1110,9 +1111,10 @@ module tb;
       good_frame = advance_stream(STREAMS_USED - 2, 0, FAULT_NONE, 3);
       settle();
       errors_before = answers_error;
-      next_first_beats = lengths[i];
+      length_frame = bad_frame;
+      length_beats = lengths[i];
       serve(bad_frame, 0);
-      expect_true(answers_error == errors_before + 1 && next_first_beats == 0, $sformatf(
+      expect_true(answers_error == errors_before + 1 && length_frame == null, $sformatf(
                   "first burst of %0d beats: %0d error answers", lengths[i],
                   answers_error - errors_before));
       ok_before = answers_ok;
@@ -1312,7 +1314,7 @@ module tb;
     tainted_fetches = 0;
     cut_fetches = 0;
     demand_frame = null;
-    next_first_beats = 0;
+    length_frame = null;
     last_answer_cycle = 0;
     read_latency = 0;
     priority_rounds = 0;
