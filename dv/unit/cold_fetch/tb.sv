@@ -12,6 +12,7 @@ module tb;
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam int unsigned REQUEST_LIMIT = 20_000;  // cycles a request may wait for its answer
   localparam int unsigned STREAMS_USED = 6;
+  localparam int unsigned BURSTS_OUTSTANDING = 4;
   localparam int unsigned PAYLOAD_MAX = 20 * PAGE_BYTES - HDR_BYTES;
 
   // ==========================================================================
@@ -422,6 +423,7 @@ module tb;
     logic [1:0]  error_code;
     int          flip_beat;
     int          flip_bit;
+    int unsigned beats;
     longint unsigned due;  // first beat not before this cycle
   } burst_t;
 
@@ -441,6 +443,8 @@ module tb;
   int unsigned tainted_fetches;
   int unsigned cut_fetches;
   frame_c      demand_frame;  // frame of the open stage request
+  frame_c      length_frame;  // frame whose next fetch gets a first burst of length_beats
+  int unsigned length_beats;
   longint unsigned last_answer_cycle;
 
   // Picks a bit whose flip the checks must see: any header bit or a payload
@@ -517,9 +521,11 @@ module tb;
         expect_true(block == issue_next_block, $sformatf(
                     "read burst at block %0d, expected %0d", block, issue_next_block));
 
-        // A prefetch that no demand waits for has one burst in flight at most.
-        // A demand fetch can go on issuing after an early answer.
-        if (!issue_fetch.demand && issue_fetch.frame != demand_frame) begin
+        // At most four bursts are in flight, and a prefetch that no demand
+        // waits for has one at most.
+        expect_true(burst_queue.size() < BURSTS_OUTSTANDING, $sformatf(
+                    "read burst issued with %0d in flight", burst_queue.size()));
+        if (issue_fetch.frame != demand_frame) begin
           foreach (burst_queue[i]) begin
             expect_true(burst_queue[i].fetch != issue_fetch, $sformatf(
                         "prefetch of frame %0d issues a burst with another in flight",
@@ -535,6 +541,12 @@ module tb;
         burst.error_code = AXI_RESP_OKAY;
         burst.flip_beat = -1;
         burst.flip_bit = 0;
+        burst.beats = PAGE_WORDS;
+        if (length_frame != null && issue_fetch.frame == length_frame && issue_fetch.bursts == 1) begin
+          burst.beats = length_beats;
+          issue_fetch.tainted = 1'b1;
+          length_frame = null;
+        end
         if ($urandom_range(0, 999) < resp_error_permille) begin
           burst.error_beat = $urandom_range(0, PAGE_WORDS - 1);
           burst.error_code = $urandom_range(0, 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
@@ -609,7 +621,7 @@ module tb;
           rvalid  <= 1'b1;
           rdata_m <= value;
           rresp   <= (int'(r_beat) == head.error_beat) ? head.error_code : AXI_RESP_OKAY;
-          rlast   <= r_beat == PAGE_WORDS - 1;
+          rlast   <= r_beat == head.beats - 1;
         end
       end
     end
@@ -1085,6 +1097,37 @@ module tb;
     end
   endtask
 
+  // The first burst of a fetch ends with RLAST on the wrong beat, once early
+  // and once late. That fetch must fail like any other bad burst, and the
+  // next fetch, of another frame, must pass.
+  task automatic test_burst_length();
+    int unsigned lengths[2] = '{PAGE_WORDS - 12, PAGE_WORDS + 8};
+    foreach (lengths[i]) begin
+      frame_c      bad_frame;
+      frame_c      good_frame;
+      int unsigned ok_before;
+      int unsigned errors_before;
+      bad_frame  = advance_stream(STREAMS_USED - 1, 0, FAULT_NONE, 6);
+      good_frame = advance_stream(STREAMS_USED - 2, 0, FAULT_NONE, 3);
+      settle();
+      errors_before = answers_error;
+      length_frame = bad_frame;
+      length_beats = lengths[i];
+      serve(bad_frame, 0);
+      expect_true(answers_error == errors_before + 1 && length_frame == null, $sformatf(
+                  "first burst of %0d beats: %0d error answers", lengths[i],
+                  answers_error - errors_before));
+      ok_before = answers_ok;
+      serve(good_frame, 0);
+      expect_true(answers_ok == ok_before + 1, $sformatf(
+                  "fetch after a burst of %0d beats answered error", lengths[i]));
+      ok_before = answers_ok;
+      serve(bad_frame, 0);
+      expect_true(answers_ok == ok_before + 1, $sformatf(
+                  "second fetch of the frame after a burst of %0d beats answered error", lengths[i]));
+    end
+  endtask
+
   // A demand miss that comes while a long prefetch of another frame runs may
   // wait for the prefetch's burst in flight, and no longer: its latency is at
   // most one burst's time (read latency and 32 beats) above that of the same
@@ -1228,9 +1271,11 @@ module tb;
       rd_valid <= 1'b0;
       holding = 0;
       held_frame = null;
-      demand_frame = null;
       foreach (pin_count[i]) pin_count[i] = 0;
+      // The request is dropped only once the reset is seen, because a burst
+      // of its fetch can still be taken at this edge.
       repeat ($urandom_range(1, 3)) @(posedge clk);
+      demand_frame = null;
       read_queue.delete();
       rst_n <= 1'b1;
       frame = pick_cold($urandom_range(0, STREAMS_USED - 1));
@@ -1269,6 +1314,7 @@ module tb;
     tainted_fetches = 0;
     cut_fetches = 0;
     demand_frame = null;
+    length_frame = null;
     last_answer_cycle = 0;
     read_latency = 0;
     priority_rounds = 0;
@@ -1307,6 +1353,7 @@ module tb;
     fill_streams(12, 0);
     test_prefetch();
     test_faults();
+    test_burst_length();
     test_demand_priority(8, 8);
     test_demand_priority(30, 8);
     test_demand_priority(50, 8);
@@ -1370,7 +1417,7 @@ module tb;
     $display("tb: error answers by frame fault %p, by bus fault SLVERR %0d DECERR %0d data %0d",
              error_causes, bus_slverr_errors, bus_decerr_errors, bus_flip_errors);
     $display("tb: %0d checks, %0d errors", checks, errors);
-    if (errors == 0) $display("tb: PASS");
+    if (errors == 0) $display("PASS cold_fetch");
     else $error("tb: FAIL");
     $finish;
   end

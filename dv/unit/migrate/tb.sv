@@ -340,6 +340,10 @@ module tb;
   int unsigned     seen_evictions;
   int unsigned     seen_irq_fault;
   int unsigned     seen_irq_evict;
+  longint unsigned requeue_cycle;  // last cycle in which a REQUEUE reached the unit
+  kz_frame_idx_t   requeue_idx;
+  kz_frame_idx_t   refused_idx[$];  // argument of each REQUEUE answered by CFG_ERROR
+  int unsigned     requeues_seen;
   int unsigned     takes;
   int unsigned     frees;
   int unsigned     frees_waited;
@@ -579,6 +583,18 @@ module tb;
       if (count.eviction) seen_evictions++;
       if (irq.mig_fault) seen_irq_fault++;
       if (irq.eviction) seen_irq_evict++;
+      if (irq.cfg_error) begin
+        checks++;
+        if (requeues_seen == 0 || requeue_cycle != cycle - 1) begin
+          fail("CFG_ERROR without a REQUEUE in the cycle before");
+        end
+        refused_idx.push_back(requeue_idx);
+      end
+      if (cmd.op == CMD_REQUEUE) begin
+        requeue_cycle = cycle;
+        requeue_idx   = cmd.arg;
+        requeues_seen++;
+      end
       checks++;
       if (count.rec_accepted || count.frame_committed || count.read_error || irq.drop
           || irq.hot_high) begin
@@ -972,12 +988,31 @@ module tb;
   // ==========================================================================
   // STEPS
   // ==========================================================================
+  // Commands go out through a queue, one a cycle, from a single process that
+  // writes the port once at each falling edge. A task that lowered the port
+  // after its edge lost the next command in Verilator, which keeps the first
+  // of two nonblocking writes made in one time step across an event control.
+  kz_cmd_t command_queue[$];
+
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_queue.delete();
+      cmd <= '0;
+    end else if (command_queue.size() != 0) begin
+      cmd <= command_queue.pop_front();
+    end else begin
+      cmd <= '0;
+    end
+  end
+
+  // Returns at the edge that takes the last queued command into the unit
+  task automatic send_commands();
+    repeat (command_queue.size()) @(posedge clk);
+  endtask
+
   task automatic command(input kz_cmd_e op, input kz_frame_idx_t arg);
-    cmd.op  <= op;
-    cmd.arg <= arg;
-    @(posedge clk);
-    cmd.op  <= CMD_NONE;
-    cmd.arg <= '0;
+    command_queue.push_back('{op: op, arg: arg});
+    send_commands();
   endtask
 
   // Waits until migration is idle, no burst is left and the model agrees
@@ -1070,7 +1105,6 @@ module tb;
     cfg.cold_blocks = 25'(blocks);
     cfg.retry_limit = RETRY_W'(retry_limit);
     cfg.frame_limit = 13'd4096;
-    cmd <= '0;
     urgent <= 1'b0;
     hold <= 1'b0;
     drain_valid <= 1'b0;
@@ -1231,10 +1265,15 @@ module tb;
     settle();
     expect_true(requeues == 0, "requeue of an entry that is not FAULTED");
 
+    // A REQUEUE that finds four waiting is refused and raises CFG_ERROR. A
+    // run of requeues of another entry fills the queue, and each FAULTED
+    // frame behind it must be requeued or refused, never both or neither.
+    fail_block.delete();
+    test_requeue_refused(faulted);
+
     // requeue after the fault is gone
     // requeue, with MIGRATE_ALL right behind the commands
-    fail_block.delete();
-    foreach (faulted[i]) command(CMD_REQUEUE, faulted[i].idx);
+    foreach (faulted[i]) if (faulted[i].state == TIER_FAULTED) command(CMD_REQUEUE, faulted[i].idx);
     migrate_all();
     expect_true(requeues == faulted.size(), "FAULTED frames not requeued");
     foreach (faulted[i]) expect_true(faulted[i].state == TIER_COLD, "requeued frame did not go COLD");
@@ -1248,6 +1287,38 @@ module tb;
     expect_true(model_faults == faulted.size() + 1, "RETRY_LIMIT 0: the first error faults");
     directory_check();
     counters_check("retry limit 0");
+  endtask
+
+  task automatic test_requeue_refused(input frame_c faulted[$]);
+    kz_frame_idx_t filler;
+    int unsigned   refused;
+    int unsigned   taken_before;
+    filler = '0;
+    while (at_idx[filler] != null && at_idx[filler].state == TIER_FAULTED) filler++;
+    refused_idx.delete();
+    requeues_seen = 0;
+    refused = 0;
+    taken_before = requeues;
+    repeat (8) command_queue.push_back('{op: CMD_REQUEUE, arg: filler});
+    foreach (faulted[i]) command_queue.push_back('{op: CMD_REQUEUE, arg: faulted[i].idx});
+    send_commands();
+    settle();
+    foreach (faulted[i]) begin
+      bit was_refused;
+      was_refused = 0;
+      foreach (refused_idx[j]) if (refused_idx[j] == faulted[i].idx) was_refused = 1;
+      refused += was_refused;
+      checks++;
+      if (was_refused == (faulted[i].state != TIER_FAULTED)) begin
+        fail($sformatf("REQUEUE of FAULTED frame %0d: refused %0d, state %0d", faulted[i].idx,
+                       was_refused, faulted[i].state));
+      end
+    end
+    expect_true(refused_idx.size() != 0, "no REQUEUE refused behind eight others");
+    expect_true(requeues - taken_before + refused == faulted.size(),
+                "REQUEUE of FAULTED frames neither taken nor refused");
+    $display("tb: %0d of %0d requeues refused with CFG_ERROR, %0d of them of FAULTED frames",
+             refused_idx.size(), requeues_seen, refused);
   endtask
 
   // Watermark, drain, urgent and hold.
@@ -1385,7 +1456,7 @@ module tb;
     $display("tb: %0d takes, %0d bursts, %0d beats, %0d frees (%0d waited on a pin), %0d evictions waited on a pin, %0d requeues",
              takes, aw_count, w_beats, frees, frees_waited, evictions_waited, requeues);
     $display("tb: %0d checks, %0d errors", checks, errors);
-    if (errors == 0) $display("tb: PASS");
+    if (errors == 0) $display("PASS migrate");
     else $error("tb: FAIL");
     $finish;
   end
