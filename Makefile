@@ -167,12 +167,10 @@ copy_list = $(if $(filter rtl,$(RTL_ROOT)),:,mkdir -p $(TEST_DIR)/$(2) && { test
 # Every run must close with its test's own pass line, printed by the testbench
 # after its final checks, so that a run which ends early fails even on exit 0.
 # Unit testbenches and the activity test print PASS and their name, and
-# top-level tests TEST <name> PASSED. The ingest testbench still closes with a
-# line of its own.
+# top-level tests TEST <name> PASSED.
 unit_pass = ^PASS $(1)(:.*)?$$
 top_pass = ^TEST $(1) PASSED$$
-pass_line_ingest := ^ingest unit test PASSED$$
-pass_line = $(or $(pass_line_$(1)),$(if $(filter $(1),$(UNIT_TESTS) $(ACTIVITY_TEST)),$(call unit_pass,$(1)),$(call top_pass,$(1))))
+pass_line = $(if $(filter $(1),$(UNIT_TESTS) $(ACTIVITY_TEST)),$(call unit_pass,$(1)),$(call top_pass,$(1)))
 
 # run_test(name, file list, top module, seed, extra words) leaves PASS or FAIL
 # in the test's result file and never stops make.
@@ -285,7 +283,7 @@ tests-check:
 	  seen[$$1]++ { print "$(TESTS_LIST): " $$1 " twice"; bad = 1 } \
 	  END { exit bad }'
 	@for name in $(UNIT_TESTS); do \
-	  if printf '%s\n' $(TOP_TESTS) | grep -qx "$$name"; then \
+	  if printf '%s\n' $(TOP_TESTS) | grep -x "$$name" > /dev/null; then \
 	    echo "test $$name is both a unit test and a top-level test"; exit 1; \
 	  fi; \
 	done
@@ -486,7 +484,7 @@ gate_run = rm -f $(GATE_DIR)/$(2)/$(1)/trace.txt; \
 gate-check: tests-check
 	@test -n "$(strip $(GATE_TESTS))" || { echo "GATE_TESTS names no test"; exit 1; }
 	@for name in $(GATE_TESTS); do \
-	  printf '%s\n' $(TOP_TESTS) | grep -qx "$$name" || { echo "$$name is not a top-level test"; exit 1; }; \
+	  printf '%s\n' $(TOP_TESTS) | grep -x "$$name" > /dev/null || { echo "$$name is not a top-level test"; exit 1; }; \
 	done
 	@rm -rf $(GATE_DIR)
 	@$(MAKE) --no-print-directory $(call sub_jobs,$(JOBS)) $(GATE_TESTS:%=$(GATE_DIR)/compare/%/result)
@@ -575,7 +573,7 @@ regress_seed = $(notdir $(1))
 regress: tests-check
 	@[[ "$(SEEDS)" =~ ^[1-9][0-9]*$$ ]] || { echo "SEEDS must be a positive number"; exit 1; }
 	@for name in $(REGRESS_TESTS); do \
-	  printf '%s\n' $(TOP_TESTS) | grep -qx "$$name" || { echo "$$name is not in $(TESTS_LIST)"; exit 1; }; \
+	  printf '%s\n' $(TOP_TESTS) | grep -x "$$name" > /dev/null || { echo "$$name is not in $(TESTS_LIST)"; exit 1; }; \
 	done
 	@rm -rf $(REGRESS_DIR)
 	@mkdir -p $(REGRESS_DIR)

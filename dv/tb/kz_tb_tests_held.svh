@@ -133,6 +133,14 @@
       if (status[IRQ_CFG_ERROR]) env.reg_write(ADDR_IRQ_STATUS, 32'h1 << IRQ_CFG_ERROR);
     endtask
 
+    // Reads CFG_ERROR and clears it, with no expectation
+    task read_cfg_error(output bit seen);
+      bit [31:0] status;
+      env.reg_read(ADDR_IRQ_STATUS, status);
+      seen = status[IRQ_CFG_ERROR];
+      if (seen) env.reg_write(ADDR_IRQ_STATUS, 32'h1 << IRQ_CFG_ERROR);
+    endtask
+
     task expect_open(int unsigned stream, bit open, string when);
       bit [31:0] status;
       env.stream_status(stream, status);
@@ -311,7 +319,11 @@
       end
       exit_with(fifth, offset, when, stopped);
       env.cycles(100);
-      expect_cfg_error(stopped, $sformatf("after the exit, %s", when), cfg_seen);
+      // A fifth REQUEUE taken after the exit sets CFG_ERROR only if it found four waiting for the
+      // table, which the entry shows below.
+      if (stopped || fifth_migrate || kind == KIND_THREE)
+        expect_cfg_error(stopped, $sformatf("after the exit, %s", when), cfg_seen);
+      else read_cfg_error(cfg_seen);
       if (!stopped && (kind == KIND_REQUEUE || kind == KIND_WATERMARK)) droppable_requeues++;
 
       if (watermark) begin
@@ -326,11 +338,12 @@
         if (stopped) begin
           expect_moved(streams[HELD_COMMANDS], seqs[HELD_COMMANDS], earlier[HELD_COMMANDS],
                        MODEL_FAULTED, $sformatf("after a refused fifth REQUEUE, %s", when));
-        end else if (fifth_entry == {earlier[HELD_COMMANDS][63:3], 3'(MODEL_FAULTED)} && !cfg_seen &&
+        end else if (fifth_entry == {earlier[HELD_COMMANDS][63:3], 3'(MODEL_FAULTED)} && cfg_seen &&
                      kind == KIND_WATERMARK) begin
           dropped_requeues++;
           tb_note($sformatf("the fifth REQUEUE left its frame FAULTED, %s", when));
         end else begin
+          tb_check(!cfg_seen, $sformatf("CFG_ERROR after a fifth REQUEUE that was taken, %s", when));
           expect_state(streams[HELD_COMMANDS], seqs[HELD_COMMANDS], MODEL_COLD, $sformatf(
                        "after the fifth REQUEUE, %s", when));
         end
@@ -343,11 +356,12 @@
         if (stopped) begin
           expect_moved(streams[HELD_COMMANDS], seqs[HELD_COMMANDS], earlier[HELD_COMMANDS],
                        MODEL_FAULTED, $sformatf("after a refused fifth REQUEUE, %s", when));
-        end else if (fifth_entry == {earlier[HELD_COMMANDS][63:3], 3'(MODEL_FAULTED)} && !cfg_seen) begin
+        end else if (fifth_entry == {earlier[HELD_COMMANDS][63:3], 3'(MODEL_FAULTED)} && cfg_seen) begin
           // allowed only while four requeues wait for the table
           dropped_requeues++;
           tb_note($sformatf("the fifth REQUEUE left its frame FAULTED, %s", when));
         end else begin
+          tb_check(!cfg_seen, $sformatf("CFG_ERROR after a fifth REQUEUE that was taken, %s", when));
           expect_moved(streams[HELD_COMMANDS], seqs[HELD_COMMANDS], earlier[HELD_COMMANDS],
                        MODEL_HOT, $sformatf("after the fifth REQUEUE, %s", when));
         end

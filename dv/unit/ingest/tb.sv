@@ -2089,7 +2089,7 @@ module tb;
     if (errors != 0) begin
       $error("ingest unit test FAILED");
     end else begin
-      $display("ingest unit test PASSED");
+      $display("PASS ingest: %0d checks", checks);
     end
     $finish;
   end
