@@ -9,7 +9,7 @@ prove: depth 2
 cover: mode cover
 cover: depth 16
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 16
 multiclock off
 
 [engines]
