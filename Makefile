@@ -290,10 +290,10 @@ tests-check:
 	@test -z "$(DPI_SOURCES)" || [[ "$(SIM_LIBZ)" == */* ]] \
 	  || { echo "zlib shared library not found, install zlib1g-dev"; exit 1; }
 	@test -f $(KNOWN_ISSUES) || { echo "$(KNOWN_ISSUES) is missing"; exit 1; }
-	@sed -e 's/#.*//' $(KNOWN_ISSUES) | awk -v tests="$(ALL_TESTS)" ' \
+	@sed -e 's/#.*//' $(KNOWN_ISSUES) | awk -v tests="$(ALL_TESTS) $(FORMAL_TASKS)" ' \
 	  BEGIN { split(tests, names, " "); for (i in names) listed[names[i]] = 1 } \
 	  NF == 0 { next } \
-	  !($$1 in listed) { print "$(KNOWN_ISSUES): " $$1 " is not a test"; bad = 1; next } \
+	  !($$1 in listed) { print "$(KNOWN_ISSUES): " $$1 " is neither a test nor a proof task"; bad = 1; next } \
 	  NF == 1 { print "$(KNOWN_ISSUES): no reason given for " $$1; bad = 1 } \
 	  seen[$$1]++ { print "$(KNOWN_ISSUES): " $$1 " twice"; bad = 1 } \
 	  END { exit bad }'
@@ -1140,6 +1140,8 @@ model:
 # whether it passes or not, so that make -j runs the tasks side by side. A
 # task passes only when SymbiYosys ends it with PASS, so a failed, undecided
 # or timed-out proof fails. A task name is the proof's file name and its task.
+# A failed task named in the known-issues list is reported with its reason and
+# does not fail the target, as a listed test does not fail test.
 FORMAL_TASKS := kz_cam_prove kz_cam_cover kz_cam_bmc kz_tier_prove kz_tier_cover
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 1200
@@ -1150,7 +1152,14 @@ formal: $(FORMAL_STATUS)
 	@status=0; \
 	for task in $(FORMAL_TASKS); do \
 	  cat $(FORMAL_DIR)/$$task/status; \
-	  grep -q ': PASS' $(FORMAL_DIR)/$$task/status || status=1; \
+	  reason=$$($(call known_reason,$$task)); \
+	  if grep -q ': PASS' $(FORMAL_DIR)/$$task/status; then \
+	    [ -z "$$reason" ] || echo "$$task passes and is listed as a known issue"; \
+	  elif [ -n "$$reason" ]; then \
+	    echo "KNOWN-FAIL  $$task  ($$reason)"; \
+	  else \
+	    status=1; \
+	  fi; \
 	done; \
 	exit $$status
 
