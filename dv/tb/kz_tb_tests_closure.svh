@@ -634,9 +634,13 @@
                "FLUSH of stream %0d committed at cycle %0d, after a FLUSH_ALL frame (%0d, %0d)",
                first, commit_cycle(first, open_seq[0]), commit_cycle(second, open_seq[1]),
                commit_cycle(third, open_seq[2])));
+      wait_state(first, hot_seq, MODEL_COLD, 60000, entry);
+
+      // MIGRATE_ALL again once the flushed frames have committed. The held one ends when the hot
+      // queue empties, which can come before those commits and before the requeue lands.
+      migrate_all();
       wait_state(faulted, 0, MODEL_COLD, 60000, entry);
       foreach (open_streams[i]) wait_state(open_streams[i], open_seq[i], MODEL_COLD, 60000, entry);
-      wait_state(first, hot_seq, MODEL_COLD, 60000, entry);
       env.dir_entry(refused, 0, entry);
       tb_check(entry_holds(entry, 0) && entry[2:0] == MODEL_FAULTED, $sformatf(
                "stream %0d frame 0 left FAULTED after the refused REQUEUE (entry 0x%016h)", refused,
