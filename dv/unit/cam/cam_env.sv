@@ -722,6 +722,11 @@ module cam_env #(
     end
   endtask
 
+  // RAW and TS bytes are checked lane by lane, so that a beat split or
+  // joined differently from the input is reported and the bytes after it are
+  // still checked in order.
+  int unsigned pass_lane;  // lanes of the front pass beat already seen
+
   function automatic void clear_model();
     pass_lane = 0;
     beat_queue.delete();
@@ -975,11 +980,6 @@ module cam_env #(
     end
     if (!same) fail($sformatf("expected %s, seen %s", show(want), show(got)));
   endtask
-
-  // RAW and TS bytes are checked lane by lane, so that a beat split or
-  // joined differently from the input is reported and the bytes after it are
-  // still checked in order.
-  int unsigned pass_lane;  // lanes of the front pass beat already seen
 
   function automatic bit pass_data(input item_c item);
     return !item.is_record && item.beat.kind == BEAT_DATA;
