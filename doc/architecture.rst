@@ -545,10 +545,12 @@ untagged, and a demand request takes the engine first.
 A prefetch runs with a limit of one burst outstanding. A demand miss of
 another frame raises a stop for one cycle, in which the prefetch issues
 nothing more and goes idle, and the demand starts from the idle engine in
-the next cycle as it would on an idle bus. The engine counts the beats of
-every burst on the bus, whatever job issued it, so at the stop it takes
-the number of bursts still open as bursts to drop, and their beats are
-neither written nor checked. A demand of the frame being prefetched lifts
+the next cycle as it would on an idle bus. The engine ends every burst on the
+bus at its RLAST, whatever job issued it, so at the stop it takes the
+number of bursts still open as bursts to drop, and their beats are neither
+written nor checked. A beat count that restarts at each RLAST serves only
+the length check, so a burst of the wrong length fails its own fetch and
+leaves later fetches alone. A demand of the frame being prefetched lifts
 the limit instead and waits for the result. With one burst at a time a
 prefetch still brings 256 bytes every read latency plus about 35 cycles,
 some three times the decode rate at a latency of 50 cycles, so it stays
@@ -592,6 +594,10 @@ in every locked cycle that the copy equals the live request. The pins are
 still compared in the table in the grant cycle against the registered
 index, so a pin taken in the cycle before a free or an eviction still holds
 it off.
+
+A REQUEUE that finds the four-entry queue full is dropped and raises
+CFG_ERROR through the unit's registered event outputs, which keep the
+unit's clock running for the cycle in which the pulse clears.
 
 Power
 -----

@@ -544,9 +544,13 @@ the limit, the pages of the frame not yet sent are skipped. A FAULTED frame stay
 up, and a later attempt allocates new ones. ``REQUEUE`` with the frame
 index of a FAULTED entry makes it HOT and appends it to the hot queue. On
 any other entry the command does nothing. Up to four REQUEUE commands wait
-for the table, and one given while four wait is ignored. A ``MIGRATE_ALL``
+for the table. One given while four wait is ignored and sets
+``IRQ_STATUS.CFG_ERROR``, whether it was written in Q_RUN or acts after an
+exit as a held command or behind them. A ``MIGRATE_ALL``
 given while the hot queue is empty does nothing, unless a requeue written
-before it is still on its way to the queue. Commands take effect in
+before it is still on its way to the queue. A frame committed after the hot
+queue has emptied is not migrated by an earlier ``MIGRATE_ALL``, even when
+a ``FLUSH`` written just before the ``MIGRATE_ALL`` closed it. Commands take effect in
 the order they are written. Frames go COLD or FAULTED in the order they
 were taken, even when a later frame's responses arrive first.
 
@@ -587,6 +591,7 @@ ignored. Up to four read bursts are outstanding, and ``RREADY`` may stay
 high. A fetch passes when all of these hold:
 
 - every beat answered OKAY,
+- every burst had 32 beats, with ``RLAST`` on the 32nd and on no other,
 - the header's magic is 0x5A4B, its stream is the stream of the frame
   index, and its sequence and raw length are the entry's,
 - the header's payload length needs exactly P blocks, that is
@@ -601,6 +606,18 @@ A fetch made for a read burst that fails any check answers every beat of
 that burst SLVERR. ``CRC_ERRORS`` counts it and interrupt ``CRC_ERROR`` is
 raised, once per failed fetch. Nothing of a failed fetch is kept, so the
 next burst of the same frame fetches it again.
+
+The unit takes the end of each burst from ``RLAST``. A burst whose
+``RLAST`` comes early or late fails the fetch it belongs to, and the
+fetches after it read and check their blocks as usual.
+
+A fetch always reads its P blocks and answers once the last beat of its
+last block has arrived, also when a beat or a header field has already
+failed it. No burst of a fetch is therefore issued after its answer, and no
+fetch starts for a frame that a buffer holds, because a burst that matches
+a tag fetches nothing. Reading on after a failure costs bus time only when
+the cold tier or its bus is faulty, and it keeps one answer per fetch at a
+fixed point.
 
 Each buffer carries a tag of frame index, sequence and first cold block.
 The tag is set when a fetch passes and cleared when a fetch starts to
@@ -744,7 +761,8 @@ A write that puts a field outside its legal range is ignored as a whole
 (the register keeps its value) and sets ``IRQ_STATUS.CFG_ERROR``. This
 holds for ``FRAME_LIMIT``, ``HOT_WM`` (both fields are checked together),
 ``COLD_BLOCKS``, a window code of 3 in ``MODE``, ``Q_POLICY`` of 3, and a
-``CMD`` op of 0 or above 4.
+``CMD`` op of 0 or above 4. A ``REQUEUE`` refused because four wait for
+the tier table also sets ``CFG_ERROR`` (see Migration and the cold ring).
 
 ``CTRL.Q_POLICY`` chooses what a Q-Channel request does with open frames:
 0 denies while a frame is open, 1 closes them and then accepts, 2 accepts
@@ -828,7 +846,9 @@ and the increment is kept.
    3    EVICTION        an eviction
    4    READ_ERROR      a read burst with an SLVERR beat
    5    CRC_ERROR       a cold fetch failing a check
-   6    CFG_ERROR       an illegal register write
+   6    CFG_ERROR       an illegal register write, a ``CMD`` write
+                        refused with four commands held, or a
+                        ``REQUEUE`` refused with four waiting
    7    HOT_HIGH        used pages going from below ``HOT_HIGH`` to
                         ``HOT_HIGH`` or more, because pages were taken or
                         because a ``HOT_WM`` write lowered the mark
