@@ -404,7 +404,8 @@ COV_MERGED := $(VL_DIR)/merged.dat
 COV_TESTS = $(TOP_TESTS) $(UNIT_TESTS)
 COV_GROUPS = --unit shared $(RTL_HEAD) rtl/kz_top.sv \
              $(foreach unit,$(RTL_UNITS),--unit $(unit) $(call unit_files,$(unit)))
-COVER_BINS = python3 util/cover_bins.py $(1) --groups dv/tb/kz_tb_cov.svh --plan doc/verification.rst
+COVER_BINS = python3 util/cover_bins.py $(1) --groups dv/tb/kz_tb_cov.svh dv/tb/kz_tb_cam_probe.sv \
+             dv/tb/kz_tb_build_probe.sv --plan doc/verification.rst
 
 coverage:
 	@$(MAKE) --no-print-directory vl-runs VL_NAMES="$(COV_TESTS)"

@@ -50,13 +50,22 @@ def listed_bins(plan):
 def main():
     parser = argparse.ArgumentParser(description="List every covergroup bin as hit or missed.")
     parser.add_argument("data", help="merged coverage data file")
-    parser.add_argument("--groups", required=True, help="source whose covergroups must all be present")
+    parser.add_argument("--groups", required=True, nargs="+", action="extend",
+                        help="sources whose covergroups must all be present")
     parser.add_argument("--plan", help="plan whose Cover points section lists the missed bins")
     args = parser.parse_args()
 
     try:
         bins = read_bins(args.data)
-        required = GROUP.findall(Path(args.groups).read_text())
+        required = []
+        for source in args.groups:
+            found = GROUP.findall(Path(source).read_text())
+            if not found:
+                raise ValueError(f"{source} holds no covergroup")
+            for group in found:
+                if group in required:
+                    raise ValueError(f"covergroup {group} of {source} is named twice")
+            required += found
         listed = listed_bins(args.plan) if args.plan else set()
     except (OSError, ValueError) as error:
         print(f"cover bins: {error}")
@@ -73,7 +82,7 @@ def main():
         return 1
     others = {name for name in bins if name.split(".")[0] not in required}
     if others:
-        print(f"{len(others)} bins of covergroups outside {args.groups} are left out")
+        print(f"{len(others)} bins of covergroups outside {' '.join(args.groups)} are left out")
     bins = OrderedDict((name, count) for name, count in bins.items() if name not in others)
 
     hit = 0
