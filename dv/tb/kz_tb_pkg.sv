@@ -16,6 +16,7 @@ package kz_tb_pkg;
   localparam int unsigned SETTLE_QUIET = 2500;  // idle cycles in which a full ingest buffer drains
   localparam int unsigned Q_ANSWER_EDGES = 4;  // three cycles after QREQn changes, sampled one later
   localparam real RATE_TARGET = 0.95;
+  localparam real LZSS_RATE_TARGET = 1.9;  // 95% of two bytes a cycle
 
   localparam bit [31:0] ID_VALUE = 32'h4B5A_0100;
 
@@ -182,6 +183,25 @@ package kz_tb_pkg;
   function automatic void tb_check_equal(longint unsigned seen, longint unsigned expected,
                                          string what);
     if (seen != expected) tb_fail($sformatf("%s: seen %0d, expected %0d", what, seen, expected));
+  endfunction
+
+  bit figure_open;
+
+  // Figures go to the test's figure file as well as to the log. The file is build/test/<test>/figure
+  // unless +FIGURE names another.
+  function automatic void write_figure(string text);
+    string path;
+    int fd;
+    $display("FIGURE %s", text);
+    if (!$value$plusargs("FIGURE=%s", path)) path = {"build/test/", tb_test_name, "/figure"};
+    fd = $fopen(path, figure_open ? "a" : "w");
+    if (fd == 0) begin
+      tb_note($sformatf("figure file %s could not be opened, the figure is in the log only", path));
+      return;
+    end
+    figure_open = 1;
+    $fdisplay(fd, "%s", text);
+    $fclose(fd);
   endfunction
 
   // RECORD CONTENT
@@ -3902,14 +3922,32 @@ package kz_tb_pkg;
     endfunction
   endclass
 
-  // rate_write: RAW bytes per cycle from the first beat to the commit of the last frame
+  function automatic string mode_label(kz_model_mode_e mode);
+    case (mode)
+      MODEL_RAW: return "RAW";
+      MODEL_LZSS: return "LZSS";
+      MODEL_TS: return "TS";
+      default: return "TS+LZSS";
+    endcase
+  endfunction
+
+  // A figure at or above a floor once both are rounded to the three decimals that are printed
+  function automatic bit rate_holds(real rate, real floor);
+    return $rtoi(rate * 1000.0 + 0.5) >= $rtoi(floor * 1000.0 + 0.5);
+  endfunction
+
+  // rate_write: RAW bytes per cycle from the first beat to the commit of the last frame, against
+  // release 1.0's figures on this seed
   class kz_test_rate_write extends kz_test;
+    localparam real ONE_STREAM_FLOOR = 0.994;
+    localparam real SWITCHING_FLOOR = 0.990;
+
     function new(string name, kz_env env);
       super.new(name, env);
     endfunction
 
     task measure(string label, int unsigned streams[$], int unsigned limit,
-                 int unsigned records_each, output real rate);
+                 int unsigned records_each, real floor, output real rate);
       bit [31:0] base, committed;
       int unsigned bytes = 0;
       longint unsigned start;
@@ -3930,10 +3968,11 @@ package kz_tb_pkg;
       while (committed - base < streams.size() * (records_each * 256 / limit) &&
              tb_cycle - start < 200000);
       rate = real'(bytes) / real'(tb_cycle - start);
-      $display("RATE write %s: %0d bytes in %0d cycles, %0.3f bytes per cycle (target %0.2f), %s",
-               label, bytes, tb_cycle - start, rate, RATE_TARGET, "measured by make test");
-      tb_check(rate >= RATE_TARGET, $sformatf(
-               "write rate %s %0.3f below %0.2f", label, rate, RATE_TARGET));
+      write_figure($sformatf(
+                   "RATE write %s: %0d bytes in %0d cycles, %0.3f bytes per cycle (release 1.0 %0.3f), %s",
+                   label, bytes, tb_cycle - start, rate, floor, "measured by make test"));
+      tb_check(rate_holds(rate, floor), $sformatf("write rate %s %0.3f below release 1.0's %0.3f",
+                                                  label, rate, floor));
       env.settle();
     endtask
 
@@ -3941,8 +3980,8 @@ package kz_tb_pkg;
       real rate;
       int unsigned switching[$] = '{1, 2, 3, 4, 5, 6, 7, 8};
       enable_streams('{0, 1, 2, 3, 4, 5, 6, 7, 8});
-      measure("one stream", '{0}, 4096, 64, rate);
-      measure("streams switching every record", switching, 2048, 8, rate);
+      measure("one stream", '{0}, 4096, 64, ONE_STREAM_FLOOR, rate);
+      measure("streams switching every record", switching, 2048, 8, SWITCHING_FLOOR, rate);
       env.final_check(READ_SEQUENTIAL);
     endtask
   endclass
@@ -4010,6 +4049,7 @@ package kz_tb_pkg;
 `include "kz_tb_tests_closure.svh"
 `include "kz_tb_tests_reach.svh"
 `include "kz_tb_tests_held.svh"
+`include "kz_tb_tests_lanes.svh"
 
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
@@ -4114,6 +4154,7 @@ package kz_tb_pkg;
         kz_test closure_test = create_closure_test(name, env);
         kz_test reach_test = create_reach_test(name, env);
         kz_test held_test = create_held_test(name, env);
+        kz_test lane_test = create_lane_test(name, env);
         if (mode_test != null) return mode_test;
         if (ts_test != null) return ts_test;
         if (power_test != null) return power_test;
@@ -4123,6 +4164,7 @@ package kz_tb_pkg;
         if (closure_test != null) return closure_test;
         if (reach_test != null) return reach_test;
         if (held_test != null) return held_test;
+        if (lane_test != null) return lane_test;
         if (name.len() >= 11 && name.substr(0, 10) == "random_init") begin
           random_init = new(name, env);
           return random_init;

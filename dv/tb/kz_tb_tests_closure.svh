@@ -1,24 +1,5 @@
   // HEADER CHECK, DEMAND FETCH AND THE STOPPED STATE
 
-  bit figure_open;
-
-  // Figures go to the test's figure file as well as to the log. The file is build/test/<test>/figure
-  // unless +FIGURE names another.
-  function automatic void write_figure(string text);
-    string path;
-    int fd;
-    $display("FIGURE %s", text);
-    if (!$value$plusargs("FIGURE=%s", path)) path = {"build/test/", tb_test_name, "/figure"};
-    fd = $fopen(path, figure_open ? "a" : "w");
-    if (fd == 0) begin
-      tb_note($sformatf("figure file %s could not be opened, the figure is in the log only", path));
-      return;
-    end
-    figure_open = 1;
-    $fdisplay(fd, "%s", text);
-    $fclose(fd);
-  endfunction
-
   // cold_header_bytes: one bit of each header byte flipped on its way from the cold ring, on
   // frames of every mode. Each flip fails the fetch, and the frame reads back good without it.
   class kz_test_cold_header_bytes extends kz_cold_test;

@@ -688,9 +688,9 @@
     endtask
   endclass
 
-  // rate_ts_input: TS+LZSS input at window 512 on 8-byte records, on one stream and with a stream
-  // switch every record, for sensor records and for random ones. The requirements set no target
-  // for TS+LZSS input, so the figures are printed and the frames are checked.
+  // rate_ts_input: TS+LZSS and TS input at window 512 on 8-byte records, on one stream and with a
+  // stream switch every record, for sensor records and for random ones. The requirements set no
+  // figure for these modes, and each must not fall below release 1.0's figure on this seed.
   class kz_test_rate_ts_input extends kz_decode_test;
     function new(string name, kz_env env);
       super.new(name, env);
@@ -700,16 +700,19 @@
     // per stream that closes its last frame by the limit. Bytes are those of the full frames,
     // counted from the cycle of the first beat's handshake to the last commit of those frames, and
     // to the handshake of their last record's last beat.
-    task measure(kz_ts_kind_e kind, int unsigned stream_count, int unsigned frames_each);
+    task measure(kz_ts_kind_e kind, kz_model_mode_e mode, int unsigned stream_count,
+                 int unsigned frames_each, real floor);
       kz_axis_item items[$];
       kz_axis_item last_item;
       int unsigned per_frame = 4096 / MODEL_TS_RECORD;
       int unsigned bytes = 0, base, expected;
       longint unsigned start, commit_stop, port_stop, waited;
+      real rate;
       string label = stream_count == 1 ? "one stream" :
           $sformatf("a stream switch every record over %0d streams", stream_count);
+      string coding = mode == MODEL_TS ? "TS" : "TS+LZSS window 512";
       env.set_frame_limit(4096);
-      for (int s = 0; s < int'(stream_count); s++) void'(add_source(s + 1, MODEL_TS_LZSS, 2, kind));
+      for (int s = 0; s < int'(stream_count); s++) void'(add_source(s + 1, mode, 2, kind));
       configure_sources();
 
       for (int r = 0; r < int'(frames_each * per_frame); r++)
@@ -745,27 +748,40 @@
                "%s: %0d of %0d frames committed", label, env.frames.commits - base, expected));
       tb_check(last_item.done, $sformatf("%s: the last record of the full frames was not taken",
                                          label));
-      $display(
-          "RATE ts input TS+LZSS window 512 %s records, %s: %0d bytes, %0.3f bytes per cycle to the last commit (%0d cycles), %0.3f to the last beat (%0d cycles), longest TREADY stall %0d cycles (no target), measured by make test",
-          kind.name(), label, bytes, real'(bytes) / real'(commit_stop - start), commit_stop - start,
-          real'(bytes) / real'(port_stop - start), port_stop - start, env.source.max_stall_run);
+      rate = real'(bytes) / real'(commit_stop - start);
+      write_figure($sformatf(
+                   "RATE ts input %s %s records, %s: %0d bytes, %0.3f bytes per cycle to the last commit (%0d cycles, release 1.0 %0.3f), %0.3f to the last beat (%0d cycles), longest TREADY stall %0d cycles, measured by make test",
+                   coding, kind.name(), label, bytes, rate, commit_stop - start, floor,
+                   real'(bytes) / real'(port_stop - start), port_stop - start,
+                   env.source.max_stall_run));
+      tb_check(rate_holds(rate, floor), $sformatf("%s %s records, %s: %0.3f below release 1.0's %0.3f",
+                                                  coding, kind.name(), label, rate, floor));
       tb_note($sformatf(
               "%s: over %0d cycles, beats taken and cycles waiting on ingest to time-series encoder %0d %0d, to CAM %0d %0d, to frame builder %0d %0d",
               label, link_cycles, link_moves[0], link_waits[0], link_moves[1], link_waits[1],
               link_moves[2], link_waits[2]));
       env.settle();
       env.final_check(READ_SEQUENTIAL);
-      foreach (sources[s]) expect_frames(sources[s].stream, MODEL_TS_LZSS, name);
+      foreach (sources[s]) expect_frames(sources[s].stream, mode, name);
     endtask
 
+    // Release 1.0's figures to the last commit, TS+LZSS first as in its own runs
     virtual task body();
-      measure(TS_SENSOR, 1, 4);
+      measure(TS_SENSOR, MODEL_TS_LZSS, 1, 4, 0.997);
       next_round();
-      measure(TS_SENSOR, 8, 1);
+      measure(TS_SENSOR, MODEL_TS_LZSS, 8, 1, 0.637);
       next_round();
-      measure(TS_RANDOM, 1, 2);
+      measure(TS_RANDOM, MODEL_TS_LZSS, 1, 2, 0.910);
       next_round();
-      measure(TS_RANDOM, 8, 1);
+      measure(TS_RANDOM, MODEL_TS_LZSS, 8, 1, 0.300);
+      next_round();
+      measure(TS_SENSOR, MODEL_TS, 1, 4, 0.998);
+      next_round();
+      measure(TS_SENSOR, MODEL_TS, 8, 1, 0.996);
+      next_round();
+      measure(TS_RANDOM, MODEL_TS, 1, 2, 0.910);
+      next_round();
+      measure(TS_RANDOM, MODEL_TS, 8, 1, 0.743);
     endtask
   endclass
 

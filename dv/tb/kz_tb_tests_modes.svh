@@ -1025,7 +1025,7 @@
   // TARGETS
 
   // rate_lzss: LZSS input rate at window 512 on text-like logs, one stream and then a stream
-  // switch every record, from the first beat to the last commit (DR-2)
+  // switch every 80-byte record, from the first beat to the last commit (DR-2)
   class kz_test_rate_lzss extends kz_mode_test;
     function new(string name, kz_env env);
       super.new(name, env);
@@ -1042,14 +1042,15 @@
       return record;
     endfunction
 
-    // Frames filled exactly to FRAME_LIMIT, then one short record per stream closes the last
-    task measure(string label, int unsigned stream_list[$], int unsigned record_length,
-                 int unsigned frames_each, output real rate);
+    // Frames filled exactly to the limit, then one short record per stream closes the last. A
+    // record_length of 0 takes the generator's own lengths. The goal is printed with the figure.
+    task measure(input string label, input kz_model_mode_e mode, input int unsigned stream_list[$],
+                 input int unsigned record_length, input int unsigned limit,
+                 input int unsigned frames_each, input string goal, output real rate);
       kz_text_gen texts[$];
       int unsigned filled[$];
       int unsigned bytes = 0;
       int unsigned base;
-      int unsigned limit = 4096;
       longint unsigned start, stop;
       kz_axis_item items[$];
 
@@ -1058,7 +1059,7 @@
         kz_text_gen text = new(rng.next(), stream_list[i], rng.next());
         texts.push_back(text);
         filled.push_back(0);
-        env.set_mode(stream_list[i], 1, MODEL_LZSS, 2);
+        env.set_mode(stream_list[i], 1, mode, 2);
       end
 
       // records round robin over the streams, every frame exactly full
@@ -1068,13 +1069,11 @@
           more = 0;
           foreach (stream_list[i]) begin
             int unsigned left = limit - filled[i];
-            int unsigned length;
             kz_record record;
             if (left == 0) continue;
-            length = record_length != 0 ? record_length : 0;
-            record = length != 0 ? fit(texts[i], length) : texts[i].next();
+            record = record_length != 0 ? fit(texts[i], record_length) : texts[i].next();
             if (record.length() > left || left - record.length() < MODEL_MIN_RECORD)
-              record = fit(texts[i], left);
+              record = fit(texts[i], left <= MODEL_MAX_RECORD ? left : left - MODEL_MIN_RECORD);
             filled[i] += record.length();
             bytes += record.length();
             items.push_back(kz_axis_item::from_record(record));
@@ -1096,27 +1095,33 @@
         env.cycles(1);
       stop = env.frames.last_commit_cycle;
       rate = real'(bytes) / real'(stop - start);
-      $display("RATE lzss %s: %0d bytes in %0d cycles, %0.3f bytes per cycle (target %0.2f), %s",
-               label, bytes, stop - start, rate, RATE_TARGET, "measured by make test");
       tb_check(env.frames.commits - base >= frames_each * stream_list.size(), $sformatf(
-               "LZSS rate %s: %0d of %0d frames committed", label, env.frames.commits - base,
-               frames_each * stream_list.size()));
-      tb_check(rate >= RATE_TARGET, $sformatf("LZSS rate %s %0.3f below %0.2f", label, rate,
-                                              RATE_TARGET));
+               "%s rate %s: %0d of %0d frames committed", mode_label(mode), label,
+               env.frames.commits - base, frames_each * stream_list.size()));
+      write_figure($sformatf("RATE %s %s: %0d bytes in %0d cycles, %0.3f bytes per cycle%s, %s",
+                             mode_label(mode), label, bytes, stop - start, rate, goal,
+                             "measured by make test"));
       env.settle();
     endtask
 
     virtual task body();
       real rate;
       int unsigned switching[$] = '{1, 2, 3, 4, 5, 6, 7, 8};
-      measure("one stream", '{0}, 0, 6, rate);
+      string goal = $sformatf(" (target %0.2f)", LZSS_RATE_TARGET);
+      measure("one stream", MODEL_LZSS, '{0}, 0, 4096, 6, goal, rate);
+      tb_check(rate >= LZSS_RATE_TARGET, $sformatf("LZSS rate on one stream %0.3f below %0.2f",
+                                                   rate, LZSS_RATE_TARGET));
       env.final_check(READ_SEQUENTIAL);
       expect_frames(0, MODEL_LZSS, "rate_lzss");
 
       // a fresh block, so that the hot tier has room for the second run
       env.reset_block();
       env.wait_init_done();
-      measure("stream switch every 80-byte record", switching, 80, 1, rate);
+      measure("stream switch every 80-byte record", MODEL_LZSS, switching, 80, 4096, 1, goal,
+              rate);
+      tb_check(rate >= LZSS_RATE_TARGET, $sformatf(
+               "LZSS rate with a stream switch every 80-byte record %0.3f below %0.2f", rate,
+               LZSS_RATE_TARGET));
       env.final_check(READ_SEQUENTIAL);
       foreach (switching[i]) expect_frames(switching[i], MODEL_LZSS, "rate_lzss");
     endtask
