@@ -161,9 +161,218 @@
     endtask
   endclass
 
+  // lzss_lanes: records laid out so that each two-lane case of the CAM falls once with its
+  // deciding byte in lane 0 and once in lane 1, at every window, through the whole encode path.
+  // The frames are checked against the model as in every test, and each case is counted from the
+  // model's tokens of the frames that matched, so the test fails when the layout missed a case.
+  class kz_test_lzss_lanes extends kz_test_lzss_matches;
+    int unsigned reached[string];
+
+    function new(string name, kz_env env);
+      super.new(name, env);
+    endfunction
+
+    function void count(string what, int unsigned lane);
+      string key = $sformatf("%s, lane %0d", what, lane);
+      if (!reached.exists(key)) reached[key] = 0;
+      reached[key]++;
+    endfunction
+
+    // One frame byte sequence cut into records of at most 100 bytes
+    function void send_chunks(int unsigned stream, kz_bytes_t data);
+      int unsigned offset = 0;
+      while (offset < data.size()) begin
+        int unsigned count = data.size() - offset;
+        if (count > 100) count = 100;
+        if (data.size() - offset - count < MODEL_MIN_RECORD) count = data.size() - offset;
+        void'(send(kz_record::make(stream, slice(data, offset, count))));
+        offset += count;
+      end
+    endfunction
+
+    task send_cases(int unsigned stream, int unsigned window);
+      bit seen[int unsigned];
+      kz_bytes_t letters, prefix, data;
+      kz_bytes_t records[$];
+      kz_bytes_t dr17 = '{8'h51, 8'h41, 8'h78, 8'h41, 8'h42, 8'h43, 8'h51, 8'h41, 8'h42, 8'h43};
+      for (int shift = 0; shift < 2; shift++) begin
+        prefix.delete();
+        if (shift != 0) prefix.push_back(8'h01);
+
+        // DR-17: a 2-byte failure whose restart at p-1 is a 3-byte match at the record end
+        records.delete();
+        records.push_back({prefix, dr17});
+        frame_case(stream, records);
+
+        // distance 1 from the frame start, 34-byte stops, odd and even record lengths
+        records.delete();
+        records.push_back({prefix, run_of(8'h41, 40)});
+        records.push_back(run_of(8'h41, 35 + shift));
+        records.push_back({prefix, run_of(8'h42, 5), run_of(8'h41, 36)});
+        frame_case(stream, records);
+
+        // 2-byte failures whose restart at p-1 matches, fails, or is cut by the record end
+        seen.delete();
+        letters = unique_bytes(24, seen);
+        records.delete();
+        records.push_back({slice(letters, 0, 10), letters[1], slice(letters, 5, 4), letters[20]});
+        records.push_back({prefix, letters[0], letters[1], slice(letters, 5, 4), letters[21]});
+        records.push_back({prefix, letters[0], letters[1], letters[22], letters[23], letters[3]});
+        records.push_back({prefix, letters[2], letters[3], letters[12], letters[3], letters[4],
+                           letters[5]});
+        records.push_back({prefix, letters[2], letters[3], letters[12], letters[3], letters[4]});
+        frame_case(stream, records);
+
+        // distance W, crossing bank boundaries and the window end
+        seen.delete();
+        letters = unique_bytes(window, seen);
+        data = {prefix, letters, slice(letters, 0, 40), letters, slice(letters, 0, 9)};
+        send_chunks(stream, data);
+        env.settle();
+        env.flush_stream(stream);
+        env.settle();
+      end
+    endtask
+
+    // Record or segment start and end around a position
+    function void bounds(kz_uints_t ends, int unsigned size, int unsigned position,
+                         output int unsigned first, output int unsigned last);
+      first = 0;
+      last  = size;
+      foreach (ends[e]) begin
+        if (ends[e] > position) begin
+          last = ends[e];
+          return;
+        end
+        first = ends[e];
+      end
+    endfunction
+
+    // Cases of one frame, from its tokens over the LZSS input bytes
+    function void tally(kz_frame model, kz_bytes_t data, kz_uints_t ends, string boundary);
+      kz_lzss_token tokens[$];
+      int unsigned window = kz_frame::window_bytes(model.window);
+      lzss_tokens(model.payload, tokens);
+      foreach (tokens[t]) begin
+        kz_lzss_token token = tokens[t];
+        int unsigned first, last, stop, end_lane, start_lane;
+        if (token.distance == 0) continue;
+        stop = token.position + token.length;
+        bounds(ends, data.size(), token.position, first, last);
+        end_lane = (stop - 1 - first) % 2;
+        start_lane = (token.position - first) % 2;
+        count("match end", end_lane);
+        if (token.length == MODEL_MATCH_MAX) count("34-byte stop", end_lane);
+        if (token.distance == 1) count("distance 1 from its first byte", start_lane);
+        if (token.distance == window) count($sformatf("distance %0d", window), start_lane);
+        if (stop == last && stop < data.size() && token.length < MODEL_MATCH_MAX &&
+            data[stop] == data[stop-token.distance])
+          count({"match cut at a ", boundary, " end"}, end_lane);
+
+        // a literal before it whose 2-byte match failed on the byte after it
+        if (t > 0 && tokens[t-1].distance == 0 && token.position > first &&
+            token.position + 1 < last) begin
+          int unsigned q = token.position - 1;
+          bit pair = 0;
+          for (int j = 0; j < int'(q) && !pair; j++)
+            pair = data[j] == data[q] && data[j+1] == data[q+1] && data[j+2] != data[q+2] &&
+                q - j <= window;
+          if (pair) begin
+            count("2-byte failure then a match from p-1", (q + 2 - first) % 2);
+            if (token.length == MODEL_MATCH_MIN && stop == last)
+              count({"restart at p-1 of 3 bytes at the ", boundary, " end"}, end_lane);
+          end
+        end
+      end
+
+      // beats across a bank boundary and across the window end
+      for (int position = 0; position + 1 < int'(data.size()); position++) begin
+        int unsigned first, last;
+        bounds(ends, data.size(), position, first, last);
+        if ((position - first) % 2 != 0 || position + 1 >= last) continue;
+        if (window > 128 && position % 128 == 127 && (position + 1) % window != 0)
+          count($sformatf("beat across a bank boundary at window %0d", window), 0);
+        if (position % window == window - 1)
+          count($sformatf("beat across the window end at window %0d", window), 0);
+      end
+    endfunction
+
+    virtual task body();
+      int unsigned ts_stream = 30;
+      string missing[$];
+      string line = "";
+
+      for (int w = 0; w < 3; w++) void'(add_stream(20 + w, MODEL_LZSS, 2'(w), 0));
+      void'(add_stream(ts_stream, MODEL_TS_LZSS, 0, 0));
+      configure();
+      env.set_frame_limit(4096);
+
+      for (int w = 0; w < 3; w++) send_cases(20 + w, 128 << w);
+
+      // Records on the grid with a constant 32-bit value step code to 35 bits each, so segments
+      // of four and five bytes repeat every eight records and each match is cut at a segment end.
+      for (int k = 0; k < 64; k++)
+        void'(send(kz_record::make_ts(ts_stream, 32'h0001_0000 + 32'(k) * 1000,
+                                      32'(k) * 32'h1234_5678)));
+      env.settle();
+      env.flush_stream(ts_stream);
+      env.settle();
+
+      // text on every window and sensor records, in frames of several kilobytes
+      for (int i = 0; i < 120; i++) begin
+        for (int w = 0; w < 3; w++) void'(send(streams[w].next()));
+        void'(send(streams[3].next()));
+        while (env.source.queue.size() > 8) env.cycles(4);
+      end
+      env.final_check(READ_SEQUENTIAL);
+
+      foreach (streams[i])
+        for (int f = 0; f < env.frames.frames[streams[i].stream].size(); f++) begin
+          kz_frame_seen frame = env.frames.frames[streams[i].stream][f];
+          if (frame.model == null || !frame.good) continue;
+          if (frame.model.mode == MODEL_TS_LZSS) begin
+            kz_ts_state state = new();
+            kz_uints_t ends;
+            kz_bytes_t coded;
+            int unsigned ts_bits, value_bits;
+            state.delta = frame.model.start_delta;
+            coded = kz_ts_codec::encode(frame.model.records, state, ends, ts_bits, value_bits);
+            tally(frame.model, coded, ends, "segment");
+          end else begin
+            tally(frame.model, frame.model.data, frame.model.record_ends(), "record");
+          end
+        end
+
+      // every case in both lanes
+      begin
+        string wanted[$] = '{
+            "match end", "34-byte stop", "distance 1 from its first byte", "distance 128",
+            "distance 256", "distance 512", "match cut at a record end",
+            "match cut at a segment end", "2-byte failure then a match from p-1",
+            "restart at p-1 of 3 bytes at the record end"
+        };
+        foreach (wanted[i])
+          for (int lane = 0; lane < 2; lane++) begin
+            string key = $sformatf("%s, lane %0d", wanted[i], lane);
+            if (!reached.exists(key)) missing.push_back(key);
+          end
+        for (int w = 0; w < 3; w++) begin
+          string key = $sformatf("beat across the window end at window %0d, lane 0", 128 << w);
+          if (!reached.exists(key)) missing.push_back(key);
+          key = $sformatf("beat across a bank boundary at window %0d, lane 0", 128 << w);
+          if (w != 0 && !reached.exists(key)) missing.push_back(key);
+        end
+      end
+      foreach (reached[key]) line = {line, $sformatf("; %s %0d", key, reached[key])};
+      tb_note({"lane cases reached", line});
+      foreach (missing[i]) tb_fail($sformatf("case not reached: %s", missing[i]));
+    endtask
+  endclass
+
   function automatic kz_test create_lane_test(string name, kz_env env);
     kz_test_rate_sweep rate_sweep;
     kz_test_closes_in_traffic closes_in_traffic;
+    kz_test_lzss_lanes lzss_lanes;
     case (name)
       "rate_sweep": begin
         rate_sweep = new(name, env);
@@ -172,6 +381,10 @@
       "closes_in_traffic": begin
         closes_in_traffic = new(name, env);
         return closes_in_traffic;
+      end
+      "lzss_lanes": begin
+        lzss_lanes = new(name, env);
+        return lzss_lanes;
       end
       default: return null;
     endcase
