@@ -508,7 +508,7 @@
       bit [63:0] entry;
       bit [31:0] value;
       kz_cold_rule fault_rule, refused_rule;
-      int unsigned commits, writes, low = 0;
+      int unsigned commits, writes, low = 0, left_hot;
       longint unsigned rise;
 
       watch.start();
@@ -616,8 +616,23 @@
                first, commit_cycle(first, open_seq[0]), commit_cycle(second, open_seq[1]),
                commit_cycle(third, open_seq[2])));
       wait_state(faulted, 0, MODEL_COLD, 60000, entry);
-      foreach (open_streams[i]) wait_state(open_streams[i], open_seq[i], MODEL_COLD, 60000, entry);
       wait_state(first, hot_seq, MODEL_COLD, 60000, entry);
+
+      // The held MIGRATE_ALL runs only until the hot queue is empty, so it takes a flushed frame
+      // only when the close path committed that frame first. A frame it left HOT goes COLD by a
+      // MIGRATE_ALL written now.
+      board.wait_idle();
+      left_hot = 0;
+      foreach (open_streams[i]) begin
+        env.dir_entry(open_streams[i], open_seq[i], entry);
+        if (entry_holds(entry, open_seq[i]) && entry[2:0] == MODEL_HOT) left_hot++;
+      end
+      if (left_hot != 0) begin
+        tb_note($sformatf("%0d flushed frames committed after the held MIGRATE_ALL had ended",
+                          left_hot));
+        migrate_all();
+      end
+      foreach (open_streams[i]) wait_state(open_streams[i], open_seq[i], MODEL_COLD, 60000, entry);
       env.dir_entry(refused, 0, entry);
       tb_check(entry_holds(entry, 0) && entry[2:0] == MODEL_FAULTED, $sformatf(
                "stream %0d frame 0 left FAULTED after the refused REQUEUE (entry 0x%016h)", refused,
