@@ -1,8 +1,8 @@
   // INPUT RATE AND CLOSES AT TWO BYTES A CYCLE
 
   // rate_sweep: RAW and LZSS input at window 512 over records of 4 to 256 bytes, on one stream and
-  // with a stream switch every record. The requirements set no figure for these lengths, so the
-  // figures are printed and the frames are checked.
+  // with a stream switch every record. RAW must not fall below release 1.0's figures on this seed.
+  // The requirements set no LZSS figure at these lengths, so those figures are printed only.
   class kz_test_rate_sweep extends kz_test_rate_lzss;
     function new(string name, kz_env env);
       super.new(name, env);
@@ -10,6 +10,10 @@
 
     virtual task body();
       int unsigned lengths[6] = '{4, 8, 16, 32, 80, 256};
+      real raw_floors[2][6] = '{
+          '{0.996, 0.996, 0.996, 0.995, 0.994, 0.988},  // one stream
+          '{0.661, 0.793, 0.988, 0.987, 0.986, 0.981}  // a stream switch every record
+      };
       kz_model_mode_e modes[2] = '{MODEL_RAW, MODEL_LZSS};
       int unsigned switching[$] = '{1, 2, 3, 4, 5, 6, 7, 8};
       bit fresh = 1;
@@ -20,22 +24,23 @@
         foreach (lengths[l]) begin
           // a fresh block for every run, so that the hot tier never fills
           for (int spread = 0; spread < 2; spread++) begin
+            real floor = raw_floors[spread][l];
+            string label = spread == 0 ? $sformatf("one stream, %0d-byte records", lengths[l]) :
+                $sformatf("stream switch every %0d-byte record", lengths[l]);
+            string goal = modes[m] == MODEL_RAW ? $sformatf(" (release 1.0 %0.3f)", floor) : "";
             if (!fresh) begin
               env.reset_block();
               env.wait_init_done();
             end
             fresh = 0;
-            if (spread == 0) begin
-              measure($sformatf("one stream, %0d-byte records", lengths[l]), modes[m], '{0},
-                      lengths[l], 4096, 2, "", rate);
-              env.final_check(READ_SEQUENTIAL);
-              expect_frames(0, modes[m], name);
-            end else begin
-              measure($sformatf("stream switch every %0d-byte record", lengths[l]), modes[m],
-                      switching, lengths[l], 1024, 1, "", rate);
-              env.final_check(READ_SEQUENTIAL);
-              foreach (switching[i]) expect_frames(switching[i], modes[m], name);
-            end
+            if (spread == 0) measure(label, modes[m], '{0}, lengths[l], 4096, 2, goal, rate);
+            else measure(label, modes[m], switching, lengths[l], 1024, 1, goal, rate);
+            if (modes[m] == MODEL_RAW)
+              tb_check(rate_holds(rate, floor), $sformatf(
+                       "RAW rate %s %0.3f below release 1.0's %0.3f", label, rate, floor));
+            env.final_check(READ_SEQUENTIAL);
+            if (spread == 0) expect_frames(0, modes[m], name);
+            else foreach (switching[i]) expect_frames(switching[i], modes[m], name);
           end
         end
     endtask
