@@ -1,24 +1,5 @@
   // HEADER CHECK, DEMAND FETCH AND THE STOPPED STATE
 
-  bit figure_open;
-
-  // Figures go to the test's figure file as well as to the log. The file is build/test/<test>/figure
-  // unless +FIGURE names another.
-  function automatic void write_figure(string text);
-    string path;
-    int fd;
-    $display("FIGURE %s", text);
-    if (!$value$plusargs("FIGURE=%s", path)) path = {"build/test/", tb_test_name, "/figure"};
-    fd = $fopen(path, figure_open ? "a" : "w");
-    if (fd == 0) begin
-      tb_note($sformatf("figure file %s could not be opened, the figure is in the log only", path));
-      return;
-    end
-    figure_open = 1;
-    $fdisplay(fd, "%s", text);
-    $fclose(fd);
-  endfunction
-
   // cold_header_bytes: one bit of each header byte flipped on its way from the cold ring, on
   // frames of every mode. Each flip fails the fetch, and the frame reads back good without it.
   class kz_test_cold_header_bytes extends kz_cold_test;
@@ -527,7 +508,7 @@
       bit [63:0] entry;
       bit [31:0] value;
       kz_cold_rule fault_rule, refused_rule;
-      int unsigned commits, writes, low = 0;
+      int unsigned commits, writes, low = 0, left_hot;
       longint unsigned rise;
 
       watch.start();
@@ -634,12 +615,23 @@
                "FLUSH of stream %0d committed at cycle %0d, after a FLUSH_ALL frame (%0d, %0d)",
                first, commit_cycle(first, open_seq[0]), commit_cycle(second, open_seq[1]),
                commit_cycle(third, open_seq[2])));
+      wait_state(faulted, 0, MODEL_COLD, 60000, entry);
       wait_state(first, hot_seq, MODEL_COLD, 60000, entry);
 
-      // MIGRATE_ALL again once the flushed frames have committed. The held one ends when the hot
-      // queue empties, which can come before those commits and before the requeue lands.
-      migrate_all();
-      wait_state(faulted, 0, MODEL_COLD, 60000, entry);
+      // The held MIGRATE_ALL runs only until the hot queue is empty, so it takes a flushed frame
+      // only when the close path committed that frame first. A frame it left HOT goes COLD by a
+      // MIGRATE_ALL written now.
+      board.wait_idle();
+      left_hot = 0;
+      foreach (open_streams[i]) begin
+        env.dir_entry(open_streams[i], open_seq[i], entry);
+        if (entry_holds(entry, open_seq[i]) && entry[2:0] == MODEL_HOT) left_hot++;
+      end
+      if (left_hot != 0) begin
+        tb_note($sformatf("%0d flushed frames committed after the held MIGRATE_ALL had ended",
+                          left_hot));
+        migrate_all();
+      end
       foreach (open_streams[i]) wait_state(open_streams[i], open_seq[i], MODEL_COLD, 60000, entry);
       env.dir_entry(refused, 0, entry);
       tb_check(entry_holds(entry, 0) && entry[2:0] == MODEL_FAULTED, $sformatf(
