@@ -98,7 +98,9 @@ the unit's ports at random against a small model of the unit.
    =============  ==============================================================  ========
    regs           register map, legal ranges, counters, interrupts, Q_STOPPED     exists
    ingest         chunked buffer, overflow policies, record checks, reservations  exists
-   frame_build    packed words, page chains, header words, CRC, commit            exists
+                  and two-byte beats, lane rules, dispatch rate
+   frame_build    two-lane beats, group flags at every place, packed words,       exists
+                  page chains, header words, CRC, commit, beat rates
    hot            page banks, link table, free list, reservation counters         exists
    tier           every port of the table at random, init sweep, hot queue        exists
    read_port      read port and decompressor over a behavioral hot tier, pins,    exists
@@ -108,12 +110,110 @@ the unit's ports at random against a small model of the unit.
    common         FIFO, RAM wrappers, reset synchronizer and clock gate           exists
    ram_macro      RAM wrappers with the PDK's SRAM macro models behind them       exists
    tier_cases     the tiering model's commit-against-lookup and resume cases      exists
-   ts_enc         timestamp and value codes, context across frames and at wrap    exists
-   cam            match choice against a brute-force search, window sets, swap    exists
+   ts_enc         timestamp and value codes, context across frames and at wrap,   exists
+                  two-byte beats in and out, input rate
+   cam            two-lane beats, match choice against a brute-force search,      exists
+                  window sets, output queue, pass-through, input rate
    migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   exists
    power          Q-Channel policies, deny causes, time-outs, reset in handshake  exists
    cold_fetch     staging buffers, tags, CRC and header checks, prefetch          exists
    =============  ==============================================================  ========
+
+Every unit testbench prints a line that starts with ``PASS`` and its
+unit's name after its final checks, and top-level tests print ``TEST <name>
+PASSED``. A run passes in either simulator only with its own line, exit
+status 0 and no failure report. Copies of ``raw_random`` and of the
+cold_fetch bench that call ``$finish`` early passed before this rule and
+fail with it.
+
+The cam bench runs two CAMs side by side, the full-size CAM (four banks of
+128 bytes, 64 streams) and the CAM of the choice proof (four banks of 4
+bytes, one stream, windows of 4, 8 and 16 bytes). It drives each as the
+ingest unit and the time-series encoder do. A record or segment of n bytes
+goes in as ceil(n / 2) beats with the byte at offset i in lane i mod 2,
+streams change only between records, and the announce is right, off or
+wrong. The expected tokens come from the bench's own search, which tries
+every distance of the window at each position and takes the longest match
+of 3 to 34 bytes, the nearest on a tie, cut at the record or segment end.
+The proof-size CAM is also watched by the choice checker of the CAM proof.
+Every beat that leaves the CAM is checked:
+
+- a token beat holds one or two tokens of one frame in payload order, with
+  ``lane_valid`` 2'b01 or 2'b11 and the frame's stream,
+- each token is the reference's literal byte or match distance and length,
+  with ``rec_first`` on the token that starts a record or segment and
+  ``rec_last`` on the one that ends it, and the tokens decoded again must
+  rebuild the frame,
+- OPEN and CLOSE beats leave in input order with their info unchanged and
+  no lane filled,
+- RAW and TS beats leave byte for byte in the beats they came in,
+- a beat held by ``beat_ready_i`` low keeps its kind, stream, info,
+  ``lane_valid`` and filled lanes until it is taken,
+- ``power_idle_o`` rises within 100 cycles of the last beat and is never
+  high with a beat on the output.
+
+Each directed case draws its records until the bench's own coding of them
+holds the feature that the case is named for, and it fails when its
+stimulus did not reach that feature. Features are counted from the
+reference coding and the input beats, never from the design. Every case
+runs on both CAMs twice, once with a beat offered in every cycle and
+``beat_ready_i`` high, and once with 25% gaps, 25% stalls and a wrong
+announce. In the table, the largest window is 512 bytes on the full-size
+CAM and 16 on the other, and the smallest is 128 and 4.
+
+.. table:: CAM bench directed cases
+
+   ==============================  ============  ===========================================
+   case                            windows       the stimulus must reach
+   ==============================  ============  ===========================================
+   distance W in each lane         all three     a match at distance W starting in each lane
+   window wrap and bank            all three     at every bank boundary and at the wrap, a
+   straddles                                     beat, a match and a match source across it
+   one-byte last beats             largest       records and TS+LZSS segments whose one-byte
+                                                 last beat is a literal or ends a match
+   distance 1 in each lane         smallest,     a match at distance 1 from each lane, and
+                                   largest       one in the first three bytes of a frame
+   2-byte failure and restart      largest       a 2-byte token that dies with its second
+   at p-1                                        byte in each lane, a restart at p-1 that
+                                                 matches from each lane, and four literals
+                                                 in one cycle
+   DR-17 record                    largest       Q A x A B C Q A B C, whose reference coding
+                                                 must be literal Q at 6 and a match of
+                                                 distance 4 and length 3 at 7, and the same
+                                                 shape later in a frame ending in each lane
+   length-34 stops                 smallest,     a 34-byte match ending in each lane
+                                   largest
+   record and segment ends         largest       matches cut at a record end and at a
+                                                 segment end in each lane, and literals
+                                                 ending records and segments in each lane
+   frame start                     largest       a stream's next frame repeating its last
+                                                 record, on two streams
+   RAW and TS beats passed         largest       one-byte RAW and TS beats followed by the
+   unchanged                                     next record, between LZSS records
+   stream switch every record      largest       four streams in turn, each record a copy of
+   with copies at W                              its own frame at W, with the announce
+                                                 right, off and wrong
+   full output queue               all           ``beat_ready_i`` low three times for 3,000
+                                                 cycles and in random stretches of up to 200
+                                                 cycles, with the input refused meanwhile
+   ==============================  ============  ===========================================
+
+The random phases of release 1.0 run on two-lane beats: mixed traffic of
+every mode and window, back-to-back records of one stream, a stream switch
+at every record with the announce off and on, 4,096-byte frames, 128-byte
+windows only (where ``bank_enable`` must never show banks 1 to 3), and a
+reset in mixed traffic. The rate runs send 600 text-like records of 80
+bytes into LZSS frames at the 512-byte window, on one stream and with a
+stream switch at every record among 16 streams, with a beat offered in
+every cycle and ``beat_ready_i`` high. A run below 1.9 B/cycle fails. On
+seed 1 the bench measures 1.997 B/cycle on one stream and 1.996 switching,
+and 0.208 of the comparator banks enabled with 128-byte windows only.
+
+The ingest, ts_enc and frame_build benches drive and check two-lane beats
+too, and each measures its own rate with no backpressure, which the
+microarchitecture gives per unit. The ingest bench fails when records of
+80 bytes or more fall below 1.9 B/cycle, and the frame_build bench below
+0.95 beats a cycle on long runs of one stream.
 
 The model bench checks every malformed frame and payload for the error that
 the model must report, by the rule of the Frame format and Host reads
@@ -157,7 +257,15 @@ raises it.
 
 The cold_fetch bench first checks the model's CRC-16 against the published
 check value 0x29B1 of the string "123456789", as the frame_build bench does,
-because it seals every header with that function.
+because it seals every header with that function. It holds every fetch that
+no open request waits for to one burst in flight, and every fetch to four.
+Under Verilator this check once failed for a demand fetch. The cause was a
+race in the bench, whose reset step cleared the open request in the same
+time step in which the memory model took an AR of that request's fetch.
+The request is now cleared once the reset is seen. The memory model can
+also end the first burst of a named frame's fetch after 20 or 40 beats.
+That fetch must be answered with an error, and the next fetch of another
+frame and the frame's own refetch must pass.
 
 The faults below are deliberate test bugs, each applied to a copy of the
 repository and run in the simulator with the bench before and after its
@@ -184,6 +292,22 @@ change.
                                                                of the CRC table package. Passed before, because
                                                                the two agreed. Fails now on the check value
                                                                (0x31C3)
+   CAM bench reference taking the farthest distance on a tie   fails at the first tie
+   CAM bench reference searching one distance past the window  fails at the first match at distance W + 1
+   CAM bench expecting ``rec_first`` on no token               fails on the first token of the first record
+   CAM bench reference without the cut at the record end       passes, and is equivalent, because the reference
+                                                               codes each record when it is sent, before the next
+                                                               record's bytes exist
+   cold fetch engine with a prefetch limit of two bursts       fails on the bench's prefetch-limit check and on
+                                                               the checker
+   cold fetch engine with five bursts outstanding              fails on the bench's four-burst check and on the
+                                                               checker
+   release 1.0 cold fetch (burst ends counted modulo 32)       20-beat burst: no answer within 20,000 cycles.
+   with the burst-length step                                  40-beat burst: five bursts outstanding
+   release 1.0 migration with the refused-REQUEUE steps        migrate bench: a FAULTED frame left FAULTED with no
+                                                               CFG_ERROR. ``q_requeue_refused``: CFG_ERROR 0 with
+                                                               2 refused
+   register bench without an edge between stop periods         204 periods driven, 193 rises (194 in Verilator)
    ==========================================================  ===================================================
 
 Running the tests
@@ -324,7 +448,8 @@ Tests
    reset_traffic           reset in mid-traffic, accesses right after it         no transfer in reset or sweep, ``INIT_DONE``
    random_init             raw_random from a random state of every flop          same as raw_random
    q_deny                  Q-Channel requests with and without traffic           answers by the rules, ``Q_STOPPED``, ``Q_DENY``
-   rate_write              RAW records at full rate                              write rate against 0.95 bytes per cycle
+   rate_write              RAW records at full rate, one stream and a stream     write rate against release 1.0's figures
+                           switch every record                                   (Targets)
    rate_read               sequential 1 KiB bursts over hot RAW frames           read rate against 0.95 bytes per cycle
    modes_random            16 streams in every mode and window, interleaved,     every frame bit for bit, CRC by zlib, bytes,
                            record errors, reads, a reset in traffic              counters, each mode and window seen
@@ -342,8 +467,8 @@ Tests
                            records arrive                                        that mode, ``STREAM_STATUS``
    mode_size               TS and TS+LZSS records of the wrong size, open and    ``DROP_MODE``, no open by a drop, frames
                            closed frames                                         around the drops bit for bit
-   rate_lzss               text-like logs at window 512, one stream, then a      LZSS input rate (Targets)
-                           stream switch every 80-byte record
+   rate_lzss               text-like logs at window 512, one stream, then a      LZSS input rate against 1.9 bytes per
+                           stream switch every 80-byte record                    cycle (Targets)
    rate_decode             sequential 1 KiB bursts over hot LZSS, TS and         decode rate per mode (Targets), bytes
                            TS+LZSS frames
    ts_bits                 fixed-period streams with exactly 5% of the samples   bits per timestamp parsed from the payloads
@@ -358,6 +483,21 @@ Tests
                            frames that each reserve a page more than they use,   records waiting to at most one closed frame
                            then records that each need one page more, while      waiting behind 8 bursts, no page lost, every
                            write responses are held back                         frame read back after the responses
+   rate_sweep              RAW and LZSS records of 4, 8, 16, 32, 80 and 256      frames bit for bit, RAW rate against
+                           bytes at window 512, one stream and a stream switch   release 1.0's figures, LZSS rate printed
+                           every record                                          with no target
+   closes_in_traffic       RAW and LZSS records back to back on two streams at   limit closes and age closes committed while
+                           ``FRAME_LIMIT`` 1024, and one record every few        the port still takes the traffic, each
+                           timeouts on an LZSS and a TS+LZSS stream, with        quiet record alone in its frame, committed
+                           ``TIMEOUT`` 1200                                      no earlier than ``TIMEOUT`` after its
+                                                                                 first beat, frames bit for bit
+   lzss_lanes              LZSS at each window and TS+LZSS records laid out so   frames bit for bit, each case reached in
+                           that each two-lane case of the CAM falls in lane 0    both lanes, counted from the model's tokens
+                           and in lane 1
+   q_requeue_refused       eight REQUEUEs of FAULTED frames back to back in      CFG_ERROR set exactly when a REQUEUE left
+                           Q_RUN while the watermark keeps migration busy, and   its frame FAULTED, requeued frames COLD,
+                           four held REQUEUEs and a fifth in the first cycle     refusals of both kinds reached, counts and
+                           with ``qacceptn_o`` high under each ``Q_POLICY``      interrupts after each round
    read_interleave         bursts alternating between two frames of LZSS,        bytes against the committed frames, rate
                            TS+LZSS and RAW; ``read_interleave_2`` on a second    printed with no target
                            seed
@@ -423,8 +563,8 @@ Each byte and response is checked against the model.
    ts_read_interleave      bursts of several streams' frames interleaved, with   bytes, responses
                            R backpressure
    ts_read_cold            time-series frames read back from the cold tier       bytes, responses
-   rate_ts_input           TS+LZSS records on one stream and with a switch       frames bit for bit, input rate printed with
-                           every record, sensor-like and random                  no target
+   rate_ts_input           TS+LZSS and TS records on one stream and with a       frames bit for bit, input rate against
+                           switch every record, sensor-like and random           release 1.0's figures (Targets)
    ======================  ====================================================  ==============================================
 
 ``idle_activity`` has a testbench of its own, which drives the ports of a
@@ -623,8 +763,8 @@ counting edges from the one that drives ``qreqn_i`` high, and
 ``Q_STOPPED`` 1 at -1 and 0 from 0 on.
 
 We expect the fifth write to be refused with ``CFG_ERROR`` at offset -1,
-and from offset 0 on to act after the four held commands with no
-``CFG_ERROR``. FAULTED frames are made by failing the first write burst of
+and from offset 0 on to act after the four held commands, with
+``CFG_ERROR`` only if it finds four requeues waiting for the table. FAULTED frames are made by failing the first write burst of
 each frame at ``RETRY_LIMIT`` 0, and the watermarks are set to 189 and 190,
 so only a command starts migration. A requeued frame must therefore stay
 HOT until a ``MIGRATE_ALL``, and its entry may change only in its state
@@ -635,9 +775,10 @@ the migration unit's table client busy while the requeues arrive.
 
 The specification does not bound how long a requeue waits for the table,
 so a fifth REQUEUE that follows four requeues within eight cycles may be
-dropped because four wait, and nothing at the ports shows the drop.
-``q_held_requeue`` accepts that outcome only behind four requeues, counts
-it and prints the count. Where at most three requeues precede it, the
+refused because four wait, and the refusal sets ``CFG_ERROR``.
+``q_held_requeue`` accepts a refusal only behind four requeues and only
+with ``CFG_ERROR``, requires ``CFG_ERROR`` clear when the fifth REQUEUE
+acted, and counts the refusals and prints the count. Where at most three requeues precede it, the
 fifth REQUEUE must act. Each round ends by flushing, requeuing what is
 still FAULTED and migrating everything, and then checks
 ``FRAMES_MIGRATED``, ``MIG_FAULTS``, ``Q_ACCEPTS``, the interrupt bits and
@@ -651,7 +792,8 @@ its first error.
    test                    drives                                              checks                                          status
    ======================  ==================================================  ==============================================  ========
    q_held_requeue          four REQUEUEs of FAULTED frames held, then a fifth  ``Q_STOPPED`` at each offset, ``CFG_ERROR``     exists
-                           REQUEUE or a ``MIGRATE_ALL`` at offsets -1 to 3,    only at -1, the four frames HOT with their
+                           REQUEUE or a ``MIGRATE_ALL`` at offsets -1 to 3,    at -1 and for a fifth REQUEUE refused behind
+                                                                               four, the four frames HOT with their
                            under each ``Q_POLICY``, with frames open under 1   entries unchanged, the fifth REQUEUE FAULTED
                            and 2, and the same with the watermark set while    at -1 and later HOT unless four requeues wait,
                            stopped, behind four and behind three REQUEUEs      no migration without a trigger, every frame
@@ -764,19 +906,47 @@ them print each figure with its make target and fail when it is missed.
    ==========================  ===============  ======================================================================
    target                      figure           measurement
    ==========================  ===============  ======================================================================
-   LZSS input at window 512    >= 0.95 B/cycle  record bytes from the first beat to the last commit, text-like logs,
-                                                free pages throughout
+   LZSS input at window 512    >= 1.9 B/cycle   record bytes from the first beat to the last commit, text-like logs,
+                                                free pages throughout, one stream and a stream switch every 80-byte
+                                                record
+   RAW, TS and TS+LZSS input   release 1.0      the same count, one stream and a stream switch every record, each
+                                                figure at or above release 1.0's figure on the same seed
    decode                      >= 0.95 B/cycle  bytes from the first AR handshake to the last ``RLAST``, sequential
                                                 bursts of one frame after another
    bits per timestamp          <= 1.5           timestamp code bits per record in the hardware's payload, periods 1 to
                                                 10^6 ticks, 128 to 512 records per frame, 5% of samples off by 1 to
                                                 60 ticks either way
    idle flop activity          <= 2%            flop bits enabled per cycle, ingest idle and no migration due
-   128-byte window             <= 1/4           CAM comparators enabled per cycle at window code 0
+   128-byte window             <= 1/4           CAM comparators of both lanes enabled per cycle at window code 0
    ==========================  ===============  ======================================================================
 
 The text-like logs of ``rate_lzss`` are generated by the testbench from a
 fixed vocabulary of event words, numbers and timestamps on a fixed seed.
+
+The floors of release 1.0 were measured by the same tests, on the same
+seeds, on release 1.0's design. A figure passes when it is at or above its
+floor once both are rounded to the three printed decimals.
+
+.. table:: Release 1.0 figures held as floors
+
+   ==============================================================  =====================  ==================
+   input                                                           release 1.0 (B/cycle)  test
+   ==============================================================  =====================  ==================
+   RAW, 256-byte records, one stream / a switch every record       0.994 / 0.990          ``rate_write``
+   RAW, 4, 8, 16, 32, 80 and 256-byte records, one stream          0.996, 0.996, 0.996,   ``rate_sweep``
+                                                                   0.995, 0.994, 0.988
+   the same with a stream switch every record                      0.661, 0.793, 0.988,   ``rate_sweep``
+                                                                   0.987, 0.986, 0.981
+   TS+LZSS, sensor-like records, one stream / a switch every       0.997 / 0.637          ``rate_ts_input``
+   record over 8 streams
+   TS+LZSS, random records, the same                               0.910 / 0.300          ``rate_ts_input``
+   TS, sensor-like records, the same                               0.998 / 0.996          ``rate_ts_input``
+   TS, random records, the same                                    0.910 / 0.743          ``rate_ts_input``
+   ==============================================================  =====================  ==================
+
+The LZSS rate at short records with a stream switch at every record has no
+target. The CAM loads the next stream's window there (about 22 cycles a
+switch at the 512-byte window), so ``rate_sweep`` prints it only.
 
 A flop bit counts as enabled in a cycle when its clock rises and its
 register enable is asserted. No probe sits in the design. The synthesis
@@ -813,7 +983,8 @@ unread and duplicate bits less thoroughly than synthesis and may merge
 another choice of equal bits, so the counts differ a little, while a unit or
 an array left out falls below the lower bound. A failed synthesis, netlist
 build or simulation fails the test. Comparators are counted from the CAM's
-bank enables.
+bank enables. A bank's enable gates both lanes' comparators of that bank,
+so the fraction counts both lanes.
 
 Cover points
 ------------
@@ -828,6 +999,35 @@ response, fetch, eviction and end of a frame's migration, the Q-Channel
 driver at each edge, the record source at each beat taken and at the end of
 each stall, and the test at its end. They use plain coverpoints and crosses,
 because Verilator ignores ``binsof`` and returns 0 from ``get_coverage()``.
+
+The CAM and the frame builder carry covergroups of their own for the two
+lanes, in the probes that the testbench binds into them
+(``dv/tb/kz_tb_cam_probe.sv`` and ``dv/tb/kz_tb_build_probe.sv``). They
+sample the units' ports and registers, because the lane of a match end,
+the tokens of a bundle and the group place of a beat are not visible at the
+block's ports. The bin check reads the covergroups of ``kz_tb_cov.svh`` and
+of both probes. A missing file, a file with no covergroup or a covergroup
+name used twice fails the check, as does a covergroup with no data.
+
+.. table:: Lane covergroups
+
+   =======================  ===================================  ==============================================
+   covergroup               sampled                              bins
+   =======================  ===================================  ==============================================
+   match_end_lane_cg        each match of a CAM bundle           lane of its last byte
+   bundle_tokens_cg         each bundle the CAM decides          0, 1, 2, 3 and 4 tokens
+   literal_before_match_cg  each bundle with a match             a literal ahead of the match in the bundle
+   short_beat_cg            each DATA beat into the CAM          one and two bytes, crossed with the mode
+   record_end_lane_cg       each record or segment end into      lane of the end, crossed with the mode
+                            the CAM
+   queue_full_cg            each cycle the CAM's output queue    the queue full
+                            is full
+   build_lane_cg            each two-token LZSS beat of the      group place of lane 0 (inside a group, a group
+                            frame builder                        ending at lane 1, a group boundary between the
+                                                                 lanes) crossed with the lanes holding a match
+   build_single_cg          each one-token LZSS beat of the      group place 0 to 7, literal or match
+                            frame builder
+   =======================  ===================================  ==============================================
 Bins are therefore read one by one from the coverage data, not as a
 percentage.
 
@@ -1061,12 +1261,12 @@ The run excluded 14 lines and 13 branches. The figures are from the
 ``make coverage`` stage of the last clean-clone CI run of this release, in
 which all 123 Verilator runs passed.
 
-One arm of the nested conditional that forms ``load_space_ok`` in
-``kz_ingest_class`` is excluded: it is taken only when the frame's count
+One arm of the nested conditional that forms ``source_space_ok`` in
+``kz_ingest_eval`` is excluded: it is taken only when the frame's count
 has a zero low byte and adding the record's low byte still carries, which
 cannot happen. One branch stays
 open on purpose. The arm of the record length check in
-``kz_ingest_class`` that handles the TS modes returns from its function, and
+``kz_ingest_eval`` that handles the TS modes returns from its function, and
 Verilator 5.052 does not count an ``if`` arm that ends in a ``return`` (a
 small case counted 0 for an arm taken 8 times). ``mode_size`` can only pass
 when that arm runs, so the hole is a counting fault. It is left in the
@@ -1080,11 +1280,16 @@ there, except the tests named in ``dv/known_issues.list``. ``idle_activity`` is 
 netlist and has no RTL lines to count. Two differences from the simulator
 shape the testbench:
 
-- Of two non-blocking writes to one variable in a time step with an event
-  control between them, Verilator 5.052 keeps the first. A valid that one
-  beat lowers and the next raises again in the same step therefore stays
-  low, so a driver sets each signal once per time step. The migration unit
-  test was changed this way.
+- Of two non-blocking writes to one variable in one time step by one
+  process, Verilator 5.052 applies them in source order, so a write that
+  runs after a later-placed one is lost. A typical case is a valid lowered
+  after an edge and raised again by the next loop pass or task call. We
+  listed, by script, every variable written by nonblocking assignments at
+  two or more places of code that can wait, in every unit and top-level
+  testbench, and read each place. The migrate bench now sends commands from
+  one process, and the register bench keeps an exit and the next stop an
+  edge apart and checks that every stop period shows. The search is by
+  pattern, so a write through another name would not be listed.
 - Verilator has two states only. The RAM scoreboards of the ``common`` and
   ``ram_macro`` unit tests expect the X of a word never written, and of the
   read data after a write, to match an X of their own. The unit tests are
