@@ -10,7 +10,8 @@ it.
 
 A code review of the landed RTL and testbench found cases C-1 to C-6 of
 the second table, the first runs of the clock gate check found C-7 and
-C-8, and the held-command tests found C-9. They were fixed in the
+C-8, and the held-command tests found C-9. A later review of release 1.0 found
+C-10 to C-12. They were fixed in the
 specification and the RTL, each with a test or run that fails on the
 design as it stood.
 
@@ -119,4 +120,38 @@ design as it stood.
                     refused with CFG_ERROR and never acted, because  specification says so. The regs unit             unit test
                     the command leaving in that cycle still counted  testbench's command model had the same rule as
                     as held.                                         the design and now follows the specification.
+   C-10   minor     A run passed on exit 0 with no failure report,   Every run in both simulators needs its own       planted early-finish copies of
+                    so a test that ended early through ``$finish``  closing pass line after the final checks.        ``raw_random`` and the
+                    passed without its final checks.                                                                  cold_fetch bench
+   C-11   minor     The cold fetch counted beats modulo 32 over      Burst ends come from RLAST. A burst of the       ``cold_fetch`` unit test (bursts
+                    every burst, so one burst with RLAST early or    wrong length fails its own fetch.                of 20 and 40 beats)
+                    late shifted every later fetch until reset.
+   C-12   minor     A REQUEUE given while four wait for the table    A refused REQUEUE sets ``CFG_ERROR``, in Q_RUN   ``q_requeue_refused``,
+                    was dropped and nothing told software.           and after an exit.                               ``q_held_requeue``, ``migrate``
+                                                                                                                      unit test
+   =====  ========  ===============================================  ===============================================  ================================
+
+Release 1.1 adds a second match lane. One reviewer who had no part in its
+plan read the requirements, the plan and the release 1.0 specification and
+microarchitecture, and worked cases of ordinary operation, limits and
+budgets through it.
+
+.. table:: Findings in the plan of the second match lane
+
+   =====  ========  ===============================================  ===============================================  ================================
+   id     severity  failing case                                     fix                                              covered by
+   =====  ========  ===============================================  ===============================================  ================================
+   DR-17  serious   Record ``Q A x A B C Q A B C`` in beats (0,1)    Distance select over V, V0c, X1 and X3 with the  ``cam`` unit test (DR-17 case
+                    to (8,9): at p = 8 the pending token fails in    lane's pointer, and a bundle of tokens in        in each lane), ``lzss_lanes``,
+                    lane 0, and the restart at 7 reaches three       position order, each literal or match.           CAM choice proof (bounded task
+                    bytes at the record end in lane 1. The plan                                                       and cover)
+                    took the distance from V, V0c or X1 only, all
+                    empty here, and put the match before literal 6.
+   DR-18  serious   The CAM loop of release 1.0 kept +1.339 ns,      A compare stage ahead of the decision, E0 and    ``make synth-unit-cam``
+                    and the second lane added a distance-1 patch,    E1 registered, parallel candidate vectors, and   (+4.84 ns at the decision
+                    a second AND and a second decision in series,    the distance choice registered before its        loop)
+                    about +0.3 to 0.5 ns left.                       select.
+   DR-19  moderate  Frames equal to release 1.0's output fail       Each committed frame equals the model's coding   frame monitor in every top-level
+                    under an age timeout, pressure or a Q-Channel    of exactly the records it holds.                 test, ``closes_in_traffic``,
+                    flush, because records arrive twice as fast.                                                      ``q_apb_stopped``
    =====  ========  ===============================================  ===============================================  ================================
