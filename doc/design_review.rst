@@ -11,9 +11,8 @@ it.
 A code review of the landed RTL and testbench found cases C-1 to C-6 of
 the second table, the first runs of the clock gate check found C-7 and
 C-8, and the held-command tests found C-9. A later review of release 1.0 found
-C-10 to C-12. They were fixed in the
-specification and the RTL, each with a test or run that fails on the
-design as it stood.
+C-10 to C-12. They were fixed in the specification, the RTL and the
+testbench, each with a test or run that fails on the design as it stood.
 
 .. table:: Findings
 
@@ -121,8 +120,8 @@ design as it stood.
                     the command leaving in that cycle still counted  testbench's command model had the same rule as
                     as held.                                         the design and now follows the specification.
    C-10   minor     A run passed on exit 0 with no failure report,   Every run in both simulators needs its own       planted early-finish copies of
-                    so a test that ended early through ``$finish``  closing pass line after the final checks.        ``raw_random`` and the
-                    passed without its final checks.                                                                  cold_fetch bench
+                    so a test that called ``$finish`` early passed   closing pass line after the final checks.        ``raw_random`` and the
+                    without its final checks.                                                                         cold_fetch bench
    C-11   minor     The cold fetch counted beats modulo 32 over      Burst ends come from RLAST. A burst of the       ``cold_fetch`` unit test (bursts
                     every burst, so one burst with RLAST early or    wrong length fails its own fetch.                of 20 and 40 beats)
                     late shifted every later fetch until reset.
