@@ -150,7 +150,7 @@ budgets through it.
                     and the second lane added a distance-1 patch,    E1 registered, parallel candidate vectors, and   (+4.84 ns at the decision
                     a second AND and a second decision in series,    the distance choice registered before its        loop)
                     about +0.3 to 0.5 ns left.                       select.
-   DR-19  moderate  Frames equal to release 1.0's output fail       Each committed frame equals the model's coding   frame monitor in every top-level
+   DR-19  moderate  Frames equal to release 1.0's output fail        Each committed frame equals the model's coding   frame monitor in every top-level
                     under an age timeout, pressure or a Q-Channel    of exactly the records it holds.                 test, ``closes_in_traffic``,
                     flush, because records arrive twice as fast.                                                      ``q_apb_stopped``
    =====  ========  ===============================================  ===============================================  ================================
