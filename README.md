@@ -9,12 +9,17 @@ frames in a 64 KiB on-chip hot tier, moves older frames to a cold tier over
 an AXI4 master, and returns any frame's bytes, hot or cold, to the host
 over an AXI4 read slave.
 
-This is release 1.0. Every feature of the specification is built, the
-design is laid out at 80 MHz with slack at both corners, and the routed
-netlist is proved equal to the RTL. The layout is not ready for tape-out:
-it fails the PDK's density rules, and no DRC or LVS run has finished on the
-whole chip. These, the other missed targets and the checks that did not
-finish are listed under Known issues.
+This is release 1.0 with the second match lane of release 1.1 built: the
+encode path codes two bytes a cycle in every mode. Every feature of the
+specification is built and every unit and top-level test passes on the
+two-lane design. Release 1.0 was laid out at 80 MHz with slack at both
+corners and its routed netlist was proved equal to the RTL. The two-lane
+design has not yet been synthesized whole, laid out, proved equal or run
+at gate level, so the rows of those steps below are of release 1.0, and
+release 1.1 is not declared. Release 1.0's layout was not ready for
+tape-out: it fails the PDK's density rules, and no DRC or LVS run finished
+on the whole chip. These, the other missed targets and the checks that did
+not finish are listed under Known issues.
 
 ```
  AXIS records ─► kz_ingest ─► kz_ts_enc ─► kz_cam ─► kz_frame_build ─► kz_hot ◄─► kz_migrate ─► AXI4 master
@@ -35,11 +40,14 @@ uses the register header in sw/.
   a 2 KiB buffer of 64 chunks, backpressure or drop-oldest overflow, and
   per-stream frames closed by the limit, the age timeout, APB flush, a
   Q-Channel flush and pressure.
-- Every coding mode and window, switched per stream at a frame boundary:
-  the time-series encoder with per-stream contexts in SRAM, the CAM match
-  finder (four 128-byte banks, running match vector, two-stage priority
-  encoder, two window sets loaded from per-stream history in SRAM, banks
-  outside the window gated), the LZSS token packer, CRC-32 of every payload
+- Every coding mode and window, switched per stream at a frame boundary,
+  at two bytes a cycle: dispatch of a record every two cycles, the
+  time-series encoder with per-stream contexts in SRAM, the CAM match
+  finder (two match lanes over four 128-byte banks with a compare stage
+  ahead of the decision, a two-stage priority encoder, an output queue of
+  decided tokens, two window sets loaded from per-stream history in SRAM,
+  banks outside the window gated in both lanes), the frame builder taking
+  two tokens or two bytes a cycle, the LZSS token packer, CRC-32 of every payload
   through generated XOR-tree networks and the 24-byte header with its
   16-bit header check.
 - Hot-tier page reservation per record, the tier table with its init sweep,
@@ -63,37 +71,47 @@ uses the register header in sw/.
   running: age timers hold, W beats count as port activity, and CMD writes
   are held and run after the exit. Every unit except the power controller
   runs on a gated clock that wakes on its own inputs, and the outputs of
-  every top-level test are the same with the gates held open.
+  the top-level tests are the same with the gates held open (`make
+  gate-check`, see Measured results for which tests ran on which design).
 
 ## Measured results
 
-Each figure was measured on release 1.0 by the make target named beside it.
-Where a row says so, the run was made on an earlier state of this release.
-The register unit's store of held commands was fixed after the first
-layout of this release. The synthesis, layout, equivalence and gate-level
-rows are of the fixed design, and the rows of the PDK's DRC, LVS and
-density checks of the whole chip are of the first layout.
+The rate, activity and test rows were measured on the two-lane design by
+the make target named beside each. The synthesis, layout, equivalence,
+gate-level, clock-gate, seed and PDK rows were measured on release 1.0 and
+have not been repeated on the two-lane design. Of those, the synthesis,
+layout, equivalence and gate-level rows are of release 1.0 with the
+register unit's fix of held commands, and the rows of the PDK's DRC, LVS
+and density checks of the whole chip are of release 1.0's first layout.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| RAW write rate, one stream / stream switch every record | 0.994 / 0.990 B/cycle | 0.95 | `make test` (rate_write) |
-| LZSS input at the 512-byte window, text-like logs, one stream | 0.998 B/cycle | 0.95 | `make test` (rate_lzss) |
-| the same with a stream switch every 80-byte record | 0.995 B/cycle | 0.95 | `make test` (rate_lzss) |
+| LZSS input at the 512-byte window, text-like logs, one stream | 1.977 B/cycle | 1.9 | `make test` (rate_lzss) |
+| the same with a stream switch every 80-byte record | 1.972 B/cycle | 1.9 | `make test` (rate_lzss) |
+| RAW write rate, 256-byte records, one stream / stream switch every record | 1.974 / 1.963 B/cycle | release 1.0: 0.994 / 0.990 | `make test` (rate_write) |
+| RAW input by record length 4 / 8 / 16 / 32 / 80 / 256 bytes, one stream | 1.982 / 1.982 / 1.981 / 1.979 / 1.974 / 1.953 B/cycle | release 1.0 at each length (0.988 to 0.996) | `make test` (rate_sweep) |
+| the same with a stream switch every record | 1.943 / 1.574 / 1.750 / 1.829 / 1.950 / 1.930 B/cycle | release 1.0 at each length (0.661 to 0.988) | `make test` (rate_sweep) |
+| LZSS input at the 512-byte window by record length, one stream | 1.980 / 1.981 / 1.980 / 1.978 / 1.973 / 1.952 B/cycle | | `make test` (rate_sweep) |
+| the same with a stream switch every record | 0.206 / 0.370 / 0.624 / 1.516 / 1.950 / 1.930 B/cycle | | `make test` (rate_sweep) |
+| TS input, sensor-like / random records, one stream | 1.990 / 1.671 B/cycle | release 1.0: 0.998 / 0.910 | `make test` (rate_ts_input) |
+| the same with a stream switch every 8-byte record | 1.987 / 1.387 B/cycle | release 1.0: 0.996 / 0.743 | `make test` (rate_ts_input) |
 | decode of sequential bursts, hot RAW / LZSS / TS / TS+LZSS frames | 0.998 / 0.997 / 0.996 / 0.996 B/cycle | 0.95 | `make test` (rate_read, rate_decode) |
 | decode of sequential bursts of hot frames of random records, LZSS / TS / TS+LZSS | 0.997 / 0.996 / 0.995 B/cycle | 0.95 | `make test` (rate_decode_random) |
 | decode of sequential bursts of a stream's cold frames, RAW / LZSS, read latency 30 to 50 cycles | 0.972 / 0.970 B/cycle | 0.95 | `make test` (rate_cold) |
 | the same for cold frames of random records, TS / TS+LZSS | 0.957 / 0.953 B/cycle | 0.95 | `make test` (rate_decode_cold_ts) |
 | demand miss of a COLD frame, AR to first R beat at read latency 40, alone / behind a 19-block prefetch | 133 / 143 cycles | at most 32 beats plus the read latency more than alone | `make test` (cold_demand_priority) |
-| TS+LZSS input at the 512-byte window, sensor-like / random records, one stream | 0.997 / 0.910 B/cycle | | `make test` (rate_ts_input) |
-| the same with a stream switch every 8-byte record | 0.637 / 0.300 B/cycle | | `make test` (rate_ts_input) |
+| TS+LZSS input at the 512-byte window, sensor-like / random records, one stream | 1.990 / 1.670 B/cycle | release 1.0: 0.997 / 0.910 | `make test` (rate_ts_input) |
+| the same with a stream switch every 8-byte record | 0.664 / 0.353 B/cycle | release 1.0: 0.637 / 0.300 | `make test` (rate_ts_input) |
+| frame-limit and age closes while the port takes two-byte traffic | 11 LZSS and 11 RAW limit closes and 4 age closes, every frame equal to the model's coding of its records | | `make test` (closes_in_traffic) |
 | bits per timestamp in frames the design wrote, mean over streams at 128 / 256 / 512 records a frame (worst stream) | 1.413 / 1.412 / 1.410 (1.430) | 1.5 | `make test` (ts_bits) |
 | the same over 128 streams of periods 1 to 10^6 ticks, mean (worst stream) | 1.413 (1.434) | 1.5 | `make test` (ts_bits_streams) |
 | bits per timestamp of the rule, worst of 1,050 streams of 2,048 records at any frame size | 1.439 | 1.5 | `make ts-bits` |
-| CAM comparators enabled per cycle at the 128-byte window, most / mean | 0.250 / 0.246 | 0.25 | `make test` (cam_quarter) |
+| CAM comparators of both lanes enabled per cycle at the 128-byte window, most / mean | 0.250 / 0.235 | 0.25 | `make test` (cam_quarter) |
 | write bursts in flight on the master port, most reached | 8 | at most 8 | `make test` (migrate_bursts) |
 | a stream's 17th frame opens after its record was taken | 13 cycles | | `make test` (migrate_drain) |
 | first age close after a policy-2 accept, frames opened 250 cycles before the request, TIMEOUT 200, without a stop / with 4,005 stopped cycles | 439 / 4,444 cycles after the first beat | | `make test` (q_stopped_still) |
-| flop bits enabled per cycle with ingest idle and no migration due, worst cycle of each idle window | 0.013% with frames open / 0.054% with frames open and the age timeout on (mean 0.034%) / 0.013% with every frame committed / 0.013% after a migration and cold reads (of 38,875 flop bits, the smaller of the counted bits and the test's own synthesis) | at most 2% | `make test` (idle_activity) |
+| flop bits enabled per cycle with ingest idle and no migration due, worst cycle of each idle window | 0.011% with frames open / 0.047% with frames open and the age timeout on (mean 0.029%) / 0.011% with every frame committed / 0.011% after a migration and cold reads (of 44,748 flop bits, the smaller of the counted bits and the test's own synthesis) | at most 2% | `make test` (idle_activity) |
+| refused REQUEUEs, each with `CFG_ERROR` | 12 in Q_RUN and 6 in the first cycle after an exit | | `make test` (q_requeue_refused) |
 | CRC networks, 64 / 8 payload bits, 144 header bits | 505 XORs depth 6 / 70 XORs depth 4 / 518 XORs depth 7 | | `make crc-tables` |
 | whole design, slow corner, with the ports of the 12 units kept | 221,073 cells, 39,326 flops, 21 SRAM macros, setup slack +0.911 ns in netlist timing (0 failing endpoints, 17 of 58,676 under 1.5 ns), +0.230 ns in the layout estimate | 80 MHz, 1.5 ns slack on every endpoint | `make synth` |
 | layout of the whole design as one block, slow / fast corner, after detailed routing with extracted parasitics | setup slack +1.376 / +3.640 ns (TNS 0), hold slack +0.132 / +0.069 ns, clock skew 1.63 ns, 252,334 cells and 21 macros on a core of 14.73 mm² at 56.7% utilization, 0.133 W by the flow's estimate, 0 router DRC violations, all 253,728 signal nets routed and connected, 2,513 s on four cores of a loaded machine | setup and hold slack at least 0 at both corners, no router DRC violation, every net routed | `make pnr` |
@@ -224,9 +242,17 @@ Missed targets and checks that did not finish:
   single-port macro is placed, so `make drc` cannot pass as the macros ship.
 - The extra DRC rule set ran clean on three macro types alone but was not
   run on a layout of the design.
-- Netlist timing misses the 1.5 ns setup margin on 17 of 58,676 endpoints
-  (`make synth`: +0.911 ns at the frame builder's set context, behind its
-  hit of a context set, and +1.339 ns in the CAM's priority vector). The
+- The two-lane design has not been synthesized whole, laid out, proved
+  equal to its netlist or run at gate level. Each changed unit was
+  synthesized alone at the slow corner (`make synth-unit-<unit>`, ports
+  timed with the top's constraints): the CAM +1.766 ns worst and +4.842 ns
+  at its decision loop, the time-series encoder +2.614 ns, the frame builder
+  +2.026 ns, and the ingest unit +1.492 ns on a port path its change did not
+  touch, whose slack depends on the port delays of a unit alone.
+- On release 1.0, netlist timing misses the 1.5 ns setup margin on 17 of
+  58,676 endpoints (`make synth`: +0.911 ns at the frame builder's set
+  context, behind its hit of a context set, and +1.339 ns in the CAM's
+  priority vector). The
   figure moves with small changes elsewhere: the first layout's netlist,
   without the register unit's fix, had 2 endpoints under 1.5 ns and
   +1.445 ns. A registered compare and a packer per context set were tried
@@ -262,9 +288,11 @@ Limits of the checks:
 - The testbench enforces no limit on the read bursts the slave takes
   ahead, and the model does not check that pages not yet sent are skipped
   after `RETRY_LIMIT`.
-- Verilator keeps the first of two nonblocking writes made in one time step
-  across an event control. The migrate unit test avoids it; the other unit
-  testbenches were not checked for the pattern.
+- Verilator applies two nonblocking writes made by one process in one time
+  step in source order, so a write that runs after a later-placed one is
+  lost. Every unit and top-level testbench was searched for the pattern by
+  script and each place it listed was read, but a write through another
+  name would be missed.
 - The Murphi model has one stream, because two streams did not finish in
   the five minutes of `make model`. The second model, of the tier-table
   port cycle by cycle, is not written.
@@ -273,9 +301,6 @@ Limits of the checks:
   `q_reset` so far.
 - Two cover points (a record waiting for pages, an eviction held by a read
   pin) are not built, because the ports do not show them.
-- In the cold fetch unit test under Verilator a demand fetch went on
-  issuing bursts after it was answered. The test's prefetch-limit check now
-  leaves demand fetches out, and the cause was not analysed.
 - In the first stopped cycle after an accept the register block and ingest
   clocks still run, and the hot tier is left out of the quiescence check on
   reasoning alone, because it serves only units that are checked.
@@ -283,7 +308,7 @@ Limits of the checks:
   and before the time-out.
 - Four RTL files pass the requirements' guide of about 600 lines of logic
   (non-blank, non-comment lines: `kz_top` 813, mostly wiring, `kz_migrate`
-  720, `kz_ingest_class` 715, `kz_decomp` 629), and 60 lines are longer than
+  722, `kz_ingest_class` 703, `kz_decomp` 629), and 60 lines are longer than
   100 columns, which the formatter does not wrap. They were left because
   splitting them would change the signed-off design.
 - The flow's GDS merge lays the same-named cells of different SRAM macros
@@ -292,6 +317,17 @@ Limits of the checks:
   disagreed would corrupt those cells without a warning.
 - Some tests read internal signals (the CAM's bank enables, the
   decompressor, the register block, the link counters).
+- The two-lane CAM choice proof is bounded (see Limits of the checks).
+- A cold read burst whose RLAST never comes stalls the cold fetch until
+  reset. That is a protocol fault of the slave, and no test sends one.
+- The frame builder takes a CLOSE that follows the previous one by fewer
+  than five beats only after the close path has finished (1 cycle in
+  130,175 in the frame_build unit test's 64-stream RAW phase in Verilator),
+  which a 4-byte record between two limit closes can cause.
+- q_apb_stopped no longer checks that a frame committed while a held
+  MIGRATE_ALL's queue is still non-empty is migrated by it, because the
+  close path's timing decides whether the commit comes first. No test sets
+  up that order on purpose.
 - The frame_build, cold_fetch and migrate unit testbenches form tier-table
   indices with the design's own package function, so an error in it would
   be shared. The ingest testbench has its own.
@@ -300,16 +336,31 @@ Limits of the checks:
   kinds the table sends are checked by the tier testbench.
 - The FIFO mode that takes a word in the cycle one leaves is used by the
   register unit's held commands alone and is tested only there.
-- A simulator run passes on exit status 0 with no failure message, without
-  the closing pass line that the Verilator runs require.
 - The elaboration check reports race warnings on the gated clocks and the
   command queue, because it takes the clock gate as a black box.
 
 Behaviour a user should know:
 
-- TS+LZSS input with a stream switch at every 8-byte record runs at 0.637
-  B/cycle on sensor-like records and 0.300 on random ones, against 0.997
-  and 0.910 on one stream (`make test`, rate_ts_input), because the CAM
+- LZSS input with a stream switch at every record waits at each switch for
+  the next stream's window to load (19 to 23 cycles), so at the 512-byte
+  window it holds 1.9 B/cycle at 80-byte records (1.950) but not at 32
+  bytes (1.516), and at 16-byte records it runs at 0.624 B/cycle, below
+  release 1.0's 0.804 (`make test`, rate_sweep). No target is set below
+  80 bytes.
+- The frame builder reloads a stream's context in one RAM cycle, so LZSS
+  records of one or two tokens with a stream switch at every record run at
+  about 0.6 beats a cycle in its unit test.
+- RAW input with a stream switch at every 8 or 16-byte record runs at 1.574
+  and 1.750 B/cycle, below the 1.943 of 4-byte records (`make test`,
+  rate_sweep). The cause was not analysed.
+- Records of odd length n leave the ingest unit in ceil(n / 2) beats, so
+  1.9 B/cycle holds for odd records from 21 bytes, and records of 4 bytes
+  leave up to two idle beat cycles at each frame opened after a limit
+  close.
+
+- TS+LZSS input with a stream switch at every 8-byte record runs at 0.664
+  B/cycle on sensor-like records and 0.353 on random ones, against 1.990
+  and 1.670 on one stream (`make test`, rate_ts_input), because the CAM
   loads up to 512 bytes of the next stream's history at each switch. No
   target is set for it.
 - The 1.5 bits per timestamp hold when 5% of the samples are jittered, as
@@ -318,7 +369,5 @@ Behaviour a user should know:
 - A prefetch keeps one read burst outstanding, so it stays ahead of decode
   only below about 170 cycles of read latency (by arithmetic), and a
   prefetch stopped by a demand miss is not retried.
-- A REQUEUE written while four wait is ignored, as the specification says,
-  and nothing tells software.
 - A close the classifier does not announce costs the frame builder 2 to 3
   stall cycles, and an LZSS close up to 2 more.
