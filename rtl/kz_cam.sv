@@ -394,6 +394,20 @@ module kz_cam
 
   assign load_set = shadow;
 
+  // Compare clock wake
+  // The compare gates open in reset and in the cycle after it, as the unit
+  // clocks do. A reset that is already low at power-up gives the compare
+  // registers no edge, and the decision stage reads them without a mask.
+  logic reset_wake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_wake_q <= 1'b1;
+    end else if (reset_wake_q) begin
+      reset_wake_q <= 1'b0;
+    end
+  end
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     for (genvar lane = 0; lane < LANES; lane++) begin : g_ring_wr
       assign bank_ring_wr[bank][lane] = s2_write[lane]
@@ -414,6 +428,7 @@ module kz_cam
         .lane_next_i    (lane_next[bank*BANK_BYTES+:BANK_BYTES]),
         .compare_en_i   (bank_enable[bank]),
         .compare_clear_i(s2_lz_q && !bank_enable[bank]),
+        .compare_wake_i (reset_wake_q),
         .compare_o      (bank_compare[bank]),
         .ring_wr_i      (bank_ring_wr[bank]),
         .load_wr_i      (hist_load_wr[bank]),

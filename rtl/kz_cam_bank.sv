@@ -19,6 +19,7 @@ module kz_cam_bank
     input logic [BANK_BYTES-1:0] lane_next_i,  // index of lane 1
     input logic compare_en_i,
     input logic compare_clear_i,  // a beat compares without this bank
+    input logic compare_wake_i,  // in reset and in the cycle after it
     output logic [LANES-1:0][BANK_BYTES-1:0] compare_o,
     // window writes of the compared bytes
     input logic [LANES-1:0] ring_wr_i,
@@ -140,7 +141,7 @@ module kz_cam_bank
   logic compare_dirty_q;
   logic compare_load;
 
-  assign compare_load = compare_en_i || (compare_clear_i && compare_dirty_q);
+  assign compare_load = compare_en_i || (compare_clear_i && compare_dirty_q) || compare_wake_i;
 
   kz_icg u_compare_icg (
       .clk_i    (clk_i),
