@@ -374,6 +374,9 @@ A bank outside the frame's window keeps its set clocks, both compare lanes
 and its compare registers gated, so both lanes' comparators see still
 inputs. Its compare registers are cleared once, on the first beat that
 compares without the bank, so the decision stage needs no window mask.
+Their clock gates are also opened in reset and in the cycle after it, as
+the unit clocks are, because a reset that is already low at power-up gives
+the registers no edge in simulation.
 ``bank_enable`` shows the banks whose comparators, both lanes of them,
 compare in each cycle.
 
