@@ -146,6 +146,15 @@ A record counts as dispatched once its frame is open for it and its space is
 reserved. Records that wait for space, for their tier entry, or behind such
 a record can still be dropped.
 
+Records of open frames are dispatched one every two cycles, and a record's
+bytes enter the encode path two a cycle, so a record of n bytes takes
+ceil(n / 2) cycles there. A frame open adds the tier entry check. In the
+LZSS modes a record of another stream than the record before it waits, if
+needed, until the CAM has loaded that stream's window, which takes 19 to
+23 cycles from the start of the load. With a stream switch at every record
+the input therefore keeps 1.9 B/cycle at the 512-byte window only from
+records of about 46 bytes on.
+
 Frames
 ------
 
