@@ -1584,6 +1584,13 @@ reason. The proof of M26 reads its unit's RAM as a black box
 A unit's share joins CI in the change where the unit's own tests first
 pass.
 
+The two-lane CAM replaced the match stage, so the CAM's rows M31 and M32
+left the table with their lines. The CAM drew M41 and M42 in their place,
+and M42 once more because its first draw indexed past a mask and did not
+build. Both are killed by the cam unit test. The other rows of the ingest
+unit, the time-series encoder and the frame builder still find their lines
+and are killed as before.
+
 Netlist checks
 --------------
 
