@@ -1244,22 +1244,22 @@ Figures
    shared       36 of 36        100.0%  50 of 50        100.0%
    regs         119 of 119      100.0%  123 of 123      100.0%
    power        36 of 36        100.0%  26 of 26        100.0%
-   ingest       462 of 462      100.0%  280 of 281      99.6%
-   ts_enc       186 of 186      100.0%  131 of 131      100.0%
-   cam          214 of 214      100.0%  159 of 159      100.0%
-   frame_build  172 of 172      100.0%  150 of 150      100.0%
+   ingest       483 of 483      100.0%  312 of 313      99.7%
+   ts_enc       220 of 220      100.0%  156 of 156      100.0%
+   cam          293 of 293      100.0%  252 of 254      99.2%
+   frame_build  204 of 204      100.0%  171 of 171      100.0%
    hot          42 of 42        100.0%  42 of 42        100.0%
    tier         101 of 101      100.0%  46 of 46        100.0%
-   migrate      355 of 355      100.0%  289 of 289      100.0%
+   migrate      356 of 356      100.0%  289 of 289      100.0%
    read_port    112 of 112      100.0%  89 of 89        100.0%
    decomp       546 of 546      100.0%  428 of 428      100.0%
-   cold_fetch   198 of 198      100.0%  182 of 182      100.0%
-   design       2,579 of 2,579  100.0%  1,995 of 1,996  99.9%
+   cold_fetch   198 of 198      100.0%  184 of 184      100.0%
+   design       2,746 of 2,746  100.0%  2,168 of 2,171  99.9%
    ===========  ==============  ======  ==============  ======
 
 The run excluded 14 lines and 13 branches. The figures are from the
-``make coverage`` stage of the last clean-clone CI run of this release, in
-which all 123 Verilator runs passed.
+``make coverage`` stage of a full ``make ci`` run on the two-lane design,
+in which all 127 Verilator runs passed.
 
 One arm of the nested conditional that forms ``source_space_ok`` in
 ``kz_ingest_eval`` is excluded: it is taken only when the frame's count

@@ -118,8 +118,8 @@ and density checks of the whole chip are of release 1.0's first layout.
 | routed netlist against the RTL: each of the 12 units of the synthesized netlist against its RTL, the top's own module (reset synchronizer, clock gates, wiring) with the units as black boxes, and the routed netlist against the synthesized one | all 14 jobs proved, 2,636 s for the CAM (the longest) and 109 s for the routed netlist, three jobs at a time on a shared machine | every job proved | `make eq` |
 | routed netlist from unknown values beside an RTL copy, 8 top-level tests (RAW, LZSS windows, TS+LZSS, migration retry, cold read, Q-Channel under each policy) | 8 passed, 19 s to 1,650 s a test two at a time on a loaded machine, every control output equal to the RTL copy in every cycle after reset, every bus while the copy marks it valid, none unknown | | `make gls-routed` |
 | synthesized netlist with the units' ports kept, from unknown values, the same 8 tests | 8 passed, 102 s to 1,452 s a test on a loaded machine | | `make gls` |
-| line / branch coverage of the RTL, whole design (lowest unit) | 2,579 of 2,579 lines / 1,995 of 1,996 branches (ingest, 99.6% of branches), over 123 tests | 90% per unit | `make coverage` |
-| covergroup bins of the verification plan's cover points | 246 of 253 hit over every test, the 7 others ruled out by the specification and listed in the plan | every bin hit or listed | `make coverage` |
+| line / branch coverage of the RTL, whole design (lowest unit) | 2,746 of 2,746 lines / 2,168 of 2,171 branches (cam, 99.2% of branches), over 127 tests | 90% per unit | `make coverage` |
+| covergroup bins of the verification plan's cover points, the lane covergroups of the CAM and frame builder probes included | 312 of 319 hit over every test, the 7 others ruled out by the specification and listed in the plan | every bin hit or listed | `make coverage` |
 | CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction, 40 s, and its cover task 142 s, in the last CI run | | `make formal` |
 | tier-table ownership, 2 entries, 4 hot pages, 4 cold blocks, with the migration unit as client | proved by k-induction (depth 2, 18 lemmas, none assumed), 144 s, and its cover task 56 s, in the last CI run | | `make formal` |
 | clock gates as designed against always open, outputs compared cycle by cycle | all 103 top-level tests of the release before the held-command tests agree in every cycle, and the four held-command tests agree on the fixed design | every cycle equal | `make gate-check`, the second with `GATE_TESTS` naming the four |
@@ -134,7 +134,7 @@ and density checks of the whole chip are of release 1.0's first layout.
 | density, Metal5 / TopMetal1 / TopMetal2 over the whole chip | 28.7% (fails, minimum 35%, 18 of 81 windows under 25%) / 36.2% / 36.2% | 35% / 25% / 25% | `make density-map` |
 | density of the tier unit after `make fill`, Activ / Metal1 to Metal5 / GatPoly, TopMetal1 and 2 | 33.14% (fails AFil.g) / 36.6 to 45.5% / 18.7%, 35.7%, 35.8%, every other density rule of the deck passes, and the filler and metal tables find nothing new | 35% and the deck's rules | `make fill`, then `make drc DRC_DECKS=density` |
 | Metal5 density over the whole first layout after `make fill` | 43.0%, no window under 25% | 35% | `make fill`, then `make density-map` |
-| mutants of the table (30 rows) | 26 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
+| mutants of the table (30 rows, two CAM rows drawn again for the two-lane CAM) | 26 killed, 4 proved equivalent, none waived | at most 2 waived | `make mutants` |
 
 Line and branch coverage per unit is given in the verification plan, section
 Line and branch coverage.
