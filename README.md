@@ -122,8 +122,9 @@ and density checks of the whole chip are of release 1.0's first layout.
 | covergroup bins of the verification plan's cover points, the lane covergroups of the CAM and frame builder probes included | 312 of 319 hit over every test, the 7 others ruled out by the specification and listed in the plan | every bin hit or listed | `make coverage` |
 | CAM longest-nearest choice at a 16-byte window, one stream | proved by 1-step induction, 40 s, and its cover task 142 s, in the last CI run | | `make formal` |
 | tier-table ownership, 2 entries, 4 hot pages, 4 cold blocks, with the migration unit as client | proved by k-induction (depth 2, 18 lemmas, none assumed), 144 s, and its cover task 56 s, in the last CI run | | `make formal` |
-| clock gates as designed against always open, outputs compared cycle by cycle | all 103 top-level tests of the release before the held-command tests agree in every cycle, and the four held-command tests agree on the fixed design | every cycle equal | `make gate-check`, the second with `GATE_TESTS` naming the four |
-| random top-level tests on new seeds | on release 1.0, 36 runs (12 tests, 3 seeds each), 35 passed: `tiering_random` seed 243166 failed because the testbench took the next burst's fetch, started two cycles before the burst's first beat, as the one that answered it; the testbench is fixed and the seed passes. After the held-command fix, seven held-command and stop tests on 6 new seeds each and the 12 random tests on 4 (90 runs, `SEEDS=2` and seeds given by hand) all passed, and 47 of them again in Verilator. On earlier states, 400 runs (8 tests, 50 seeds each), 399 passed (a test expectation, `q_deny` seed 3273730, fixed since), and the four tests added in this release, 10 seeds each, 40 passed | | `make regress SEEDS=3`, `SEEDS=50`, `SEEDS=10` |
+| clock gates as designed against always open, outputs compared cycle by cycle, two-lane design | the four new tests (rate_sweep, closes_in_traffic, lzss_lanes, q_requeue_refused) and rate_lzss, rate_ts_input, rate_write and cam_quarter agree in every cycle, and the six tests of `make ci` agree; the other top-level tests were not run through it on this design | every cycle equal | `make gate-check` with `GATE_TESTS` naming the eight, `make gate-check-ci` |
+| the same on release 1.0 | all 103 top-level tests of the release before the held-command tests agree in every cycle, and the four held-command tests agree on the fixed design | every cycle equal | `make gate-check`, the second with `GATE_TESTS` naming the four |
+| random top-level tests on new seeds | not run on the two-lane design. On release 1.0, 36 runs (12 tests, 3 seeds each), 35 passed: `tiering_random` seed 243166 failed because the testbench took the next burst's fetch, started two cycles before the burst's first beat, as the one that answered it; the testbench is fixed and the seed passes. After the held-command fix, seven held-command and stop tests on 6 new seeds each and the 12 random tests on 4 (90 runs, `SEEDS=2` and seeds given by hand) all passed, and 47 of them again in Verilator. On earlier states, 400 runs (8 tests, 50 seeds each), 399 passed (a test expectation, `q_deny` seed 3273730, fixed since), and the four tests added in this release, 10 seeds each, 40 passed | | `make regress SEEDS=3`, `SEEDS=50`, `SEEDS=10` |
 | main DRC deck (590 rules), whole chip, two hours | not finished: first rule NW.b still running at the limit, no result written, 15.7 GB | no violation | `make drc` |
 | LVS, whole chip, two hours | not finished: device derivations at the limit, nothing compared, 7.5 GB | layout and netlist match | `make lvs` |
 | main DRC deck in tiles over the whole chip (6x6 cores, 30 µm halo, 581 rules: every table but nwell and nbulay) | on the first layout, 24 of 36 tiles judged in two runs (the second on the layout rebuilt by `make pnr`, with the same cells, slacks and nets), 11.6 to 71.5 min and at most 1.7 GB each: the only violation is metal1_pin_Offgrid, 15,502 placements of 4 off-grid pin shapes inside the PDK cell `RM_IHPSG13_1P_BLDRV`; 12 tiles not run in our time | no violation | `make drc-tiles` |
