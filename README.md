@@ -113,7 +113,8 @@ and density checks of the whole chip are of release 1.0's first layout.
 | flop bits enabled per cycle with ingest idle and no migration due, worst cycle of each idle window | 0.011% with frames open / 0.047% with frames open and the age timeout on (mean 0.029%) / 0.011% with every frame committed / 0.011% after a migration and cold reads (of 44,748 flop bits, the smaller of the counted bits and the test's own synthesis) | at most 2% | `make test` (idle_activity) |
 | refused REQUEUEs, each with `CFG_ERROR` | 12 in Q_RUN and 6 in the first cycle after an exit | | `make test` (q_requeue_refused) |
 | CRC networks, 64 / 8 payload bits, 144 header bits | 505 XORs depth 6 / 70 XORs depth 4 / 518 XORs depth 7 | | `make crc-tables` |
-| whole design, slow corner, with the ports of the 12 units kept | 221,073 cells, 39,326 flops, 21 SRAM macros, setup slack +0.911 ns in netlist timing (0 failing endpoints, 17 of 58,676 under 1.5 ns), +0.230 ns in the layout estimate | 80 MHz, 1.5 ns slack on every endpoint | `make synth` |
+| two-lane design, slow corner, with the ports of the 12 units kept | 282,941 cells, 45,619 flops, 21 SRAM macros, setup slack +1.055 ns in netlist timing (0 failing endpoints, 20 of 70,244 under 1.5 ns: 14 in the frame builder, 4 in the decompressor, 1 in the cold fetch and 1 in the ingest unit), +0.024 ns in the layout estimate | 80 MHz, 1.5 ns slack on every endpoint | `make synth` |
+| release 1.0, the same | 221,073 cells, 39,326 flops, 21 SRAM macros, setup slack +0.911 ns in netlist timing (0 failing endpoints, 17 of 58,676 under 1.5 ns), +0.230 ns in the layout estimate | 80 MHz, 1.5 ns slack on every endpoint | `make synth` |
 | layout of the whole design as one block, slow / fast corner, after detailed routing with extracted parasitics | setup slack +1.376 / +3.640 ns (TNS 0), hold slack +0.132 / +0.069 ns, clock skew 1.63 ns, 252,334 cells and 21 macros on a core of 14.73 mm² at 56.7% utilization, 0.133 W by the flow's estimate, 0 router DRC violations, all 253,728 signal nets routed and connected, 2,513 s on four cores of a loaded machine | setup and hold slack at least 0 at both corners, no router DRC violation, every net routed | `make pnr` |
 | routed netlist against the RTL: each of the 12 units of the synthesized netlist against its RTL, the top's own module (reset synchronizer, clock gates, wiring) with the units as black boxes, and the routed netlist against the synthesized one | all 14 jobs proved, 2,636 s for the CAM (the longest) and 109 s for the routed netlist, three jobs at a time on a shared machine | every job proved | `make eq` |
 | routed netlist from unknown values beside an RTL copy, 8 top-level tests (RAW, LZSS windows, TS+LZSS, migration retry, cold read, Q-Channel under each policy) | 8 passed, 19 s to 1,650 s a test two at a time on a loaded machine, every control output equal to the RTL copy in every cycle after reset, every bus while the copy marks it valid, none unknown | | `make gls-routed` |
@@ -243,13 +244,12 @@ Missed targets and checks that did not finish:
   single-port macro is placed, so `make drc` cannot pass as the macros ship.
 - The extra DRC rule set ran clean on three macro types alone but was not
   run on a layout of the design.
-- The two-lane design has not been synthesized whole, laid out, proved
-  equal to its netlist or run at gate level. Each changed unit was
-  synthesized alone at the slow corner (`make synth-unit-<unit>`, ports
-  timed with the top's constraints): the CAM +1.766 ns worst and +4.842 ns
-  at its decision loop, the time-series encoder +2.614 ns, the frame builder
-  +2.026 ns, and the ingest unit +1.492 ns on a port path its change did not
-  touch, whose slack depends on the port delays of a unit alone.
+- The two-lane design has not been laid out, proved equal to its netlist or
+  run at gate level. Its whole-design synthesis (`make synth`) misses the
+  1.5 ns margin on 20 of 70,244 endpoints, worst +1.055 ns in the
+  decompressor's fetch buffer count, which the change did not touch, and
+  +1.342 ns at the frame builder's set context. The CAM's decision loop was
+  synthesized alone first (`make synth-unit-cam`) with +4.842 ns.
 - On release 1.0, netlist timing misses the 1.5 ns setup margin on 17 of
   58,676 endpoints (`make synth`: +0.911 ns at the frame builder's set
   context, behind its hit of a context set, and +1.339 ns in the CAM's
