@@ -14,9 +14,9 @@ encode path codes two bytes a cycle in every mode. Every feature of the
 specification is built and every unit and top-level test passes on the
 two-lane design. Release 1.0 was laid out at 80 MHz with slack at both
 corners and its routed netlist was proved equal to the RTL. The two-lane
-design has not yet been synthesized whole, laid out, proved equal or run
-at gate level, so the rows of those steps below are of release 1.0, and
-release 1.1 is not declared. Release 1.0's layout was not ready for
+design is synthesized whole but has not yet been laid out, proved equal or
+run at gate level, so the rows of those steps below are of release 1.0,
+and release 1.1 is not declared. Release 1.0's layout was not ready for
 tape-out: it fails the PDK's density rules, and no DRC or LVS run finished
 on the whole chip. These, the other missed targets and the checks that did
 not finish are listed under Known issues.
@@ -76,9 +76,10 @@ uses the register header in sw/.
 
 ## Measured results
 
-The rate, activity and test rows were measured on the two-lane design by
-the make target named beside each. The synthesis, layout, equivalence,
-gate-level, clock-gate, seed and PDK rows were measured on release 1.0 and
+The rate, activity, test, coverage, proof and mutant rows and the first
+synthesis and clock-gate rows were measured on the two-lane design by the
+make target named beside each. The layout, equivalence, gate-level, seed
+and PDK rows, and the rows that say so, were measured on release 1.0 and
 have not been repeated on the two-lane design. Of those, the synthesis,
 layout, equivalence and gate-level rows are of release 1.0 with the
 register unit's fix of held commands, and the rows of the PDK's DRC, LVS
