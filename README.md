@@ -98,8 +98,8 @@ and density checks of the whole chip are of release 1.0's first layout.
 | the same with a stream switch every 8-byte record | 1.987 / 1.387 B/cycle | release 1.0: 0.996 / 0.743 | `make test` (rate_ts_input) |
 | decode of sequential bursts, hot RAW / LZSS / TS / TS+LZSS frames | 0.998 / 0.997 / 0.996 / 0.996 B/cycle | 0.95 | `make test` (rate_read, rate_decode) |
 | decode of sequential bursts of hot frames of random records, LZSS / TS / TS+LZSS | 0.997 / 0.996 / 0.995 B/cycle | 0.95 | `make test` (rate_decode_random) |
-| decode of sequential bursts of a stream's cold frames, RAW / LZSS, read latency 30 to 50 cycles | 0.972 / 0.970 B/cycle | 0.95 | `make test` (rate_cold) |
-| the same for cold frames of random records, TS / TS+LZSS | 0.957 / 0.953 B/cycle | 0.95 | `make test` (rate_decode_cold_ts) |
+| decode of sequential bursts of a stream's cold frames, RAW / LZSS, read latency 30 to 50 cycles | 0.973 / 0.969 B/cycle | 0.95 | `make test` (rate_cold) |
+| the same for cold frames of random records, TS / TS+LZSS | 0.958 / 0.953 B/cycle | 0.95 | `make test` (rate_decode_cold_ts) |
 | demand miss of a COLD frame, AR to first R beat at read latency 40, alone / behind a 19-block prefetch | 133 / 143 cycles | at most 32 beats plus the read latency more than alone | `make test` (cold_demand_priority) |
 | TS+LZSS input at the 512-byte window, sensor-like / random records, one stream | 1.990 / 1.670 B/cycle | release 1.0: 0.997 / 0.910 | `make test` (rate_ts_input) |
 | the same with a stream switch every 8-byte record | 0.664 / 0.353 B/cycle | release 1.0: 0.637 / 0.300 | `make test` (rate_ts_input) |
