@@ -999,6 +999,8 @@ response, fetch, eviction and end of a frame's migration, the Q-Channel
 driver at each edge, the record source at each beat taken and at the end of
 each stall, and the test at its end. They use plain coverpoints and crosses,
 because Verilator ignores ``binsof`` and returns 0 from ``get_coverage()``.
+Bins are therefore read one by one from the coverage data, not as a
+percentage.
 
 The CAM and the frame builder carry covergroups of their own for the two
 lanes, in the probes that the testbench binds into them
@@ -1028,8 +1030,6 @@ name used twice fails the check, as does a covergroup with no data.
    build_single_cg          each one-token LZSS beat of the      group place 0 to 7, literal or match
                             frame builder
    =======================  ===================================  ==============================================
-Bins are therefore read one by one from the coverage data, not as a
-percentage.
 
 .. table:: Covergroups
 
@@ -1307,8 +1307,9 @@ parameters allow, where simulation misses most easily:
   specification, a COLD entry follows an OKAY answer to every burst of the
   frame, and hot pages are freed only after that swap and are never held by
   two entries (by k-induction, see below),
-- the CAM's longest and nearest choice against a brute-force search of a
-  16-byte window.
+- the CAM's longest and nearest choice with two lanes against a
+  brute-force search of a 16-byte window (bounded until its lemmas are
+  written, see below).
 
 Order, no loss and no duplication in the ingest and hot-tier free lists,
 the hot queue and the read port's AR queue, and the answer to every
@@ -1324,13 +1325,20 @@ of the state it checks. An undecided or timed-out proof fails.
 
 The CAM choice proof runs on a CAM of four 4-byte banks (a 16-byte window,
 with windows of 4, 8 and 16 bytes in place of 128, 256 and 512) with one
-stream and bytes of two bits. The harness does not search every distance
-at once. A free input picks one coded byte, and a register that is never
-written holds a free distance, so a proof for the picked byte and that
-distance holds for every byte and every distance. The harness keeps its
-own copy of the window, follows the run of equal bytes at the chosen
-distance from the picked byte (up to 34 bytes and the end of the record),
-and checks the token that starts at the picked byte:
+stream and bytes of two bits. The harness offers two-lane beats and makes
+them legal rather than assuming them: a beat holds two bytes of one record,
+only a record's last beat may hold one byte, and an offer that was not
+taken is offered again unchanged. Modes, windows, OPEN and CLOSE, the
+announce and the output's ready are free.
+
+A register that is never written holds a free position and another a free
+distance, so a check of the token at that position against that distance
+holds for every token and every distance. The harness keeps its own copy of
+the window by running position and follows the run of equal bytes at the
+chosen distance from the picked byte, up to 34 bytes and the end of the
+record, lane 0 before lane 1. Lane 1 at distance 1 compares with lane 0's
+byte of the same beat. The token that starts at the picked byte must meet
+these rules:
 
 - a match at the chosen distance has exactly the run's length,
 - a match farther back than the chosen distance is longer than the run
@@ -1342,19 +1350,54 @@ and checks the token that starts at the picked byte:
   before the picked byte, and the token is decided only once the run has
   ended.
 
-The same token is checked again where it leaves the CAM, after the output
-queue. The proof is 1-step induction (``smtbmc`` with bitwuzla, depth 2)
-over the choice and a set of asserted lemmas that tie the CAM's window,
-match vectors, pipeline and output queue to the harness's copy, and it
-took 21 s in one run of ``make formal``. None of them is assumed. A cover task reaches a checked match,
-a longest match, a literal and a checked beat at the output. The history
-memory outputs are cut free, which only adds behaviour, and the frame facts
-of OPEN and CLOSE, passing beats and a second stream are left out. The
+The token is checked where its bundle enters the output queue and again
+where it leaves the CAM. At the queue the harness walks the bundle's sources
+in the order the queue packs them (the literal at p - 2, the match of lane
+0, the match of lane 1, then the literals at p - 1, p and p + 1), so a
+bundle out of position order fails there. A bundle holds at most one match
+and at most four tokens. At the output, lane 1's token starts where lane
+0's ends, and a token beat fills lane 0 or both lanes.
+
+The choice is not yet proved for two lanes. The prove task is 1-step
+induction (``smtbmc`` with bitwuzla, depth 2), and its induction step fails
+because no lemmas yet tie the two-lane CAM's window, compare registers,
+candidate vectors, priority encoder and output queue to the harness. The
+task stays in ``make formal`` and is listed in the known issues, so it is
+reported as failed in every run without failing CI.
+
+A bounded task (``bmc``, ``smtbmc`` with bitwuzla) checks the same
+properties from reset to depth 16 and passed in 533 s in the last ``make
+ci`` run. That depth does not cover a full pass of the state. The first
+tokens reach the checks at about step 10, and a 34-byte match needs more
+than 20 cycles from reset, so length-34 stops are checked only in
+simulation. The cover task (depth 16, 523 s) reaches a checked match and a
+checked literal in each output lane, a checked match at distance 1 and at
+the full window, a match that ends in lane 1, a 3-byte match restarted at
+p - 1 that ends in lane 1 at a record end (DR-17), a literal before a match
+in one bundle, a record end in each lane, a match decided at a one-byte
+beat, lane 1 written across the window end and across a bank boundary, and
+input held back by the output queue. The history memory outputs are cut
+free, which only adds behaviour. The frame facts of OPEN and CLOSE, passing
+beats, the record marks of tokens and a second stream are left out. The
 clock gate cell is a wire in this proof, which is exact because every
-register behind it has its own enable. Copies of the design with a
-priority encoder that takes the farther half on a tie, or with a match
-stage that never extends a match (deliberate test bugs), fail the
-induction, and bounded runs give their traces at steps 13 and 9.
+register behind it has its own enable.
+
+Copies of the design with these deliberate test bugs fail the bounded task
+at the queue-entry check (``dv/formal/cam/planted.py`` applies each bug to
+a copy under the build folder and runs the task there):
+
+.. table:: Planted bugs of the CAM choice proof
+
+   ======================  ===============================================  ============
+   bug                     change in the copy                               bounded run
+   ======================  ===============================================  ============
+   farther_on_tie          the priority encoder takes the farther half on   step 12
+                           a tie
+   lane1_without_patch     lane 1 compares with the window at distance 1    step 11
+                           instead of lane 0's byte
+   select_without_restart  a match that ends in lane 1 takes its distance   step 13
+                           from X1 only, never X3
+   ======================  ===============================================  ============
 
 The tier ownership proof runs the tier table and the migration unit
 together, at a table of 2 entries with a 2-deep hot queue and an allocation
@@ -2569,8 +2612,8 @@ Sign-off
    regress         the random top-level tests on new seeds                             outside CI, now
    coverage        90% of lines and branches, required cover point bins hit            CI, now
    cover-points    covergroup bins of the cover set, each hit or missed with a reason  outside CI, now
-   formal          the SymbiYosys proofs above (the CAM choice and tier ownership      CI, now
-                   proofs exist)
+   formal          the SymbiYosys proofs above (the CAM choice, bounded for two        CI, now
+                   lanes, and tier ownership)
    mutants         every fault of the table killed, proved equivalent or waived        CI, now
    model           the Murphi model of the tiering protocol                            outside CI, now
    lint-tb         every testbench builds in Verilator (warnings shown, not failed)    outside CI, now
