@@ -79,7 +79,6 @@ module kz_migrate
   localparam int unsigned REQUEST_DEPTH = 4;
   localparam int unsigned FREE_DEPTH = 4;
   localparam int unsigned REQUEST_COUNT_W = $clog2(REQUEST_DEPTH + 1);
-  localparam int unsigned FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
   localparam int unsigned TABLE_COUNT_W = $clog2(FRAME_SLOTS + 1);
 
   typedef enum logic [1:0] {
@@ -103,10 +102,10 @@ module kz_migrate
   // ==========================================================================
   // One request at a time goes to the table. The owner picked in a cycle is
   // locked and presented from the next cycle until its request is granted,
-  // so the request is stable, and the table's grant and the owners' wants
-  // never meet in one path. A read keeps the client until its answer is
-  // registered and used, so no update of another owner falls between a read
-  // and its use.
+  // or until a pin makes the table refuse a free, so the request is stable,
+  // and the table's grant and the owners' wants never meet in one path. A
+  // read keeps the client until its answer is registered and used, so no
+  // update of another owner falls between a read and its use.
   //
   // The picked offer is copied into req_q, so the table sees a register and
   // not the slot and owner multiplexers, which would otherwise reach the
@@ -127,6 +126,7 @@ module kz_migrate
   kz_mig_tier_req_t       req_q;
   kz_mig_tier_req_t       req;
   logic                   lock_release;
+  logic                   free_withdraw;  // locked free refused for a pin
   logic             [4:0] owned;  // locked owner, one-hot
   logic             [4:0] grant;
   logic             [4:0] op_ready;
@@ -170,7 +170,7 @@ module kz_migrate
   end
 
   assign ack = ack_owner != '0;
-  assign lock_release = ack || rsp_valid_q;
+  assign lock_release = ack || rsp_valid_q || free_withdraw;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,7 +225,7 @@ module kz_migrate
   assign rsp_drain   = rsp_valid_q && (owner_q == OWNER_DRAIN);
   assign rsp_front   = rsp_valid_q && (owner_q == OWNER_FRONT);
 
-  // An owner asks again only after its request was answered.
+  // An owner asks again only after its request was answered or let go.
   for (genvar i = 0; i < 5; i++) begin : g_owned
     assign owned[i] = lock_q && (owner_q == kz_mig_owner_e'(i));
   end
@@ -599,14 +599,22 @@ module kz_migrate
   // FREE
   // ==========================================================================
   // The hot pages of a swapped frame go back as one chain once no pin holds
-  // the frame. The table compares the pins again when it grants.
+  // the frame. Chains wait in slots, not in swap order, so a pin holds back
+  // the free of its own frame alone. The read port pins at most two frames,
+  // which leaves two slots to the others. The table compares the pins again
+  // when it grants.
+  localparam int unsigned FREE_SLOT_W = $clog2(FREE_DEPTH);
+
   kz_mig_free_t                    free_in;
-  kz_mig_free_t                    free_head;
-  logic                            free_valid;
-  logic                            free_load;
-  kz_mig_free_t                    free_head_q;
-  logic                            free_head_valid_q;
-  logic         [FREE_COUNT_W-1:0] free_count;
+  kz_mig_free_t  [ FREE_DEPTH-1:0] free_slot_q;
+  logic          [ FREE_DEPTH-1:0] free_held_q;
+  logic          [ FREE_DEPTH-1:0] free_open;  // held and not pinned
+  logic          [FREE_SLOT_W-1:0] free_put;  // first empty slot
+  logic          [FREE_SLOT_W-1:0] free_pick;  // first open slot
+  logic          [FREE_SLOT_W-1:0] free_sel_q;  // slot of the free offered to the table
+  logic          [FREE_SLOT_W-1:0] free_sel;
+  kz_frame_idx_t                   free_chosen_idx;
+  kz_hot_free_t                    free_granted;
   kz_hot_loc_t                     head_loc;
 
   assign head_loc                 = kz_hot_loc_t'(head_entry.loc);
@@ -615,55 +623,80 @@ module kz_migrate
   assign free_in.chain.last_page  = head_loc.last_page;
   assign free_in.chain.pages      = head_entry.pages;
 
-  kz_fifo #(
-      .WIDTH($bits(kz_mig_free_t)),
-      .DEPTH(FREE_DEPTH)
-  ) u_free_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (swap_done),
-      .in_ready_o (free_room),
-      .in_data_i  (free_in),
-      .out_valid_o(free_valid),
-      .out_ready_i(free_load),
-      .out_data_o (free_head),
-      .count_o    (free_count)
-  );
+  for (genvar i = 0; i < FREE_DEPTH; i++) begin : g_free_open
+    assign free_open[i] = free_held_q[i] && !pinned(pins_i, free_slot_q[i].idx);
+  end
 
-  // The chain at the FIFO head is registered before it asks for the table,
-  // which keeps the FIFO read out of the pin compare and the grant.
-  assign free_load = free_valid && !free_head_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_head_valid_q <= 1'b0;
-    end else if (free_load || ack_free) begin
-      free_head_valid_q <= free_load;
+  always_comb begin
+    free_put  = '0;
+    free_pick = '0;
+    for (int i = FREE_DEPTH - 1; i >= 0; i--) begin
+      if (!free_held_q[i]) begin
+        free_put = FREE_SLOT_W'(i);
+      end
+      if (free_open[i]) begin
+        free_pick = FREE_SLOT_W'(i);
+      end
     end
   end
 
+  assign free_room = free_held_q != '1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_head_q <= '0;
-    end else if (free_load) begin
-      free_head_q <= free_head;
+      free_held_q <= '0;
+    end else if (swap_done || ack_free) begin
+      for (int i = 0; i < FREE_DEPTH; i++) begin
+        if (swap_done && free_put == FREE_SLOT_W'(i)) begin
+          free_held_q[i] <= 1'b1;
+        end else if (ack_free && free_sel_q == FREE_SLOT_W'(i)) begin
+          free_held_q[i] <= 1'b0;
+        end
+      end
     end
   end
 
-  assign want[OWNER_FREE] = free_head_valid_q && hot_free_ready_i && !pinned(
-      pins_i, free_head_q.idx
-  ) && !owned[OWNER_FREE];
+  for (genvar i = 0; i < FREE_DEPTH; i++) begin : g_free_slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        free_slot_q[i] <= '0;
+      end else if (swap_done && free_put == FREE_SLOT_W'(i)) begin
+        free_slot_q[i] <= free_in;
+      end
+    end
+  end
+
+  // The slot is taken at the pick and held while the client is locked on the
+  // free, so the offer stays put until its grant.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_sel_q <= '0;
+    end else if (want[OWNER_FREE]) begin
+      free_sel_q <= free_pick;
+    end
+  end
+
+  assign free_sel = owned[OWNER_FREE] ? free_sel_q : free_pick;
+  assign free_chosen_idx = free_slot_q[free_sel].idx;
+  assign free_granted = free_slot_q[free_sel_q].chain;
+
+  assign want[OWNER_FREE] = (free_open != '0) && hot_free_ready_i && !owned[OWNER_FREE];
   assign offer[OWNER_FREE] = '{
           owner: OWNER_FREE,
           op: TIER_OP_FREE,
           pop: 1'b0,
           push: 1'b0,
-          idx: free_head_q.idx,
+          idx: free_chosen_idx,
           entry: '0
       };
 
+  // A pin taken between the pick and the grant makes the table refuse the
+  // free. The client then lets it go, so the pinned chain waits in its slot
+  // and the other owners keep the table.
+  assign free_withdraw = owned[OWNER_FREE] && pinned(pins_i, req.idx);
+
   assign hot_free_valid_o = ack_free;
-  assign hot_free_o = free_head_q.chain;
+  assign hot_free_o = free_granted;
 
   // ==========================================================================
   // REQUEUE
@@ -834,7 +867,7 @@ module kz_migrate
 
   assign leaving_take = leaving_q + PAGE_COUNT_W'(take_entry.pages);
   assign leaving_fault = leaving_q - PAGE_COUNT_W'(head_entry.pages);
-  assign leaving_free = leaving_q - PAGE_COUNT_W'(free_head_q.chain.pages);
+  assign leaving_free = leaving_q - PAGE_COUNT_W'(free_granted.pages);
   assign leaving_en = take_done || fault_done || hot_free_valid_o;
 
   assign leaving_d = ({PAGE_COUNT_W{take_done}} & leaving_take)
@@ -881,7 +914,7 @@ module kz_migrate
   end
 
   assign power_idle_o = front_idle && !start_ok && (slot_count_q == '0) && axi_idle
-                     && list_idle && !free_valid && !free_head_valid_q && !requeue_fifo_valid
+                     && list_idle && (free_held_q == '0) && !requeue_fifo_valid
                      && !drain_fifo_valid
                      && (requeue_state_q == REQUEUE_IDLE) && !lock_q;
 
@@ -892,11 +925,11 @@ module kz_migrate
 
   // The hot tier wakes on a chain waiting for its free rather than on the
   // free itself, which comes late through the table's grant.
-  assign power_free_pending_o = free_head_valid_q;
+  assign power_free_pending_o = free_held_q != '0;
 
   logic unused_migrate;
   assign unused_migrate = ^{drain_fifo_count, drain_fifo_ready, requeue_fifo_count,
-                            requeue_fifo_ready, free_count, tier_read_rsp_valid_i, req.owner,
+                            requeue_fifo_ready, tier_read_rsp_valid_i, req.owner,
                             head_loc.pad, cfg_i.ovf_drop, cfg_i.q_policy, cfg_i.frame_limit,
                             cfg_i.timeout, cfg_i.q_timeout};
 
