@@ -141,9 +141,13 @@ module kz_tier_chk
   ))
   else $error("kz_tier: eviction changed before completion");
 
+  // A free refused for a pin may be let go, so that the client can serve
+  // its other owners. An unpinned free waits for its grant.
   a_free_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    migrate_free_valid_i && !migrate_free_ready_o |=> migrate_free_valid_i && $stable(
+    migrate_free_valid_i && !migrate_free_ready_o && !pinned(
+      pins_i, migrate_free_idx_i
+  ) |=> migrate_free_valid_i && $stable(
       migrate_free_idx_i
   ))
   else $error("kz_tier: free changed before grant");
