@@ -577,7 +577,10 @@ The oldest slot goes COLD or FAULTED once all its bursts have answered, so
 frames finish in the order they were taken. A COLD frame joins the
 allocation list (``kz_migrate_list``, a 1024x32 RAM linked by frame index,
 with head and tail in flops) and its hot pages are freed once no pin holds
-it. Every access to the tier table goes through one client at a time, and a
+it. The chains of swapped frames wait for their free in four slots, and any
+slot whose frame is not pinned may ask for the table, so a pin holds back
+its own frame's free and no other. The read port pins at most two frames,
+which leaves two slots to the rest. Every access to the tier table goes through one client at a time, and a
 read keeps the client until its answer is used, so no other update falls
 between a read and its write. Eviction is a compare-and-empty in the table,
 so a commit that retires the frame first wins.
@@ -596,7 +599,10 @@ their grants, so none moves earlier. The checker ``kz_migrate_chk`` asserts
 in every locked cycle that the copy equals the live request. The pins are
 still compared in the table in the grant cycle against the registered
 index, so a pin taken in the cycle before a free or an eviction still holds
-it off.
+it off. A free refused that way is the one request that leaves the client
+before its grant: the client lets it go in the cycle the pin shows, and the
+chain waits in its slot, so a pin never holds the table from migration's
+other owners.
 
 A REQUEUE that finds the four-entry queue full is dropped and raises
 CFG_ERROR through the unit's registered event outputs, which keep the
@@ -784,7 +790,8 @@ The queues between and inside the units are built from flops.
    kz_cam          entries out, OPEN and CLOSE facts in flight       24, 8
    kz_cam          history writes waiting, per bank                  2
    kz_tier         hot queue                                         256
-   kz_migrate      drain requests, requeues, chains to free          4 each
+   kz_migrate      drain requests, requeues                          4 each
+   kz_migrate      chains to free, slots in any order                4
    kz_migrate      frames between the take and the swap              8
    kz_migrate_axi  words read ahead, bursts in flight, re-issues     8 each
    kz_read_port    AR requests, R beats                              4, 2

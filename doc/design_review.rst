@@ -11,8 +11,10 @@ it.
 A code review of the landed RTL and testbench found cases C-1 to C-6 of
 the second table, the first runs of the clock gate check found C-7 and
 C-8, and the held-command tests found C-9. A later review of release 1.0 found
-C-10 to C-12. They were fixed in the specification, the RTL and the
-testbench, each with a test or run that fails on the design as it stood.
+C-10 to C-12, and a reading of the migration unit's free path against the
+specification found C-13. They were fixed in the specification, the RTL
+and the testbench, each with a test or run that fails on the design as it
+stood.
 
 .. table:: Findings
 
@@ -128,6 +130,14 @@ testbench, each with a test or run that fails on the design as it stood.
    C-12   minor     A REQUEUE given while four wait for the table    A refused REQUEUE sets ``CFG_ERROR``, in Q_RUN   ``q_requeue_refused``,
                     was dropped and nothing told software.           and after an exit.                               ``q_held_requeue``, ``migrate``
                                                                                                                       unit test
+   C-13   serious   A host holds one read burst of a migrated        Swapped chains wait in four slots, and any slot  ``pin_free_order``,
+                    frame. Its pin held the oldest chain waiting     whose frame is not pinned asks for the table.    ``migrate`` unit test
+                    for its free, no later chain was freed, the      A free that a pin makes the table refuse lets    (``pin_order``,
+                    four-entry queue filled and every later frame    the client go in the same cycle.                 ``pin_after_pick``), tier
+                    stayed MIGRATING, so the hot tier filled. A pin                                                   ownership proof
+                    taken after the client picked a free held the
+                    client, and every other migration access to the
+                    table, until its release.
    =====  ========  ===============================================  ===============================================  ================================
 
 Release 1.1 adds a second match lane. One reviewer who had no part in its
