@@ -610,6 +610,13 @@ every flop bit and its enable (see Targets).
                            until the frame is COLD                             ring, OKAY beats
    migrate_read_resume     a burst held across the swap, sequential bursts     no byte from a reused page, bursts after the  exists
                            while the frame migrates and its pages are reused   swap served from the cold ring
+   pin_free_order          a read burst of the oldest of eight migrated        the other seven COLD with their pages free    exists
+                           frames held with RREADY low through                 while it is held, its own page kept to its
+                           ``MIGRATE_ALL``                                     last beat, every frame read back from the
+                                                                               cold ring
+   pin_free_sweep          a held read of a stream's first frame, its AR       no later frame left MIGRATING and no page     exists
+                           one cycle later each step across the frame's        kept, the steps whose pin lands while the
+                           swap and free                                       free waits counted
    fault_after_open        the record of frame 16 waiting while frame 0        record dropped as blocked, no copy lost       exists
                            migrates and faults
    slow_stream             one slow and many fast streams on a large ring      no eviction while the ring has free blocks    exists
