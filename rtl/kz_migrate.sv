@@ -102,7 +102,7 @@ module kz_migrate
   // ==========================================================================
   // One request at a time goes to the table. The owner picked in a cycle is
   // locked and presented from the next cycle until its request is granted,
-  // or until a pin makes the table refuse a free, so the request is stable,
+  // or until a pin makes the table refuse it, so the request is stable,
   // and the table's grant and the owners' wants never meet in one path. A
   // read keeps the client until its answer is registered and used, so no
   // update of another owner falls between a read and its use.
@@ -126,7 +126,10 @@ module kz_migrate
   kz_mig_tier_req_t       req_q;
   kz_mig_tier_req_t       req;
   logic                   lock_release;
-  logic                   free_withdraw;  // locked free refused for a pin
+  logic                   pin_withdraw;  // locked free or eviction refused for a pin
+  logic                   pin_refused;
+  logic                   evict_open_q;  // locked eviction presented unpinned
+  logic                   evict_open_en;
   logic             [4:0] owned;  // locked owner, one-hot
   logic             [4:0] grant;
   logic             [4:0] op_ready;
@@ -170,7 +173,7 @@ module kz_migrate
   end
 
   assign ack = ack_owner != '0;
-  assign lock_release = ack || rsp_valid_q || free_withdraw;
+  assign lock_release = ack || rsp_valid_q || pin_withdraw;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,6 +231,26 @@ module kz_migrate
   // An owner asks again only after its request was answered or let go.
   for (genvar i = 0; i < 5; i++) begin : g_owned
     assign owned[i] = lock_q && (owner_q == kz_mig_owner_e'(i));
+  end
+
+  // A pin taken between the pick and the grant makes the table refuse a free
+  // or an eviction. The client then lets the request go, so it waits with its
+  // owner, which asks again once the pin is released, and the other owners
+  // keep the table. An eviction runs for three cycles in the table, so once
+  // it has been presented unpinned it may have started and is held to its
+  // answer. With the read port's pins that cannot matter, because the table
+  // grants no lookup while migration presents an unpinned request.
+  assign pin_refused = pinned(pins_i, req.idx);
+  assign pin_withdraw = (owned[OWNER_FREE] && pin_refused)
+                     || (tier_evict_valid_o && pin_refused && !evict_open_q);
+  assign evict_open_en = pick || lock_release || (tier_evict_valid_o && !evict_open_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_open_q <= 1'b0;
+    end else if (evict_open_en) begin
+      evict_open_q <= tier_evict_valid_o && !pin_refused && !lock_release;
+    end
   end
 
   // ==========================================================================
@@ -689,11 +712,6 @@ module kz_migrate
           idx: free_chosen_idx,
           entry: '0
       };
-
-  // A pin taken between the pick and the grant makes the table refuse the
-  // free. The client then lets it go, so the pinned chain waits in its slot
-  // and the other owners keep the table.
-  assign free_withdraw = owned[OWNER_FREE] && pinned(pins_i, req.idx);
 
   assign hot_free_valid_o = ack_free;
   assign hot_free_o = free_granted;

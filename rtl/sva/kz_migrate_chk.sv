@@ -50,6 +50,8 @@ module kz_migrate_chk
     input logic                                                    lock_q,
     input kz_mig_tier_req_t                                        req_q,
     input kz_mig_tier_req_t                                        locked_offer,
+    input logic                                                    pin_withdraw,
+    input logic                                                    lock_ack,
     input logic                                                    axi_burst_push,
     input logic                                                    axi_burst_room,
     input logic                                                    axi_retry_push,
@@ -188,6 +190,13 @@ module kz_migrate_chk
   a_offer_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lock_q |-> req_q == locked_offer)
   else $error("kz_migrate: owner %0d changed its offer while locked", req_q.owner);
+
+  // Only a free or an eviction that the table refuses for a pin is let go.
+  a_withdraw_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pin_withdraw |-> lock_q && !lock_ack
+    && ((req_q.op == TIER_OP_FREE) || (req_q.op == TIER_OP_EVICT)))
+  else $error("kz_migrate: request of owner %0d let go without a pin", req_q.owner);
 
   // ==========================================================================
   // FRAMES
@@ -363,6 +372,8 @@ bind kz_migrate kz_migrate_chk u_migrate_chk (
     .lock_q(lock_q),
     .req_q(req_q),
     .locked_offer(offer[owner_q]),
+    .pin_withdraw(pin_withdraw),
+    .lock_ack(ack),
     .axi_burst_push(u_axi.burst_push),
     .axi_burst_room(u_axi.burst_room),
     .axi_retry_push(u_axi.b_fire && u_axi.m_axi_bresp_i[1] && u_axi.resp_retry_i),

@@ -134,9 +134,14 @@ module kz_tier_chk
   ))
   else $error("kz_tier: migration read changed before grant");
 
+  // An eviction refused for a pin may be let go before its grant. Once
+  // granted it runs to its write.
   a_evict_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    migrate_evict_valid_i && !migrate_evict_ready_o |=> migrate_evict_valid_i && $stable(
+    migrate_evict_valid_i && !migrate_evict_ready_o
+    && (evict_grant || evict_hold_q || !pinned(
+      pins_i, migrate_evict_i.idx
+  )) |=> migrate_evict_valid_i && $stable(
       migrate_evict_i
   ))
   else $error("kz_tier: eviction changed before completion");
