@@ -89,8 +89,10 @@ synchronizer, so the logic leaves reset on the second rising edge of
 assume that the interconnect and the cold memory are reset together with
 the block, so no transfer is left half done on either AXI4 port.
 
-After reset the tier table is cleared by a sweep of 1,024 cycles. While the
-block is in reset or in that sweep, no port accepts a transfer:
+After reset the tier table is cleared by a sweep. The sweep takes the first
+1,024 cycles after the logic leaves reset, so the ports take their first
+transfer on the 1,027th rising edge after ``rst_ni`` rises. While the block
+is in reset or in that sweep, no port accepts a transfer:
 ``s_axis_tready_o``, ``s_axi_awready_o``, ``s_axi_wready_o`` and
 ``s_axi_arready_o`` are low, and an APB access waits with ``pready_o`` low
 until the sweep ends. ``STATUS.INIT_DONE`` reads 1 from then on. Every
@@ -188,9 +190,10 @@ clock runs. The counter goes on from the held value in the first cycle with
 ``qacceptn_o`` high, so an age close after the exit comes in the cycle it
 would have come in had the stopped cycles not been there.
 
-A flush command closes the stream's open frame, or every open frame, ahead
-of any record dispatched after the command. Records already in the buffer
-when the command is written may fall on either side of the close.
+A flush command closes the stream's open frame, or every open frame. A
+record whose last beat is taken in or before the cycle in which ``CMD`` is
+written (the first cycle of the access phase) may fall on either side of the
+close. A later record never joins the closed frame.
 
 Frame format
 ------------
@@ -289,8 +292,9 @@ For each record the residual is ``r = t - (ref + delta)``, taken as a signed
    any other              ``1111``, r[31:0]               36
    =====================  ==============================  ======
 
-The smallest class that holds r is used, and a decoder may reject a code
-of a larger class, a value code longer than needed, and nonzero padding. The state then moves as follows:
+The smallest class that holds r is used, and a decoder may reject a
+timestamp or value code of a larger class than needed, and nonzero padding.
+The state then moves as follows:
 
 - r = 0: ``ref = t``.
 - r nonzero while ``delta`` is 0, r in the 9-, 12- or 32-bit class, or r
@@ -443,7 +447,9 @@ is committed. ``HOT_USAGE`` shows the pages in use and the pages reserved.
 A record that cannot reserve raises an urgent migration request. If in
 addition no committed frame is waiting to migrate, open frames are closed
 one at a time so that their unused reservation returns, the frame that the
-waiting record would enter last of all. These rules keep open frames from
+waiting record would enter last of all. Each pressure close waits until the
+frame closed before it has been committed, and none is made once the
+waiting record can reserve. These rules keep open frames from
 deadlocking the hot tier.
 
 Tier table
@@ -462,10 +468,13 @@ lives in entry ``{s, n[3:0]}``, so each stream keeps its newest 16 frames.
    29:17    raw_len     raw bytes
    34:30    pages       hot pages of the frame
    58:35    location    HOT, MIGRATING, FAULTED: first page in 42:35, last
-                        page in 50:43; COLD: first cold block, counted
-                        from ``COLD_BASE`` (0 to ``COLD_BLOCKS`` - 1)
+                        page in 50:43, bits 58:51 zero; COLD: first cold
+                        block, counted from ``COLD_BASE`` (0 to
+                        ``COLD_BLOCKS`` - 1)
    63:59    zero
    =======  ==========  ==================================================
+
+An EMPTY entry reads zero in every field.
 
 Every frame is owned by exactly one tier at every commit point:
 
@@ -549,7 +558,8 @@ Because one ID is used, the responses return in order.
                                     ``MIG_FAULT`` is raised, and migration moves on
    ===============================  ===============================================
 
-A failure within the limit always gets its re-issue, even when a later
+Each failed response is judged against the ``RETRY_LIMIT`` in force when it
+arrives. A failure within the limit always gets its re-issue, even when a later
 burst of the same frame has already failed beyond it. Once a failure passes
 the limit, the pages of the frame not yet sent are skipped. A FAULTED frame stays readable from the hot tier. Its cold blocks are given
 up, and a later attempt allocates new ones. ``REQUEUE`` with the frame
@@ -675,9 +685,10 @@ A burst is served when its entry holds that sequence in state HOT,
 MIGRATING, FAULTED or COLD. Bursts are served in AR order, and their beats
 return in that order with the burst's ID. The slave takes up to six bursts
 ahead of their last beat, two in service and four waiting in its address
-queue, and ``ARREADY`` is low while the queue is full. For
-an INCR burst of ``ARSIZE`` 0, 1 or 2 the active bytes of each beat follow
-the AXI4 rules, including an unaligned start address. A beat is OKAY when
+queue. ``ARREADY`` is low only while the queue is full or the port refuses
+transfers (reset, the init sweep, Q_STOPPED and Q_EXIT). For an INCR burst
+of ``ARSIZE`` 0, 1 or 2 the active bytes of each beat follow the AXI4
+rules, including an unaligned start address. A beat is OKAY when
 every one of its active bytes lies below the frame's raw length. It then
 carries those bytes in their lanes, and the other lanes are zero.
 
@@ -703,11 +714,12 @@ so far or the window, a match with bits 15:14 set, a token that would run
 past the raw length, or a token cut short by the end of the payload or
 missing from it. Decoding stops at the raw length, so payload bytes after
 it are not checked. In the TS modes it is the first byte of the faulty
-record: a code that runs past the end of the coded bytes or is of a larger
-class than needed. A fault found after the last record's codes (nonzero
-padding, coded bytes left over, or an LZSS fault after the last needed
-byte in TS+LZSS) fails the frame's last record. A later request of the
-same frame that continues the decode gets only error bytes from there on.
+record: a timestamp or value code that runs past the end of the coded bytes
+or is of a larger class than needed. A fault found after the last record's
+codes (nonzero padding, coded bytes left over, or an LZSS fault after the
+last needed byte in TS+LZSS) fails the frame's last record. A later request
+of the same frame that continues the decode gets only error bytes from there
+on.
 
 Every beat of a burst is sent, with ``RLAST`` on the last. A burst with at
 least one SLVERR beat counts once in ``READ_ERRORS`` and raises interrupt
@@ -747,7 +759,7 @@ ignored.
                                       16,777,216
    0x020        RETRY_LIMIT     RW    [3:0] (3)
    0x024        Q_TIMEOUT       RW    [31:0] cycles (4096), 0 means none
-   0x028        CMD             WO    [2:0] op, [25:16] argument
+   0x028        CMD             WO    [2:0] op, [25:16] argument, reads zero
    0x030        IRQ_STATUS      W1C   one bit per source (0)
    0x034        IRQ_ENABLE      RW    one bit per source (0)
    0x03C        HOT_USAGE       RO    [8:0] used pages, [24:16] reserved
@@ -765,8 +777,10 @@ An access to any other offset, or to an address that is not word-aligned,
 completes with ``pslverr_o`` high, and a read of it returns zero. An
 access takes one wait state: the register is read or written in the first
 cycle of the access phase and ``pready_o`` is high in the next. An access
-during the init sweep, a write of ``DIR_INDEX`` and a read of
-``STREAM_STATUS`` wait longer, as described below and in Reset.
+during the init sweep waits longer (see Reset). A read of ``STREAM_STATUS``
+takes three wait states. A write of ``DIR_INDEX`` takes four while the tier
+table is idle and longer while other units use the table, which go first,
+so its wait has no fixed bound.
 
 A write that puts a field outside its legal range is ignored as a whole
 (the register keeps its value) and sets ``IRQ_STATUS.CFG_ERROR``. This
@@ -803,11 +817,10 @@ So ``FLUSH`` and ``FLUSH_ALL`` close their frames, ``MIGRATE_ALL`` starts migrat
 requeues its frame only after the exit. ``CMD`` writes outside Q_STOPPED act at once.
 
 A write of ``DIR_INDEX`` reads that tier entry into ``DIR_LO`` and
-``DIR_HI``, and the write's access phase waits until the entry is there. A
-read of ``STREAM_STATUS`` waits the same way. ``STREAM_STATUS`` shows
-whether the stream has an open frame, the mode and window of its open frame
-(or of its last frame, or zero before its first frame), whether it is blocked, and the
-sequence its next frame will take.
+``DIR_HI``, and the write's access phase waits until the entry is there.
+``STREAM_STATUS`` shows whether the stream has an open frame, the mode and
+window of its open frame (or of its last frame, or zero before its first
+frame), whether it is blocked, and the sequence its next frame will take.
 
 .. table:: Commands (``CMD``)
 
@@ -979,7 +992,8 @@ From the edge that lowers ``qacceptn_o`` until the edge that raises it, ``s_axis
 ``s_axi_arready_o``, ``s_axi_awready_o`` and ``s_axi_wready_o`` are low. A valid raised in this time
 waits and makes ``qactive_o`` high. The APB port keeps working, and commands written meanwhile are
 held (see Registers). ``Q_ACCEPTS`` counts each accept and ``Q_DENIES`` each deny, both in the cycle the
-answer shows, and each deny sets ``IRQ_STATUS.Q_DENY`` in that same cycle. The release is exact:
+answer shows. Each deny sets ``IRQ_STATUS.Q_DENY`` at the end of that cycle, so the bit reads 1 and
+``irq_o`` rises from the next cycle. The release is exact:
 ``qacceptn_o`` rises, or ``qdeny_o`` falls, after the third edge that samples ``qreqn_i`` high.
 
 After an accept, nothing in the block changes state on its own while ``qreqn_i`` stays low, whether or
@@ -1045,9 +1059,12 @@ Requests that meet
    frame opening in one cycle       in the cycle of the open decision, so the
                                     order is free; the next frame takes the new
                                     value
-   flush command and an arriving    records in the buffer may fall on either
-   record                           side of the close; records dispatched after
-                                    the command are never in the closed frame
+   flush command and an arriving    a record whose last beat is taken in or
+   record                           before the cycle in which ``CMD`` is
+                                    written (the first cycle of the access
+                                    phase) may fall on either side of the
+                                    close. A later record never joins the
+                                    closed frame
    host read and a commit to the    the commit waits until the pin is released
    same entry
    host read and migration's swap   the read keeps decoding from the hot pages,

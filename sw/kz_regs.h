@@ -75,14 +75,15 @@ enum kz_q_policy {
 #define KZ_COLD_BLOCKS_MAX   16777216u
 #define KZ_COLD_BLOCKS_RESET 20u
 
-/* RETRY_LIMIT */
+/* RETRY_LIMIT, each failed response is judged against the value in force
+   when it arrives */
 #define KZ_RETRY_LIMIT_MASK  0x0000000Fu
 #define KZ_RETRY_LIMIT_RESET 3u
 
 /* Q_TIMEOUT, zero means no limit */
 #define KZ_Q_TIMEOUT_RESET 4096u
 
-/* CMD, write only */
+/* CMD, write only, reads zero */
 #define KZ_CMD_OP_SHIFT     0u
 #define KZ_CMD_OP_MASK      0x00000007u
 #define KZ_CMD_ARG_SHIFT    16u
@@ -113,7 +114,7 @@ enum kz_cmd {
 #define KZ_IRQ_CRC_ERROR      0x00000020u
 #define KZ_IRQ_CFG_ERROR      0x00000040u
 #define KZ_IRQ_HOT_HIGH       0x00000080u
-#define KZ_IRQ_Q_DENY         0x00000100u
+#define KZ_IRQ_Q_DENY         0x00000100u /* set at the end of the deny cycle, reads 1 from the next */
 #define KZ_IRQ_ALL            0x000001FFu
 
 /* HOT_USAGE */
@@ -122,7 +123,9 @@ enum kz_cmd {
 #define KZ_HOT_USAGE_RESV_SHIFT 16u
 #define KZ_HOT_USAGE_RESV_MASK  0x01FF0000u
 
-/* DIR_INDEX */
+/* DIR_INDEX. A write takes four wait states while the tier table is idle,
+   and longer while other units use the table, because they go first, so the
+   wait has no fixed bound. */
 #define KZ_DIR_INDEX_MASK 0x000003FFu
 #define KZ_FRAME_INDEX(stream, seq) \
   (((((unsigned)(stream)) & 0x3Fu) << 4) | (((unsigned)(seq)) & 0xFu))
@@ -201,7 +204,7 @@ enum kz_window {
    (((unsigned)(mode) << KZ_MODE_MODE_SHIFT) & KZ_MODE_MODE_MASK) | \
    (((unsigned)(window) << KZ_MODE_WINDOW_SHIFT) & KZ_MODE_WINDOW_MASK))
 
-/* STREAM_STATUS[stream] */
+/* STREAM_STATUS[stream], a read takes three wait states */
 #define KZ_STREAM_STATUS_OPEN           0x00000001u
 #define KZ_STREAM_STATUS_MODE_SHIFT     1u
 #define KZ_STREAM_STATUS_MODE_MASK      0x00000006u
