@@ -4051,6 +4051,7 @@ package kz_tb_pkg;
 `include "kz_tb_tests_held.svh"
 `include "kz_tb_tests_review.svh"
 `include "kz_tb_tests_lanes.svh"
+`include "kz_tb_tests_pins.svh"
 
   // TEST SELECTION
   function automatic kz_test create_test(string name, kz_env env);
@@ -4157,6 +4158,7 @@ package kz_tb_pkg;
         kz_test held_test = create_held_test(name, env);
         kz_test review_test = create_review_test(name, env);
         kz_test lane_test = create_lane_test(name, env);
+        kz_test pin_test = create_pin_test(name, env);
         if (mode_test != null) return mode_test;
         if (ts_test != null) return ts_test;
         if (power_test != null) return power_test;
@@ -4168,6 +4170,7 @@ package kz_tb_pkg;
         if (held_test != null) return held_test;
         if (review_test != null) return review_test;
         if (lane_test != null) return lane_test;
+        if (pin_test != null) return pin_test;
         if (name.len() >= 11 && name.substr(0, 10) == "random_init") begin
           random_init = new(name, env);
           return random_init;
