@@ -6,6 +6,17 @@ module tb;
   localparam int unsigned QUIET_LIMIT = 200_000;
   localparam int unsigned STREAMS_USED = 12;
 
+  // A swapped frame that no pin holds must be freed within this many cycles
+  // in which the unit asks the table for nothing. A busy client leaves gaps
+  // of a few cycles per request (a read waits two cycles for its answer).
+  localparam int unsigned FREE_IDLE_LIMIT = 64;
+  localparam int unsigned PIN_ORDER_LIMIT = 3000;  // MIGRATE_ALL to the last free behind the pin
+  localparam int unsigned PIN_ORDER_HOLD = 2000;  // pin kept past that point
+  localparam int unsigned PICK_HOLD = 400;  // pin on a free caught waiting for the table
+  localparam int unsigned LET_GO_CYCLES = 4;  // a pinned free may stay presented this long
+  localparam int unsigned FREE_AFTER_RELEASE = 64;
+  localparam int unsigned PICK_ROUND_LIMIT = 20_000;
+
   logic            clk;
   logic            rst_n;
   longint unsigned cycle;
@@ -297,6 +308,10 @@ module tb;
     bit             pinned_after_swap;
     bit             evict_blocked;  // needed by the ring while pinned
     int unsigned    migrations;
+    bit             freed;
+    longint unsigned swap_cycle;
+    int unsigned    free_idle;  // cycles unpinned with the client idle since the swap
+    bit             free_late;
   endclass
 
   class burst_c;
@@ -309,7 +324,8 @@ module tb;
     bit          retry;
   endclass
 
-  frame_c          pending_commit;
+  frame_c          pending_commits [$];  // in commit order, taken at the handshake
+  frame_c          last_built;
   kz_pin_t [1:0]   pins_d1;
   kz_pin_t [1:0]   pins_d2;
   kz_pin_t [1:0]   pins_grant;
@@ -318,6 +334,7 @@ module tb;
   frame_c          flight_m        [$];  // taken, not yet COLD or FAULTED
   frame_c          cold_m          [$];  // allocation list
   frame_c          unfreed_m       [$];  // swapped, pages not yet freed
+  frame_c          freed_m         [$];
   burst_c          new_bursts      [$];
   burst_c          retry_bursts    [$];
   burst_c          aw_m            [$];  // AW taken, W beats pending
@@ -347,6 +364,7 @@ module tb;
   int unsigned     takes;
   int unsigned     frees;
   int unsigned     frees_waited;
+  int unsigned     free_idle_max;
   int unsigned     evictions_waited;
   int unsigned     requeues;
   int unsigned     open_bursts;
@@ -369,6 +387,25 @@ module tb;
   int unsigned     pin_percent;
   int unsigned     pin_hold_max;
   bit              pin_head_of_list;
+  kz_pin_t         pin_hold        [2];  // set by a directed case, kept while valid
+
+  // free caught waiting for the table, then pinned on pins[1]
+  typedef enum {
+    PICK_IDLE,
+    PICK_PINNED,
+    PICK_RELEASED
+  } pick_state_e;
+
+  bit              pick_catch;
+  pick_state_e     pick_state;
+  frame_c          pick_frame;
+  longint unsigned pick_cycle;
+  longint unsigned pick_release_cycle;
+  bit              pick_pending;  // other frames in flight or waiting for their free
+  int unsigned     pick_served;  // swaps and frees of other frames under the pin
+  int unsigned     pick_run;  // cycles the pinned free stayed presented
+  int unsigned     picks;
+  int unsigned     picks_reached;
 
   function automatic int unsigned cold_base_addr();
     return int'(cfg.cold_base) << 8;
@@ -614,6 +651,23 @@ module tb;
       if (hfree_valid && hfree_ready) model_free();
 
       foreach (unfreed_m[i]) if (is_pinned(unfreed_m[i].idx)) unfreed_m[i].pinned_after_swap = 1;
+
+      // free latency while the client is idle
+      if (!(upd_valid || read_valid || evict_valid || tfree_valid) && hfree_ready) begin
+        foreach (unfreed_m[i]) begin
+          frame_c f;
+          f = unfreed_m[i];
+          if (!is_pinned(f.idx)) begin
+            f.free_idle++;
+            if (f.free_idle > free_idle_max) free_idle_max = f.free_idle;
+            if (f.free_idle > FREE_IDLE_LIMIT && !f.free_late) begin
+              f.free_late = 1;
+              fail($sformatf("cycle %0d: frame %0d swapped at cycle %0d and not pinned, not freed after %0d cycles without a table request",
+                             cycle, f.idx, f.swap_cycle, f.free_idle));
+            end
+          end
+        end
+      end
     end
   end
 
@@ -621,7 +675,13 @@ module tb;
     frame_c f;
     frame_c old;
     int     at;
-    f = pending_commit;
+    if (pending_commits.size() == 0) begin
+      fail($sformatf("commit of index %0d that the builder did not send", commit.idx));
+      return;
+    end
+    f = pending_commits.pop_front();
+    checks++;
+    if (f.idx != commit.idx) fail($sformatf("commit of index %0d, builder sent %0d", commit.idx, f.idx));
     old = at_idx[commit.idx];
     if (old != null) begin
       expect_true(old.state == TIER_COLD, $sformatf("commit over index %0d in state %0d", commit.idx,
@@ -737,9 +797,14 @@ module tb;
     checks++;
     f.state = TIER_COLD;
     f.pinned_after_swap = is_pinned(f.idx);
+    f.freed = 0;
+    f.swap_cycle = cycle;
+    f.free_idle = 0;
+    f.free_late = 0;
     cold_m.push_back(f);
     unfreed_m.push_back(f);
     model_migrated++;
+    if (pick_state == PICK_PINNED && f != pick_frame) pick_served++;
   endtask
 
   task automatic model_fault(input frame_c f);
@@ -805,23 +870,38 @@ module tb;
     at_idx[idx] = null;
   endtask
 
+  function automatic bit is_freed_chain(input frame_c f);
+    return hfree.first_page == PAGE_W'(f.page_ids[0]) && hfree.last_page == PAGE_W'(f.page_ids[$])
+        && hfree.pages == FRAME_PAGES_W'(f.pages);
+  endfunction
+
+  // Frees of different frames may come in any order, each after its swap.
   task automatic model_free();
     frame_c f;
+    int     at;
     checks++;
-    if (unfreed_m.size() == 0) begin
-      fail("hot pages freed with no swapped frame");
+    at = -1;
+    foreach (unfreed_m[i]) if (is_freed_chain(unfreed_m[i])) at = i;
+    if (at < 0) begin
+      for (int i = freed_m.size() - 1; i >= 0; i--) begin
+        if (is_freed_chain(freed_m[i])) begin
+          fail($sformatf("free of chain %0d..%0d (%0d): frame %0d freed twice", hfree.first_page,
+                         hfree.last_page, hfree.pages, freed_m[i].idx));
+          return;
+        end
+      end
+      fail($sformatf("free of chain %0d..%0d (%0d), which matches none of %0d swapped frames waiting",
+                     hfree.first_page, hfree.last_page, hfree.pages, unfreed_m.size()));
       return;
     end
-    f = unfreed_m.pop_front();
-    if (hfree.first_page != f.page_ids[0] || hfree.last_page != f.page_ids[$]
-        || hfree.pages != f.pages) begin
-      fail($sformatf("free of chain %0d..%0d (%0d), expected frame %0d chain %0d..%0d (%0d)",
-                     hfree.first_page, hfree.last_page, hfree.pages, f.idx, f.page_ids[0],
-                     f.page_ids[$], f.pages));
-    end
+    f = unfreed_m[at];
+    unfreed_m.delete(at);
     if (is_pinned(f.idx)) fail($sformatf("free of pinned frame %0d", f.idx));
     if (f.pinned_after_swap) frees_waited++;
+    f.freed = 1;
+    freed_m.push_back(f);
     frees++;
+    if (pick_state == PICK_PINNED && f != pick_frame) pick_served++;
   endtask
 
   // The table compares pins when it grants an eviction, three cycles before
@@ -856,9 +936,17 @@ module tb;
       pin_left[1] = 0;
     end else begin
       for (int s = 0; s < 2; s++) begin
-        if (pins[s].valid) begin
+        if (pin_hold[s].valid) begin
+          pins[s] <= pin_hold[s];
+          pin_left[s] = 0;
+        end else if (pins[s].valid) begin
           if (pin_left[s] <= 1) pins[s].valid <= 1'b0;
           else pin_left[s]--;
+        end else if (s == 1 && pick_catch && pick_state == PICK_IDLE && tfree_valid && !tfree_ready
+                     && !is_pinned(tfree_idx) && at_idx[tfree_idx] != null) begin
+          pins[1] <= '{valid: 1'b1, idx: tfree_idx, seq: at_idx[tfree_idx].seq};
+          pin_left[1] = PICK_HOLD;
+          pick_start();
         end else if ($urandom_range(0, 999) < pin_percent) begin
           frame_c choice;
           choice = null;
@@ -870,6 +958,58 @@ module tb;
             pin_left[s] = $urandom_range(1, pin_hold_max);
           end
         end
+      end
+    end
+  end
+
+  // The free was presented and not granted in this cycle, and its pin is
+  // valid from the next one.
+  function automatic void pick_start();
+    pick_frame = at_idx[tfree_idx];
+    pick_state = PICK_PINNED;
+    pick_cycle = cycle;
+    pick_served = 0;
+    pick_run = 0;
+    pick_pending = flight_m.size() != 0;
+    foreach (unfreed_m[i]) if (unfreed_m[i] != pick_frame && !is_pinned(unfreed_m[i].idx)) pick_pending = 1;
+    picks++;
+    if (pick_pending) picks_reached++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && pick_state == PICK_PINNED && cycle != pick_cycle) begin
+      // the pinned free must be let go
+      if (pins[1].valid && tfree_valid && tfree_idx == pick_frame.idx) begin
+        pick_run++;
+        if (pick_run == LET_GO_CYCLES + 1) begin
+          fail($sformatf("cycle %0d: free of frame %0d still presented %0d cycles after its pin came at cycle %0d (tier_free_valid_o 1, tier_free_idx_o %0d, tier_free_ready_i %0b)",
+                         cycle, pick_frame.idx, pick_run, pick_cycle + 1, tfree_idx, tfree_ready));
+        end
+      end else begin
+        pick_run = 0;
+      end
+
+      // other frames served under the pin
+      if (!pins[1].valid) begin
+        checks++;
+        if (pick_pending && pick_served == 0) begin
+          int unsigned waiting;
+          waiting = 0;
+          foreach (unfreed_m[i]) waiting += unfreed_m[i] != pick_frame;
+          fail($sformatf("cycle %0d: no swap or free of another frame in the %0d cycles that frame %0d was pinned; %0d frames in flight, %0d others waiting for their free",
+                         cycle, cycle - pick_cycle - 1, pick_frame.idx, flight_m.size(), waiting));
+        end
+        pick_state = PICK_RELEASED;
+        pick_release_cycle = cycle;
+      end
+    end else if (rst_n && pick_state == PICK_RELEASED) begin
+      if (pick_frame.freed) begin
+        checks++;
+        pick_state = PICK_IDLE;
+      end else if (cycle - pick_release_cycle > FREE_AFTER_RELEASE) begin
+        fail($sformatf("cycle %0d: frame %0d not freed %0d cycles after its pin was released",
+                       cycle, pick_frame.idx, cycle - pick_release_cycle));
+        pick_state = PICK_IDLE;
       end
     end
   end
@@ -890,10 +1030,10 @@ module tb;
     @(posedge clk);
   endtask
 
-  // Builds a frame of the stream, waiting for its entry and for pages as
-  // the classifier does, and commits it.
-  task automatic build_frame(input int unsigned stream, input int unsigned bytes);
-    frame_c        f;
+  // Writes a frame of the stream, waiting for its entry and for pages as
+  // the classifier does, and leaves it for commit_frames.
+  task automatic prepare_frame(input int unsigned stream, input int unsigned bytes,
+                               output frame_c f);
     kz_frame_idx_t idx;
     int unsigned   pages;
     int unsigned   words;
@@ -912,6 +1052,7 @@ module tb;
     while (at_idx[idx] != null && at_idx[idx].state != TIER_COLD) begin
       if (at_idx[idx].state == TIER_FAULTED) begin
         fail($sformatf("builder blocked on FAULTED index %0d", idx));
+        f = null;
         return;
       end
       if (at_idx[idx].state == TIER_HOT) begin
@@ -923,6 +1064,7 @@ module tb;
       repeat (20) @(posedge clk);
       if (cycle - start > QUIET_LIMIT) begin
         fail($sformatf("entry %0d never left HOT or MIGRATING", idx));
+        f = null;
         return;
       end
     end
@@ -932,6 +1074,7 @@ module tb;
       @(posedge clk);
       if (cycle - start > QUIET_LIMIT) begin
         fail($sformatf("no room for %0d pages, %0d used", pages, used_pages));
+        f = null;
         return;
       end
     end
@@ -965,14 +1108,28 @@ module tb;
     f.entry.raw_len = RAW_LEN_W'($urandom_range(4, 4096));
     f.entry.pages = FRAME_PAGES_W'(pages);
     f.entry.loc = COLD_BLOCK_W'({PAGE_W'(f.page_ids[$]), PAGE_W'(f.page_ids[0])});
-    pending_commit = f;
-    commit_valid <= 1'b1;
-    commit.idx   <= idx;
-    commit.entry <= f.entry;
-    do @(posedge clk); while (!commit_ready);
-    commit_valid <= 1'b0;
     next_seq[stream]++;
+  endtask
+
+  // Commits back to back, with the valid held high between frames
+  task automatic commit_frames(input frame_c frames[$]);
+    if (frames.size() == 0) return;
+    commit_valid <= 1'b1;
+    foreach (frames[i]) begin
+      pending_commits.push_back(frames[i]);
+      commit.idx   <= frames[i].idx;
+      commit.entry <= frames[i].entry;
+      do @(posedge clk); while (!commit_ready);
+    end
+    commit_valid <= 1'b0;
     @(posedge clk);
+  endtask
+
+  task automatic build_frame(input int unsigned stream, input int unsigned bytes);
+    frame_c f;
+    prepare_frame(stream, bytes, f);
+    last_built = f;
+    if (f != null) commit_frames('{f});
   endtask
 
   function automatic int unsigned random_bytes();
@@ -1125,6 +1282,8 @@ module tb;
     flight_m.delete();
     cold_m.delete();
     unfreed_m.delete();
+    freed_m.delete();
+    pending_commits.delete();
     new_bursts.delete();
     retry_bursts.delete();
     aw_m.delete();
@@ -1149,6 +1308,10 @@ module tb;
     pin_percent = 0;
     pin_head_of_list = 0;
     pin_hold_max = 100;
+    pin_hold[0] = '0;
+    pin_hold[1] = '0;
+    pick_catch = 0;
+    pick_state = PICK_IDLE;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     do @(posedge clk); while (!init_done);
@@ -1412,6 +1575,133 @@ module tb;
                           evictions_waited));
   endtask
 
+  // One pin from before MIGRATE_ALL on the first of eight one-page frames.
+  // Every other frame must go COLD and be freed while it is held, and the
+  // pinned frame is freed once it is released.
+  task automatic test_pin_order();
+    frame_c          frames[$];
+    frame_c          first;
+    longint unsigned start;
+    reset_all(4096, $urandom_range(0, 5000), 3);
+    slave_knobs(100, 100, 2, 2);
+    for (int i = 0; i < 8; i++) begin
+      build_frame(7, 200);
+      frames.push_back(last_built);
+    end
+    first = frames[0];
+    expect_true(used_pages == 8, $sformatf("pin order: %0d pages used by eight frames", used_pages));
+
+    pin_hold[0] = '{valid: 1'b1, idx: first.idx, seq: first.seq};
+    repeat (50) @(posedge clk);
+    start = cycle;
+    command(CMD_MIGRATE_ALL, '0);
+
+    // every frame COLD, all but the pinned one freed
+    forever begin
+      int unsigned cold;
+      int unsigned freed;
+      cold = 0;
+      freed = 0;
+      foreach (frames[i]) begin
+        cold += frames[i].state == TIER_COLD;
+        freed += frames[i].freed;
+      end
+      if (cold == 8 && freed == 7 && !first.freed) begin
+        $display("tb: pin order: %0d cycles from MIGRATE_ALL to the last free behind the pin",
+                 cycle - start);
+        break;
+      end
+      if (cycle - start > PIN_ORDER_LIMIT) begin
+        fail($sformatf("pin order: cycle %0d, %0d cycles after MIGRATE_ALL with frame %0d pinned: expected 8 COLD and 7 freed, seen %0d COLD and %0d freed, %0d pages used",
+                       cycle, cycle - start, first.idx, cold, freed, used_pages));
+        foreach (frames[i]) begin
+          $display("tb: pin order: frame %0d %s%s", frames[i].idx, frames[i].state.name(),
+                   frames[i].freed ? " freed" : "");
+        end
+        break;
+      end
+      @(posedge clk);
+    end
+
+    // the pinned frame keeps its page
+    repeat (PIN_ORDER_HOLD) @(posedge clk);
+    expect_true(first.state == TIER_COLD && !first.freed,
+                $sformatf("pin order: pinned frame %0d in state %s, freed %0b", first.idx,
+                          first.state.name(), first.freed));
+    expect_true(used_pages == 1, $sformatf("pin order: cycle %0d, %0d pages used with one frame pinned, expected 1",
+                                           cycle, used_pages));
+
+    // and gives it back once released
+    pin_hold[0] = '0;
+    start = cycle;
+    while (!first.freed && cycle - start <= FREE_AFTER_RELEASE + 2) @(posedge clk);
+    expect_true(first.freed, $sformatf("pin order: cycle %0d, frame %0d not freed %0d cycles after its pin was released",
+                                       cycle, first.idx, cycle - start));
+    settle();
+    directory_check();
+    counters_check("pin order");
+    expect_true(used_pages == 0, $sformatf("pin order: %0d pages used at the end", used_pages));
+  endtask
+
+  // Frees caught while commits hold the table are pinned on pins[1]. The
+  // unit must let the pinned free go and serve the other frames meanwhile.
+  task automatic test_pin_after_pick();
+    reset_all(4096, $urandom_range(0, 5000), 3);
+    slave_knobs(100, 100, 20, 80);
+    for (int round = 0; round < 6; round++) begin
+      frame_c          victims[$];
+      frame_c          fillers[$];
+      longint unsigned start;
+      int unsigned     swaps_seen;
+      bit              done;
+
+      // one-page frames to migrate, and frames written but not committed
+      for (int i = 0; i < 8; i++) begin
+        build_frame(i, $urandom_range(HDR_BYTES + 1, 256));
+        victims.push_back(last_built);
+      end
+      for (int i = 0; i < 32; i++) begin
+        frame_c f;
+        prepare_frame(16 + i, $urandom_range(HDR_BYTES + 1, 64), f);
+        if (f != null) fillers.push_back(f);
+      end
+
+      // four commits after every swap keep the table from the free
+      pick_catch = 1;
+      command(CMD_MIGRATE_ALL, '0);
+      start = cycle;
+      swaps_seen = model_migrated;
+      done = 0;
+      while (!done) begin
+        @(posedge clk);
+        if (model_migrated != swaps_seen && fillers.size() != 0) begin
+          frame_c burst[$];
+          swaps_seen = model_migrated;
+          while (burst.size() < 4 && fillers.size() != 0) burst.push_back(fillers.pop_front());
+          commit_frames(burst);
+        end
+        done = 1;
+        foreach (victims[i]) if (!victims[i].freed) done = 0;
+        if (!done && cycle - start > PICK_ROUND_LIMIT) begin
+          fail($sformatf("pin after pick: round %0d, cycle %0d: frames not freed %0d cycles after MIGRATE_ALL",
+                         round, cycle, cycle - start));
+          break;
+        end
+      end
+      pick_catch = 0;
+      while (pick_state != PICK_IDLE) @(posedge clk);
+      commit_frames(fillers);
+      migrate_all();
+    end
+    directory_check();
+    counters_check("pin after pick");
+    expect_true(picks_reached != 0,
+                $sformatf("pin after pick: no free was pinned while presented with other work waiting (%0d pinned)",
+                          picks));
+    $display("tb: pin after pick: %0d frees pinned while presented, %0d of them with other work waiting",
+             picks, picks_reached);
+  endtask
+
   initial begin
     #1;
     forever begin
@@ -1431,6 +1721,9 @@ module tb;
     takes = 0;
     frees = 0;
     frees_waited = 0;
+    free_idle_max = 0;
+    picks = 0;
+    picks_reached = 0;
     evictions_waited = 0;
     requeues = 0;
     aw_count = 0;
@@ -1452,10 +1745,13 @@ module tb;
     requeues = 0;
     if (only == "" || only == "errors") test_errors();
     if (only == "" || only == "pins") test_pins();
+    if (only == "" || only == "pin_order") test_pin_order();
+    if (only == "" || only == "pin_after_pick") test_pin_after_pick();
 
     $display("tb: %0d takes, %0d bursts, %0d beats, %0d frees (%0d waited on a pin), %0d evictions waited on a pin, %0d requeues",
              takes, aw_count, w_beats, frees, frees_waited, evictions_waited, requeues);
-    $display("tb: %0d checks, %0d errors", checks, errors);
+    $display("tb: longest free wait with the client idle: %0d cycles", free_idle_max);
+    $display("tb: %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0) $display("PASS migrate");
     else $error("tb: FAIL");
     $finish;
