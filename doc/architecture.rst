@@ -599,10 +599,13 @@ their grants, so none moves earlier. The checker ``kz_migrate_chk`` asserts
 in every locked cycle that the copy equals the live request. The pins are
 still compared in the table in the grant cycle against the registered
 index, so a pin taken in the cycle before a free or an eviction still holds
-it off. A free refused that way is the one request that leaves the client
-before its grant: the client lets it go in the cycle the pin shows, and the
-chain waits in its slot, so a pin never holds the table from migration's
-other owners.
+it off. A free or an eviction refused that way leaves the client before its
+grant. The client lets it go in the cycle the pin shows, the chain waits in
+its slot or the ring asks for the eviction again once the pin is released,
+so a pin never holds the table from migration's other owners. An eviction
+runs three cycles in the table, so one that was presented unpinned is held
+to its answer. With the read port's pins this costs nothing, because the
+table grants no lookup while migration presents an unpinned request.
 
 A REQUEUE that finds the four-entry queue full is dropped and raises
 CFG_ERROR through the unit's registered event outputs, which keep the

@@ -131,13 +131,14 @@ stood.
                     was dropped and nothing told software.           and after an exit.                               ``q_held_requeue``, ``migrate``
                                                                                                                       unit test
    C-13   serious   A host holds one read burst of a migrated        Swapped chains wait in four slots, and any slot  ``pin_free_order``,
-                    frame. Its pin held the oldest chain waiting     whose frame is not pinned asks for the table.    ``migrate`` unit test
-                    for its free, no later chain was freed, the      A free that a pin makes the table refuse lets    (``pin_order``,
-                    four-entry queue filled and every later frame    the client go in the same cycle.                 ``pin_after_pick``), tier
-                    stayed MIGRATING, so the hot tier filled. A pin                                                   ownership proof
-                    taken after the client picked a free held the
-                    client, and every other migration access to the
-                    table, until its release.
+                    frame. Its pin held the oldest chain waiting     whose frame is not pinned asks for the table.    ``pin_free_sweep``,
+                    for its free, no later chain was freed, the      A free or an eviction that a pin makes the       ``migrate`` unit test
+                    four-entry queue filled and every later frame    table refuse lets the client go in the same      (``pin_order``,
+                    stayed MIGRATING, so the hot tier filled. A pin  cycle.                                           ``pin_after_pick``,
+                    taken after the client picked a free or an                                                        ``evict_after_pick``), tier
+                    eviction held the client, and every other                                                         ownership proof
+                    migration access to the table, until its
+                    release.
    =====  ========  ===============================================  ===============================================  ================================
 
 Release 1.1 adds a second match lane. One reviewer who had no part in its

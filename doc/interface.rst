@@ -502,9 +502,9 @@ sequence pins the frame from the cycle it is granted until the burst's last
 beat. A lookup that misses pins nothing. Two pins exist, for the
 burst being served and the next one. A commit into a pinned entry waits
 until the pin is released; migration's free and the cold ring's eviction
-wait the same way. A pin holds back the free of its own frame alone, so
-later frames are swapped and freed while it is held, and frees need not
-come in swap order. A lookup that finds a COLD frame pins it too, so its
+wait the same way. A pin holds back the free and the eviction of its own
+frame alone, so other frames are swapped and freed while it is held, and
+frees need not come in swap order. A lookup that finds a COLD frame pins it too, so its
 blocks are not reused while its fetch and decode run.
 
 Migration and the cold ring
