@@ -114,7 +114,8 @@ the unit's ports at random against a small model of the unit.
                   two-byte beats in and out, input rate
    cam            two-lane beats, match choice against a brute-force search,      exists
                   window sets, output queue, pass-through, input rate
-   migrate        bursts in flight, retries, FAULTED, ring allocation, eviction   exists
+   migrate        bursts in flight, retries, FAULTED, ring allocation, eviction,  exists
+                  frees in any order, pins against frees and evictions
    power          Q-Channel policies, deny causes, time-outs, reset in handshake  exists
    cold_fetch     staging buffers, tags, CRC and header checks, prefetch          exists
    =============  ==============================================================  ========
