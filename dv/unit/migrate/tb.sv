@@ -13,9 +13,13 @@ module tb;
   localparam int unsigned PIN_ORDER_LIMIT = 3000;  // MIGRATE_ALL to the last free behind the pin
   localparam int unsigned PIN_ORDER_HOLD = 2000;  // pin kept past that point
   localparam int unsigned PICK_HOLD = 400;  // pin on a free caught waiting for the table
-  localparam int unsigned LET_GO_CYCLES = 4;  // a pinned free may stay presented this long
+  localparam int unsigned LET_GO_CYCLES = 4;  // a pinned free or eviction may stay presented this long
   localparam int unsigned FREE_AFTER_RELEASE = 64;
   localparam int unsigned PICK_ROUND_LIMIT = 20_000;
+  localparam int unsigned EVICT_HOLD = 400;  // pin on an eviction caught as it is presented
+  localparam int unsigned EVICT_AFTER_RELEASE = 64;
+  localparam int unsigned SERVE_LIMIT = 64;  // wait of another frame under that pin that must see progress
+  localparam int unsigned EVICT_ROUNDS = 10;
 
   logic            clk;
   logic            rst_n;
@@ -406,6 +410,31 @@ module tb;
   int unsigned     pick_run;  // cycles the pinned free stayed presented
   int unsigned     picks;
   int unsigned     picks_reached;
+
+  // eviction caught in its first presented cycle, then pinned on pins[1]
+  typedef enum {
+    EVICT_IDLE,
+    EVICT_PINNED,
+    EVICT_RELEASED
+  } evict_state_e;
+
+  bit              evict_catch;
+  logic            evict_armed;  // catch the next eviction presented
+  logic            evict_valid_q;
+  logic            evict_catch_now;
+  evict_state_e    evict_state;
+  frame_c          evict_frame;
+  longint unsigned evict_cycle;  // first cycle presented, pinned from this cycle
+  longint unsigned evict_release_cycle;
+  bit              evict_waiting;  // another frame waited on the table under the pin
+  longint unsigned evict_wait_cycle;  // from this cycle
+  bit              evict_asked;  // presented again after the release
+  int unsigned     evict_served;  // swaps and frees of other frames under the pin
+  int unsigned     evict_served_total;
+  int unsigned     evict_run;  // cycles the pinned eviction stayed presented
+  longint unsigned evict_done_max;  // release to eviction, in cycles
+  int unsigned     evicts_caught;
+  int unsigned     evicts_reached;
 
   function automatic int unsigned cold_base_addr();
     return int'(cfg.cold_base) << 8;
@@ -805,6 +834,7 @@ module tb;
     unfreed_m.push_back(f);
     model_migrated++;
     if (pick_state == PICK_PINNED && f != pick_frame) pick_served++;
+    if (evict_state == EVICT_PINNED && f != evict_frame) evict_served++;
   endtask
 
   task automatic model_fault(input frame_c f);
@@ -855,6 +885,10 @@ module tb;
         || (pins_grant[1].valid && pins_grant[1].idx == idx)) begin
       fail("eviction of a frame pinned when it was granted");
     end
+    if (evict_state == EVICT_PINNED && f == evict_frame) begin
+      fail($sformatf("cycle %0d: eviction of frame %0d, pinned since cycle %0d and not released",
+                     cycle, idx, evict_cycle));
+    end
     if (queue_m.size() == 0) begin
       fail("eviction with no frame to place");
     end else begin
@@ -902,6 +936,7 @@ module tb;
     freed_m.push_back(f);
     frees++;
     if (pick_state == PICK_PINNED && f != pick_frame) pick_served++;
+    if (evict_state == EVICT_PINNED && f != evict_frame) evict_served++;
   endtask
 
   // The table compares pins when it grants an eviction, three cycles before
@@ -927,24 +962,43 @@ module tb;
   // ==========================================================================
   // PINS
   // ==========================================================================
-  int unsigned pin_left[2];
+  // A caught eviction is pinned in the cycle it is first presented, as a read
+  // lookup granted in the pick cycle would pin it. That pin is formed from the
+  // unit's outputs in the same cycle and registered from the next. A pin one
+  // cycle later cannot come from the read port, because the table grants no
+  // lookup while an unpinned eviction is presented.
+  kz_pin_t [1:0] pins_q;
+  int unsigned   pin_left[2];
+
+  assign evict_catch_now = evict_armed && evict_valid && !evict_valid_q && !pins_q[1].valid;
+
+  always_comb begin
+    pins = pins_q;
+    if (evict_catch_now) pins[1] = '{valid: 1'b1, idx: evict.idx, seq: evict.entry.seq};
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pins <= '0;
+      pins_q <= '0;
+      evict_armed <= 1'b0;
+      evict_valid_q <= 1'b0;
       pin_left[0] = 0;
       pin_left[1] = 0;
     end else begin
       for (int s = 0; s < 2; s++) begin
         if (pin_hold[s].valid) begin
-          pins[s] <= pin_hold[s];
+          pins_q[s] <= pin_hold[s];
           pin_left[s] = 0;
-        end else if (pins[s].valid) begin
-          if (pin_left[s] <= 1) pins[s].valid <= 1'b0;
+        end else if (pins_q[s].valid) begin
+          if (pin_left[s] <= 1) pins_q[s].valid <= 1'b0;
           else pin_left[s]--;
+        end else if (s == 1 && evict_catch_now) begin
+          pins_q[1] <= pins[1];
+          pin_left[1] = EVICT_HOLD;
+          evict_start();
         end else if (s == 1 && pick_catch && pick_state == PICK_IDLE && tfree_valid && !tfree_ready
                      && !is_pinned(tfree_idx) && at_idx[tfree_idx] != null) begin
-          pins[1] <= '{valid: 1'b1, idx: tfree_idx, seq: at_idx[tfree_idx].seq};
+          pins_q[1] <= '{valid: 1'b1, idx: tfree_idx, seq: at_idx[tfree_idx].seq};
           pin_left[1] = PICK_HOLD;
           pick_start();
         end else if ($urandom_range(0, 999) < pin_percent) begin
@@ -954,11 +1008,16 @@ module tb;
           else if (flight_m.size() > 0 && $urandom_range(0, 1)) choice = flight_m[$urandom_range(0, flight_m.size() - 1)];
           else if (cold_m.size() > 0) choice = cold_m[$urandom_range(0, cold_m.size() - 1)];
           if (choice != null) begin
-            pins[s] <= '{valid: 1'b1, idx: choice.idx, seq: choice.seq};
+            pins_q[s] <= '{valid: 1'b1, idx: choice.idx, seq: choice.seq};
             pin_left[s] = $urandom_range(1, pin_hold_max);
           end
         end
       end
+
+      // armed only while other frames are in flight or waiting for their free
+      evict_valid_q <= evict_valid;
+      evict_armed <= evict_catch && evict_state == EVICT_IDLE
+                     && (flight_m.size() != 0 || unfreed_m.size() != 0);
     end
   end
 
@@ -1010,6 +1069,89 @@ module tb;
         fail($sformatf("cycle %0d: frame %0d not freed %0d cycles after its pin was released",
                        cycle, pick_frame.idx, cycle - pick_release_cycle));
         pick_state = PICK_IDLE;
+      end
+    end
+  end
+
+  // The eviction is presented for the first time in this cycle, and pinned.
+  function automatic void evict_start();
+    evict_frame = at_idx[evict.idx];
+    if (evict_frame == null || evict_frame.state != TIER_COLD) begin
+      fail($sformatf("cycle %0d: eviction of index %0d presented, which is not COLD", cycle,
+                     evict.idx));
+      return;
+    end
+    evict_state = EVICT_PINNED;
+    evict_cycle = cycle;
+    evict_served = 0;
+    evict_run = 1;
+    evict_asked = 0;
+    evict_waiting = 0;
+    evicts_caught++;
+  endfunction
+
+  // The oldest frame in flight has all its bursts answered and waits for its
+  // swap, or a swapped frame that no pin holds waits for its free.
+  function automatic bit table_waited(input frame_c except);
+    if (flight_m.size() != 0 && flight_m[0].started == flight_m[0].pages
+        && flight_m[0].outstanding == 0 && !flight_m[0].failed) begin
+      return 1;
+    end
+    foreach (unfreed_m[i]) if (unfreed_m[i] != except && !is_pinned(unfreed_m[i].idx)) return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && evict_state == EVICT_PINNED && cycle != evict_cycle) begin
+      // the pinned eviction must be let go
+      if (evict_valid && evict.idx == evict_frame.idx) begin
+        evict_run++;
+        if (evict_run == LET_GO_CYCLES + 1) begin
+          fail($sformatf("cycle %0d: eviction of frame %0d still presented %0d cycles after its pin came at cycle %0d (tier_evict_valid_o 1, tier_evict_o.idx %0d, tier_evict_ready_i %0b)",
+                         cycle, evict_frame.idx, evict_run, evict_cycle, evict.idx, evict_ready));
+        end
+      end else begin
+        evict_run = 0;
+      end
+
+      // other frames served under the pin
+      if (!evict_waiting && table_waited(evict_frame)) begin
+        evict_waiting = 1;
+        evict_wait_cycle = cycle;
+      end
+      if (!pins[1].valid) begin
+        checks++;
+        if (evict_waiting && cycle - evict_wait_cycle > SERVE_LIMIT) begin
+          evicts_reached++;
+          if (evict_served == 0) begin
+            int unsigned waiting;
+            waiting = 0;
+            foreach (unfreed_m[i]) waiting += unfreed_m[i] != evict_frame;
+            fail($sformatf("cycle %0d: no swap or free of another frame in the %0d cycles that frame %0d was pinned for its eviction, though one waited on the table from cycle %0d; %0d frames in flight, %0d others waiting for their free",
+                           cycle, cycle - evict_cycle, evict_frame.idx, evict_wait_cycle,
+                           flight_m.size(), waiting));
+          end
+        end
+        evict_served_total += evict_served;
+        evict_state = EVICT_RELEASED;
+        evict_release_cycle = cycle;
+      end
+    end else if (rst_n && evict_state == EVICT_RELEASED) begin
+      // asked again and done
+      if (evict_valid && evict.idx == evict_frame.idx) evict_asked = 1;
+      if (evict_frame.state == TIER_EMPTY) begin
+        checks++;
+        if (!evict_asked) begin
+          fail($sformatf("cycle %0d: frame %0d evicted without being presented after its release at cycle %0d",
+                         cycle, evict_frame.idx, evict_release_cycle));
+        end
+        if (cycle - evict_release_cycle > evict_done_max) evict_done_max = cycle - evict_release_cycle;
+        evict_state = EVICT_IDLE;
+      end else if (cycle - evict_release_cycle > EVICT_AFTER_RELEASE) begin
+        fail($sformatf("cycle %0d: frame %0d not evicted %0d cycles after its pin was released (state %s, presented again %0b)",
+                       cycle, evict_frame.idx, cycle - evict_release_cycle,
+                       evict_frame.state.name(), evict_asked));
+        evict_state = EVICT_IDLE;
       end
     end
   end
@@ -1312,6 +1454,8 @@ module tb;
     pin_hold[1] = '0;
     pick_catch = 0;
     pick_state = PICK_IDLE;
+    evict_catch = 0;
+    evict_state = EVICT_IDLE;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     do @(posedge clk); while (!init_done);
@@ -1702,6 +1846,33 @@ module tb;
              picks, picks_reached);
   endtask
 
+  // Evictions caught in the cycle the client first presents them, with other
+  // frames in flight or waiting for their free, are pinned on pins[1]. The
+  // unit must let the eviction go, serve the other frames while the pin is
+  // held, and ask for the eviction again once it is released. No frame is
+  // committed while an eviction is caught, so the victim stays COLD.
+  task automatic test_evict_after_pick();
+    reset_all($urandom_range(24, 40), $urandom_range(0, 5000), 3);
+    slave_knobs(100, 100, 20, 80);
+    for (int round = 0; round < EVICT_ROUNDS; round++) begin
+      for (int i = 0; i < 8; i++) build_frame($urandom_range(0, STREAMS_USED - 1), random_bytes());
+      evict_catch = 1;
+      migrate_all();
+      evict_catch = 0;
+      while (evict_state != EVICT_IDLE) @(posedge clk);
+    end
+    migrate_all();
+    directory_check();
+    counters_check("evict after pick");
+    expect_true(used_pages == 0, $sformatf("evict after pick: %0d hot pages used at the end",
+                                           used_pages));
+    expect_true(evicts_reached != 0,
+                $sformatf("evict after pick: no eviction was pinned while presented with another frame waiting on the table (%0d pinned)",
+                          evicts_caught));
+    $display("tb: evict after pick: %0d blocks, %0d evictions pinned while presented, %0d of them with another frame waiting on the table, %0d swaps and frees of other frames under the pins, longest release to eviction %0d cycles",
+             cfg.cold_blocks, evicts_caught, evicts_reached, evict_served_total, evict_done_max);
+  endtask
+
   initial begin
     #1;
     forever begin
@@ -1724,6 +1895,10 @@ module tb;
     free_idle_max = 0;
     picks = 0;
     picks_reached = 0;
+    evicts_caught = 0;
+    evicts_reached = 0;
+    evict_served_total = 0;
+    evict_done_max = 0;
     evictions_waited = 0;
     requeues = 0;
     aw_count = 0;
@@ -1747,6 +1922,7 @@ module tb;
     if (only == "" || only == "pins") test_pins();
     if (only == "" || only == "pin_order") test_pin_order();
     if (only == "" || only == "pin_after_pick") test_pin_after_pick();
+    if (only == "" || only == "evict_after_pick") test_evict_after_pick();
 
     $display("tb: %0d takes, %0d bursts, %0d beats, %0d frees (%0d waited on a pin), %0d evictions waited on a pin, %0d requeues",
              takes, aw_count, w_beats, frees, frees_waited, evictions_waited, requeues);
