@@ -309,6 +309,16 @@ change.
                                                                CFG_ERROR. ``q_requeue_refused``: CFG_ERROR 0 with
                                                                2 refused
    register bench without an edge between stop periods         204 periods driven, 193 rises (194 in Verilator)
+   migration freeing swapped chains in swap order, with the    migrate bench: ``pin_order`` 5 of 8 frames COLD,
+   client held on a free pinned after its pick                 none freed, 8 pages used; ``pin_after_pick`` the
+                                                               pinned free still presented 5 cycles on, no swap
+                                                               or free of another frame in 400 cycles.
+                                                               ``pin_free_order``: 3 frames MIGRATING and 8 pages
+                                                               used with the burst held. ``pin_free_sweep``:
+                                                               later frames MIGRATING with all writes answered
+   migration with the client held on an eviction pinned after  migrate bench ``evict_after_pick``: the pinned
+   its pick                                                    eviction still presented 5 cycles on, no swap or
+                                                               free under the pin with frames waiting
    ==========================================================  ===================================================
 
 Running the tests
