@@ -2,7 +2,7 @@
 // LEMMAS
 // ==========================================================================
 localparam int unsigned SLOTS = 8;
-localparam int unsigned FREES = 5;  // free FIFO places and the registered head
+localparam int unsigned FREES = 4;  // free slots of the migration unit
 localparam int unsigned QUEUED = 8;  // places of each burst queue of the model
 
 typedef logic [2:0] slot_ptr_t;
@@ -122,7 +122,7 @@ assign client_lemma = u_mig.owner_q <= OWNER_FRONT
     && (!(u_mig.rsp_valid_q && front_owned && u_mig.u_ring.front_state_q == 4'd1)
         || u_mig.rsp_q.state == TIER_HOT)
     && (!(u_mig.lock_q && u_mig.owner_q == OWNER_REQUEUE) || u_mig.requeue_state_q != 2'd0)
-    && (!(u_mig.lock_q && u_mig.owner_q == OWNER_FREE) || u_mig.free_head_valid_q)
+    && (!(u_mig.lock_q && u_mig.owner_q == OWNER_FREE) || u_mig.free_held_q[u_mig.free_sel_q])
     && (!(u_mig.lock_q && u_mig.owner_q == OWNER_DRAIN) || u_mig.drain_fifo_valid)
     && u_mig.u_drain_fifo.count_q <= 3'd4
     && u_mig.u_drain_fifo.wr_ptr_q
@@ -145,30 +145,26 @@ assign commit_lemma = (!u_tier.commit_write_q
             && chain_owned(page_state_q, page_owner_q, page_link_q, commit.entry, commit.idx[0])));
 
 // ==========================================================================
-// PAGES AND THE FREE QUEUE
+// PAGES AND THE FREE SLOTS
 // ==========================================================================
 typedef struct packed {
   kz_frame_idx_t idx;
   kz_hot_free_t  chain;
-} free_t;  // as the migration unit queues it
+} free_t;  // as a free slot holds it
 
-free_t        [FREES-1:0] free_chain;
-logic         [FREES-1:0] free_held;
-logic                     page_lemma;
-logic                     free_lemma;
+free_t [FREES-1:0] free_chain;
+logic  [FREES-1:0] free_held;
+logic              page_lemma;
+logic              free_lemma;
 
-always_comb begin
-  for (int k = 0; k < FREES - 1; k++) begin
-    free_chain[k] = free_t'(u_mig.u_free_fifo.mem_q[2'(u_mig.u_free_fifo.rd_ptr_q + 2'(k))]);
-    free_held[k]  = 3'(k) < u_mig.u_free_fifo.count_q;
-  end
-  free_chain[FREES-1] = free_t'(u_mig.free_head_q);
-  free_held[FREES-1]  = u_mig.free_head_valid_q;
+for (genvar k = 0; k < FREES; k++) begin : g_free_slot
+  assign free_chain[k] = free_t'(u_mig.free_slot_q[k]);
 end
 
+assign free_held = u_mig.free_held_q;
+
 always_comb begin
-  free_lemma = u_mig.u_free_fifo.count_q <= 3'd4
-      && u_mig.u_free_fifo.wr_ptr_q == 2'(u_mig.u_free_fifo.rd_ptr_q + 2'(u_mig.u_free_fifo.count_q));
+  free_lemma = 1'b1;
   for (int k = 0; k < FREES; k++) begin
     if (free_held[k]) begin
       if (free_chain[k].idx >= kz_frame_idx_t'(ENTRIES)

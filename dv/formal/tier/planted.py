@@ -8,18 +8,35 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[3]
 PROOF = "dv/formal/tier/kz_tier.sby"
 
-# name, file, text, replacement; a bug of two rows changes both places
+# Deliberate test bugs: name, file, text, replacement. A bug of several rows
+# changes every place.
+MIGRATE = "rtl/kz_migrate.sv"
+
+# The three places where a swapped chain is put in a free slot
+FREE_PUT = [
+    ("    end else if (swap_done || ack_free) begin",
+     "    end else if ({put} || ack_free) begin"),
+    ("        if (swap_done && free_put == FREE_SLOT_W'(i)) begin",
+     "        if ({put} && free_put == FREE_SLOT_W'(i)) begin"),
+    ("      end else if (swap_done && free_put == FREE_SLOT_W'(i)) begin",
+     "      end else if ({put} && free_put == FREE_SLOT_W'(i)) begin"),
+]
+
+
+def free_put(name, put):
+    return [(name, MIGRATE, text, replacement.format(put=put))
+            for text, replacement in FREE_PUT]
+
+
 BUGS = [
-    ("cold_on_fault", "rtl/kz_migrate.sv",
+    ("cold_on_fault", MIGRATE,
      "    if (head_failed) begin\n      back_entry.state = TIER_FAULTED;",
      "    if (1'b0) begin\n      back_entry.state = TIER_FAULTED;"),
-    ("retry_counted_done", "rtl/kz_migrate.sv",
+    ("retry_counted_done", MIGRATE,
      "- OUTSTANDING_W'(resp_here && !retry_here);",
      "- OUTSTANDING_W'(resp_here);"),
-    ("free_before_swap", "rtl/kz_migrate.sv",
-     "      .in_valid_i (swap_done),",
-     "      .in_valid_i (take_done),"),
-    ("free_before_swap", "rtl/kz_migrate.sv",
+    *free_put("free_before_swap", "take_done"),
+    ("free_before_swap", MIGRATE,
      """  assign free_in.idx              = slot_idx_q[head_ptr_q];
   assign free_in.chain.first_page = head_loc.first_page;
   assign free_in.chain.last_page  = head_loc.last_page;
@@ -28,9 +45,13 @@ BUGS = [
   assign free_in.chain.first_page = take_entry.loc[7:0];
   assign free_in.chain.last_page  = take_entry.loc[15:8];
   assign free_in.chain.pages      = take_entry.pages;"""),
-    ("free_on_fault", "rtl/kz_migrate.sv",
-     "      .in_valid_i (swap_done),",
-     "      .in_valid_i (ack_back),"),
+    *free_put("free_on_fault", "ack_back"),
+    ("withdraw_drops_chain", MIGRATE,
+     "    end else if (swap_done || ack_free) begin",
+     "    end else if (swap_done || ack_free || free_withdraw) begin"),
+    ("withdraw_drops_chain", MIGRATE,
+     "        end else if (ack_free && free_sel_q == FREE_SLOT_W'(i)) begin",
+     "        end else if ((ack_free || free_withdraw) && free_sel_q == FREE_SLOT_W'(i)) begin"),
 ]
 
 
