@@ -130,12 +130,17 @@ assign client_lemma = u_mig.owner_q <= OWNER_FRONT
     && (!(u_mig.lock_q && u_mig.owner_q == OWNER_BACK)
         || (u_mig.head_done && (u_mig.head_failed || u_mig.free_room)));
 
+// An eviction running in the table was presented unpinned, so the client
+// holds it to its answer whatever the pins do.
 assign evict_lemma = !(u_tier.evict_hold_q && u_tier.evict_write_q)
     && (!u_tier.evict_hold_q || (front_owned && u_mig.u_ring.front_state_q == 4'd9
-                                 && !u_tier.commit_write_q && ram_out == shadow_q[evict_idx]))
+                                 && !u_tier.commit_write_q && ram_out == shadow_q[evict_idx]
+                                 && u_mig.evict_open_q))
     && (!u_tier.evict_write_q || (front_owned && u_mig.u_ring.front_state_q == 4'd9
                                   && !u_tier.commit_write_q
-                                  && u_tier.evict_old_q == shadow_q[evict_idx]));
+                                  && u_tier.evict_old_q == shadow_q[evict_idx]
+                                  && u_mig.evict_open_q))
+    && (!u_mig.evict_open_q || (front_owned && u_mig.req.op == TIER_OP_EVICT));
 
 assign commit_lemma = (!u_tier.commit_write_q
                       || (commit_valid && u_tier.init_done_q && ram_out == shadow_q[commit.idx[0]]))
