@@ -1471,7 +1471,9 @@ None of them is assumed. The lemmas state that:
 - every frame slot in use holds the frame of a MIGRATING entry, no two
   slots name one entry, and slots, pointers and counts agree,
 - the migration unit holds its lock on the table while its read or
-  eviction is in the table's pipeline, the RAM output in those pipelines
+  eviction is in the table's pipeline, an eviction there was presented
+  unpinned and so cannot be let go, a locked free names a held free slot,
+  the RAM output in those pipelines
   and in a commit's write phase is the entry asked for, a registered
   request equals its owner's offer, and a read answer for a live entry
   equals the entry,
@@ -1484,8 +1486,8 @@ None of them is assumed. The lemmas state that:
   the room check's late distance to the oldest frame is never more than the
   room ahead of the pointer now,
 - every hot page is free, owned by a live entry or a pending commit that
-  holds it in its chain, or swapped and in exactly one chain that waits for
-  its free,
+  holds it in its chain, or swapped and in exactly one of the migration
+  unit's free slots,
 - the allocation list names only nodes that a link has written, an unlink
   waits behind the link of its frame, and its queue cannot overflow,
   because each swap adds one link and asks for room when it is picked and
@@ -1494,19 +1496,24 @@ None of them is assumed. The lemmas state that:
 The list RAM has no reset, so the written nodes are tracked by the harness.
 ``abc pdr`` was tried first on the same harness without lemmas and had not
 converged after 20 minutes, so the lemmas were written for k-induction.
-``make build/formal/kz_tier_prove/status`` proved it in 331 s and 263 s of
-wall time (145 s and 125 s of process time) in two runs on the shared
-machine under a load of about 40.
+``make build/formal/kz_tier_prove/status`` proved it in 120 s of wall time
+(113 s of process time) on the shared machine under a load of about 20.
+The read pins stay free inputs, so a pin that appears between the client's
+pick and the table's grant, and the client letting that free or eviction
+go, are inside the proof. The proof does not say that a pinned frame is
+never freed or evicted (the table's refusal) nor that the client keeps
+making progress, so the pin term of the slot pick and the let-go itself
+are checked in simulation only (``migrate`` unit test, ``pin_free_order``,
+``pin_free_sweep``).
 
 The cover task runs a directed environment (the define
 ``KZ_TIER_COVER``): no pins, drains or commands, urgent migration, and an
 engine that starts a page whenever it may and answers one burst in every
 cycle. Its traces are traces of the proof's environment too. With
 ``btor btormc`` to depth 26 it reaches a take at step 16, the first page
-burst at step 18, a COLD swap and a FAULTED write at step 21, and a free and
-a commit that retires a COLD frame at step 24, and ``make
-build/formal/kz_tier_cover/status`` took 74 s and 91 s (38 s and 43 s of
-process time). With the CAM proof, ``time make formal`` took 8 min 27 s
+burst at step 18, a COLD swap and a FAULTED write at step 21, a free at
+step 23 and a commit that retires a COLD frame at step 24, and ``make
+build/formal/kz_tier_cover/status`` took 46 s (38 s of process time). With the CAM proof, ``time make formal`` took 8 min 27 s
 with the four tasks one after the other (4 min 15 s of user time), and
 ``make -j`` runs them side by side.
 
@@ -1515,12 +1522,13 @@ adds the covers of a second swap, a placement that wraps to block 0, an
 eviction, and a link of a list node that was linked and unlinked before. In
 one run of these covers with ``btor btormc`` the second swap was reached at
 step 32, and the other three were not reached by step 35 after 20 minutes,
-when the run was stopped. Their shortest traces take two frames through
+when the run was stopped. With the free slots a run was stopped at
+40 minutes with the same three unreached at step 39. Their shortest traces take two frames through
 their swaps and place a third over one of them. The ``evict`` task (the
 define ``KZ_TIER_REACH``, outside CI) writes the eviction as a failing
 assertion for ``abc bmc3``, with every answer OKAY and the other assertions
 removed, and it ends in FAIL when it reaches one. In its run ``abc bmc3``
-reached an eviction at step 54 after 768 s, and SymbiYosys was still
+reached an eviction at step 54 after 768 s (881 s with the free slots), and SymbiYosys was still
 replaying the trace to write it out 5 minutes later. The wrap and the
 relink are not shown reachable in this configuration.
 
@@ -1552,12 +1560,13 @@ and the induction of the prove task fails at a lemma:
    ======================  ==============================================  =====================  ============
    bug                     change in the copy                              bounded run            induction
    ======================  ==============================================  =====================  ============
-   cold_on_fault           a frame that failed past its retries goes COLD  step 21, COLD write    page lemma
+   cold_on_fault           a frame that failed past its retries goes COLD  step 21, COLD write    COLD write
    retry_counted_done      a failed burst that will be re-issued counts    step 20, engine lemma  engine lemma
                            as answered
-   free_before_swap        the frame's chain is queued for its free at     step 17, page lemma    page lemma
-                           the take
+   free_before_swap        the frame's chain is put in a free slot at the  step 17, page lemma    page lemma
+                           take
    free_on_fault           a FAULTED frame's pages are freed               step 22, page lemma    page lemma
+   withdraw_drops_chain    a free let go for a pin also empties its slot   step 24, page lemma    page lemma
    ======================  ==============================================  =====================  ============
 
 ``dv/formal/tier/planted.py`` applies each bug to a copy under ``build`` and

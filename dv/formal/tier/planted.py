@@ -48,10 +48,10 @@ BUGS = [
     *free_put("free_on_fault", "ack_back"),
     ("withdraw_drops_chain", MIGRATE,
      "    end else if (swap_done || ack_free) begin",
-     "    end else if (swap_done || ack_free || free_withdraw) begin"),
+     "    end else if (swap_done || ack_free || pin_withdraw) begin"),
     ("withdraw_drops_chain", MIGRATE,
      "        end else if (ack_free && free_sel_q == FREE_SLOT_W'(i)) begin",
-     "        end else if ((ack_free || free_withdraw) && free_sel_q == FREE_SLOT_W'(i)) begin"),
+     "        end else if ((ack_free || (pin_withdraw && owned[OWNER_FREE])) && free_sel_q == FREE_SLOT_W'(i)) begin"),
 ]
 
 
