@@ -12,11 +12,12 @@ over an AXI4 read slave.
 This is release 1.0 with the second match lane of release 1.1 built: the
 encode path codes two bytes a cycle in every mode. Every feature of the
 specification is built and every unit and top-level test passes on the
-two-lane design. Release 1.0 was laid out at 80 MHz with slack at both
-corners and its routed netlist was proved equal to the RTL. The two-lane
-design is synthesized whole but has not yet been laid out, proved equal or
-run at gate level, so the rows of those steps below are of release 1.0,
-and release 1.1 is not declared. Release 1.0's layout was not ready for
+two-lane design. The two-lane design is laid out at 80 MHz with slack at
+both corners, and its synthesized and routed netlists pass the gate-level
+tests. Its routed netlist is proved equal to the synthesized one and every
+unit but the CAM is proved equal to its RTL. The CAM's proof gave no
+answer, so release 1.1 is not declared. The PDK's DRC, LVS and density
+checks ran on release 1.0's first layout only, which was not ready for
 tape-out: it fails the PDK's density rules, and no DRC or LVS run finished
 on the whole chip. These, the other missed targets and the checks that did
 not finish are listed under Known issues.
@@ -56,6 +57,7 @@ uses the register header in sw/.
   triggers, up to 8 write bursts in flight, retries, FAULTED frames and
   requeue, swap after every OKAY response, free after the swap, and the
   allocation-order list that evicts only the frames whose blocks are reused.
+  A read pin holds back the free and the eviction of its own frame alone.
 - Cold fetch: a COLD frame is read back whole into one of two 8 KiB
   staging buffers, with the payload CRC checked at 64 bits per cycle and
   every header field checked (header check, entry fields, zero fields),
@@ -76,14 +78,13 @@ uses the register header in sw/.
 
 ## Measured results
 
-The rate, activity, test, coverage, proof and mutant rows and the first
-synthesis and clock-gate rows were measured on the two-lane design by the
-make target named beside each. The layout, equivalence, gate-level, seed
-and PDK rows, and the rows that say so, were measured on release 1.0 and
-have not been repeated on the two-lane design. Of those, the synthesis,
-layout, equivalence and gate-level rows are of release 1.0 with the
-register unit's fix of held commands, and the rows of the PDK's DRC, LVS
-and density checks of the whole chip are of release 1.0's first layout.
+Every row was measured on the two-lane design by the make target named
+beside it, except the seed and PDK rows and the rows that say so, which
+were measured on release 1.0 and have not been repeated. The synthesis,
+layout, equivalence and gate-level rows are of the two-lane design with
+the migration unit's fix of read pins (a pin holds back its own frame's
+free and eviction alone). The rows of the PDK's DRC, LVS and density
+checks of the whole chip are of release 1.0's first layout.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -113,17 +114,17 @@ and density checks of the whole chip are of release 1.0's first layout.
 | first age close after a policy-2 accept, frames opened 250 cycles before the request, TIMEOUT 200, without a stop / with 4,005 stopped cycles | 439 / 4,444 cycles after the first beat | | `make test` (q_stopped_still) |
 | flop bits enabled per cycle with ingest idle and no migration due, worst cycle of each idle window | 0.011% with frames open / 0.047% with frames open and the age timeout on (mean 0.029%) / 0.011% with every frame committed / 0.011% after a migration and cold reads (of 44,748 flop bits, the smaller of the counted bits and the test's own synthesis) | at most 2% | `make test` (idle_activity) |
 | refused REQUEUEs, each with `CFG_ERROR` | 12 in Q_RUN and 6 in the first cycle after an exit | | `make test` (q_requeue_refused) |
+| a host holding a read burst of the oldest of eight migrated frames | the other seven COLD and freed while it is held, 1 page in use, freed within 5 cycles of the burst's last beat | | `make test` (pin_free_order) |
 | CRC networks, 64 / 8 payload bits, 144 header bits | 505 XORs depth 6 / 70 XORs depth 4 / 518 XORs depth 7 | | `make crc-tables` |
-| two-lane design, slow corner, with the ports of the 12 units kept | 282,941 cells, 45,619 flops, 21 SRAM macros, setup slack +1.055 ns in netlist timing (0 failing endpoints, 20 of 70,244 under 1.5 ns: 14 in the frame builder, 4 in the decompressor, 1 in the cold fetch and 1 in the ingest unit), +0.024 ns in the layout estimate | 80 MHz, 1.5 ns slack on every endpoint | `make synth` |
-| release 1.0, the same | 221,073 cells, 39,326 flops, 21 SRAM macros, setup slack +0.911 ns in netlist timing (0 failing endpoints, 17 of 58,676 under 1.5 ns), +0.230 ns in the layout estimate | 80 MHz, 1.5 ns slack on every endpoint | `make synth` |
-| layout of the whole design as one block, slow / fast corner, after detailed routing with extracted parasitics | setup slack +1.376 / +3.640 ns (TNS 0), hold slack +0.132 / +0.069 ns, clock skew 1.63 ns, 252,334 cells and 21 macros on a core of 14.73 mm² at 56.7% utilization, 0.133 W by the flow's estimate, 0 router DRC violations, all 253,728 signal nets routed and connected, 2,513 s on four cores of a loaded machine | setup and hold slack at least 0 at both corners, no router DRC violation, every net routed | `make pnr` |
-| routed netlist against the RTL: each of the 12 units of the synthesized netlist against its RTL, the top's own module (reset synchronizer, clock gates, wiring) with the units as black boxes, and the routed netlist against the synthesized one | all 14 jobs proved, 2,636 s for the CAM (the longest) and 109 s for the routed netlist, three jobs at a time on a shared machine | every job proved | `make eq` |
-| routed netlist from unknown values beside an RTL copy, 8 top-level tests (RAW, LZSS windows, TS+LZSS, migration retry, cold read, Q-Channel under each policy) | 8 passed, 19 s to 1,650 s a test two at a time on a loaded machine, every control output equal to the RTL copy in every cycle after reset, every bus while the copy marks it valid, none unknown | | `make gls-routed` |
-| synthesized netlist with the units' ports kept, from unknown values, the same 8 tests | 8 passed, 102 s to 1,452 s a test on a loaded machine | | `make gls` |
-| line / branch coverage of the RTL, whole design (lowest unit) | 2,746 of 2,746 lines / 2,168 of 2,171 branches (cam, 99.2% of branches), over 127 tests | 90% per unit | `make coverage` |
+| whole design, slow corner, with the ports of the 12 units kept | 282,819 cells, 45,587 flops, 21 SRAM macros, setup slack +1.010 ns in netlist timing (0 failing endpoints, 5 of 70,304 under 1.5 ns, all in the decompressor's fetch buffer count), +0.029 ns in the layout estimate | 80 MHz, 1.5 ns slack on every endpoint | `make synth` |
+| layout of the whole design as one block, slow / fast corner, after detailed routing with extracted parasitics | setup slack +2.096 / +3.952 ns (TNS 0), hold slack +0.165 / +0.095 ns, clock skew 1.80 ns, 317,974 cells and 21 macros on a core of 16.22 mm² at 56.7% utilization, 0.127 W by the flow's estimate, 0 router DRC violations, all 319,384 signal nets routed and connected, 1,061 s on four cores of a loaded machine | setup and hold slack at least 0 at both corners, no router DRC violation, every net routed | `make pnr` |
+| routed netlist against the RTL: each of the 12 units of the synthesized netlist against its RTL, the top's own module (reset synchronizer, clock gates, wiring) with the units as black boxes, and the routed netlist against the synthesized one | 13 of 14 jobs proved (the routed netlist in 40 s, the decompressor in 50 s, the others in 1 to 23 s). The CAM job gave no answer in two runs (711 s with a budget of 3,600 s, 591 s alone with 9,000 s): the checker found no relation between the registers of the two sides | every job proved | `make eq` |
+| routed netlist from unknown values beside an RTL copy, 8 top-level tests (RAW, LZSS windows, TS+LZSS, migration retry, cold read, Q-Channel under each policy) | 8 passed, 34 s to 314 s a test two at a time on a loaded machine, every control output equal to the RTL copy in every cycle after reset, every bus while the copy marks it valid, none unknown | | `make gls-routed` |
+| synthesized netlist with the units' ports kept, from unknown values, the same 8 tests | 8 passed, 22 s to 316 s a test on a loaded machine | | `make gls` |
+| line / branch coverage of the RTL, whole design (lowest unit) | 2,760 of 2,760 lines / 2,183 of 2,186 branches (cam, 99.2% of branches), over 129 tests | 90% per unit | `make coverage` |
 | covergroup bins of the verification plan's cover points, the lane covergroups of the CAM and frame builder probes included | 312 of 319 hit over every test, the 7 others ruled out by the specification and listed in the plan | every bin hit or listed | `make coverage` |
 | CAM longest-nearest choice with two lanes at a 16-byte window, one stream | not proved: the 1-step induction fails for want of two-lane lemmas (listed). Bounded from reset to depth 16 with no failure, 533 s, and the cover task reaches all 15 cover points, 523 s; three planted bugs fail the bounded task at steps 11 to 13 | proved | `make formal` |
-| tier-table ownership, 2 entries, 4 hot pages, 4 cold blocks, with the migration unit as client | proved by k-induction (depth 2, 18 lemmas, none assumed), 144 s, and its cover task 66 s | | `make formal` |
+| tier-table ownership, 2 entries, 4 hot pages, 4 cold blocks, with the migration unit as client | proved by k-induction (depth 2, 18 lemmas, none assumed, the read pins free), 120 s, and its cover task 46 s | | `make formal` |
 | clock gates as designed against always open, outputs compared cycle by cycle, two-lane design | the four new tests (rate_sweep, closes_in_traffic, lzss_lanes, q_requeue_refused) and rate_lzss, rate_ts_input, rate_write and cam_quarter agree in every cycle, and the six tests of `make ci` agree; the other top-level tests were not run through it on this design | every cycle equal | `make gate-check` with `GATE_TESTS` naming the eight, `make gate-check-ci` |
 | the same on release 1.0 | all 103 top-level tests of the release before the held-command tests agree in every cycle, and the four held-command tests agree on the fixed design | every cycle equal | `make gate-check`, the second with `GATE_TESTS` naming the four |
 | random top-level tests on new seeds | not run on the two-lane design. On release 1.0, 36 runs (12 tests, 3 seeds each), 35 passed: `tiering_random` seed 243166 failed because the testbench took the next burst's fetch, started two cycles before the burst's first beat, as the one that answered it; the testbench is fixed and the seed passes. After the held-command fix, seven held-command and stop tests on 6 new seeds each and the 12 random tests on 4 (90 runs, `SEEDS=2` and seeds given by hand) all passed, and 47 of them again in Verilator. On earlier states, 400 runs (8 tests, 50 seeds each), 399 passed (a test expectation, `q_deny` seed 3273730, fixed since), and the four tests added in this release, 10 seeds each, 40 passed | | `make regress SEEDS=3`, `SEEDS=50`, `SEEDS=10` |
@@ -247,21 +248,28 @@ Missed targets and checks that did not finish:
   single-port macro is placed, so `make drc` cannot pass as the macros ship.
 - The extra DRC rule set ran clean on three macro types alone but was not
   run on a layout of the design.
-- The two-lane design has not been laid out, proved equal to its netlist or
-  run at gate level. Its whole-design synthesis (`make synth`) misses the
-  1.5 ns margin on 20 of 70,244 endpoints, worst +1.055 ns in the
-  decompressor's fetch buffer count, which the change did not touch, and
-  +1.342 ns at the frame builder's set context. The CAM's decision loop was
-  synthesized alone first (`make synth-unit-cam`) with +4.842 ns.
-- On release 1.0, netlist timing misses the 1.5 ns setup margin on 17 of
-  58,676 endpoints (`make synth`: +0.911 ns at the frame builder's set
-  context, behind its hit of a context set, and +1.339 ns in the CAM's
-  priority vector). The
-  figure moves with small changes elsewhere: the first layout's netlist,
-  without the register unit's fix, had 2 endpoints under 1.5 ns and
-  +1.445 ns. A registered compare and a packer per context set were tried
-  on that netlist and made it worse. The layout meets timing with
-  +1.376 ns after routing.
+- The CAM's equivalence job (`make eq`) gives no answer on the two-lane
+  design. In two runs the checker found no relation between the registers
+  of the RTL and the netlist and stopped after 711 s and 591 s, well inside
+  its budgets of 3,600 and 9,000 s, and a trial copy of the job with the
+  reset named ran out of its search time. The checker left without a
+  partner the 174 RTL register bits that synthesis removed as unused,
+  merged or constant. The one-lane CAM of release 1.0 was proved in
+  2,636 s. So the
+  routed netlist is tied to the RTL in every unit but the CAM, whose
+  netlist is checked only by the gate-level tests.
+- Netlist timing misses the 1.5 ns setup margin on 5 of 70,304 endpoints
+  (`make synth`: +1.010 ns in the decompressor's fetch buffer count). The
+  figure moves with small changes elsewhere: a netlist that differed only
+  in the migration unit had 22 endpoints under 1.5 ns, worst +0.765 ns in
+  the classifier's age epoch, and release 1.0 had 17. A
+  registered compare and a packer per context set were tried on release
+  1.0 and made it worse. The layout meets timing with +2.096 ns after
+  routing. The CAM's decision loop was synthesized alone first (`make
+  synth-unit-cam`) with +4.842 ns.
+- The layout's hold slack at the fast corner is +0.095 ns, from a CAM
+  history register into its SRAM, below the 0.2 ns the flow's hold repair
+  aims for, though at least 0 as required.
 
 Limits of the checks:
 
