@@ -170,10 +170,10 @@ make, sharing its job slots, and fails when any stage fails:
   assertions on, and the idle flop-activity measurement, which runs its own
   whole-design synthesis.
 
-A clean-clone run of `.ci/run` on the two-lane design took about 16
-minutes on eight cores (937 s for `make ci`: 128 tests of `make test`, 127
-runs in Verilator, five proof tasks with the listed CAM prove task failing
-as known). `.ci/run` installs what it needs and runs `make ci`.
+A clean-clone run of `.ci/run` took about 20 minutes on eight cores that
+also ran an equivalence job (1,135 s for `make ci`: 130 tests of `make
+test`, 129 runs in Verilator, five proof tasks with the listed CAM prove
+task failing as known). `.ci/run` installs what it needs and runs `make ci`.
 
 Outside CI: `make cover-points` (the covergroup bins of a smaller test
 set), `make gate-check` (the clock-gate check over every top-level test),
