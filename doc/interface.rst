@@ -90,8 +90,9 @@ assume that the interconnect and the cold memory are reset together with
 the block, so no transfer is left half done on either AXI4 port.
 
 After reset the tier table is cleared by a sweep. The sweep takes the first
-1,024 cycles after the logic leaves reset, so the ports take their first
-transfer on the 1,027th rising edge after ``rst_ni`` rises. While the block
+1,024 cycles after the logic leaves reset, so the AXI4-Stream and AXI4 ports
+take their first transfer on the 1,027th rising edge after ``rst_ni`` rises,
+and an APB access waiting then completes on the 1,028th. While the block
 is in reset or in that sweep, no port accepts a transfer:
 ``s_axis_tready_o``, ``s_axi_awready_o``, ``s_axi_wready_o`` and
 ``s_axi_arready_o`` are low, and an APB access waits with ``pready_o`` low
@@ -541,22 +542,23 @@ its 24-byte header and payload, contiguous from the start of block b. At
 most 8 bursts are in flight, and they may belong to two or more frames.
 Because one ID is used, the responses return in order.
 
-.. table:: Outcome of a frame's migration
+.. list-table:: Outcome of a frame's migration
+   :header-rows: 1
+   :widths: 35 65
 
-   ===============================  ===============================================
-   responses                        outcome
-   ===============================  ===============================================
-   every burst OKAY                 entry COLD with location b and the page count
-                                    as block count, ``FRAMES_MIGRATED`` counts,
-                                    then the hot pages are freed once no read pin
-                                    holds the frame
-   a burst SLVERR or DECERR         the page is read again and the burst re-issued
-                                    to the same block, ``MIG_RETRIES`` counts
-   a failure after ``RETRY_LIMIT``  once every burst of the frame has answered,
-   re-issues of the frame           the entry goes FAULTED and keeps its pages,
-                                    ``MIG_FAULTS`` counts and interrupt
-                                    ``MIG_FAULT`` is raised, and migration moves on
-   ===============================  ===============================================
+   * - responses
+     - outcome
+   * - every burst OKAY
+     - entry COLD with location b and the page count as block count,
+       ``FRAMES_MIGRATED`` counts, then the hot pages are freed once no read
+       pin holds the frame
+   * - a burst SLVERR or DECERR
+     - the page is read again and the burst re-issued to the same block,
+       ``MIG_RETRIES`` counts
+   * - a failure after ``RETRY_LIMIT`` re-issues of the frame
+     - once every burst of the frame has answered, the entry goes FAULTED and
+       keeps its pages, ``MIG_FAULTS`` counts and interrupt ``MIG_FAULT`` is
+       raised, and migration moves on
 
 Each failed response is judged against the ``RETRY_LIMIT`` in force when it
 arrives. A failure within the limit always gets its re-issue, even when a later
@@ -1050,34 +1052,35 @@ passes over its blocks.
 Requests that meet
 ------------------
 
-.. table:: Outcome where two requests meet on one resource
+.. list-table:: Outcome where two requests meet on one resource
+   :header-rows: 1
+   :widths: 35 65
 
-   ===============================  ===========================================
-   requests                         outcome
-   ===============================  ===========================================
-   MODE write and the stream's      the frame takes the value the register held
-   frame opening in one cycle       in the cycle of the open decision, so the
-                                    order is free; the next frame takes the new
-                                    value
-   flush command and an arriving    a record whose last beat is taken in or
-   record                           before the cycle in which ``CMD`` is
-                                    written (the first cycle of the access
-                                    phase) may fall on either side of the
-                                    close. A later record never joins the
-                                    closed frame
-   host read and a commit to the    the commit waits until the pin is released
-   same entry
-   host read and migration's swap   the read keeps decoding from the hot pages,
-                                    which are not freed while pinned
-   host read and eviction           the eviction waits for the pin
-   commit retiring a COLD frame     either may come first. The frame leaves the
-   and the ring evicting it         allocation list once, and ``EVICTIONS``
-                                    counts it only if the eviction came first
-   counter read and increment       the read returns the value before the
-                                    increment
-   IRQ_STATUS clear and a new       the bit stays set
-   event
-   CMD write and the stopped state  the command is held until the exit, and
-                                    other register writes act at once
-   two streams' records             dispatched in arrival order
-   ===============================  ===========================================
+   * - requests
+     - outcome
+   * - MODE write and the stream's frame opening in one cycle
+     - the frame takes the value the register held in the cycle of the open
+       decision, so the order is free; the next frame takes the new value
+   * - flush command and an arriving record
+     - a record whose last beat is taken in or before the cycle in which
+       ``CMD`` is written (the first cycle of the access phase) may fall on
+       either side of the close. A later record never joins the closed frame
+   * - host read and a commit to the same entry
+     - the commit waits until the pin is released
+   * - host read and migration's swap
+     - the read keeps decoding from the hot pages, which are not freed while
+       pinned
+   * - host read and eviction
+     - the eviction waits for the pin
+   * - commit retiring a COLD frame and the ring evicting it
+     - either may come first. The frame leaves the allocation list once, and
+       ``EVICTIONS`` counts it only if the eviction came first
+   * - counter read and increment
+     - the read returns the value before the increment
+   * - IRQ_STATUS clear and a new event
+     - the bit stays set
+   * - CMD write and the stopped state
+     - the command is held until the exit, and other register writes act at
+       once
+   * - two streams' records
+     - dispatched in arrival order
